@@ -1,0 +1,873 @@
+Longyan-LDPC interface specification
+=====================================
+
+Longyan-LDPC decodes the 5G NR uplink shared channel for many UEs. Software
+places one descriptor per transport block in a ring per UE and writes the UE's
+producer index. The block fetches the descriptor, reads the LLRs and the HARQ
+soft buffer, decodes every code block, and writes the decoded bytes, one status
+record per code block, the updated soft buffer and one completion entry per
+transport block back to memory. This document states everything that can be
+seen at the ports and registers. Where it gives a number or rule, the
+testbench and the reference model use exactly that.
+
+Both builds come from the same RTL. The small build is selected with the
+``LY_SMALL`` define.
+
+.. list-table:: Builds
+   :header-rows: 1
+
+   * - Build
+     - Lanes
+     - Contexts
+     - UEs
+     - Job tags
+     - Passes per layer for Zc above the lanes
+   * - large
+     - 384
+     - 4
+     - 64
+     - 128
+     - none (every Zc fits)
+   * - small
+     - 96
+     - 2
+     - 16
+     - 32
+     - 2, 3 or 4
+
+Ports
+-----
+
+All ports belong to one clock, ``clk`` (333 MHz). ``rst_n`` is a synchronous,
+active-low reset. The register port is an AXI4-Lite subordinate and the memory
+port an AXI4 manager. Signals not listed (cache, protection, QoS, user) are not
+present and the interconnect must tie them.
+
+.. list-table:: Ports of ``ly_top``
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Function
+   * - ``clk``
+     - in
+     - 1
+     - clock
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``s_axil_awvalid``, ``s_axil_awready``
+     - in, out
+     - 1
+     - register write address handshake
+   * - ``s_axil_awaddr``
+     - in
+     - 16
+     - register byte address
+   * - ``s_axil_wvalid``, ``s_axil_wready``
+     - in, out
+     - 1
+     - register write data handshake
+   * - ``s_axil_wdata``, ``s_axil_wstrb``
+     - in
+     - 32, 4
+     - write data and byte strobes
+   * - ``s_axil_bvalid``, ``s_axil_bready``, ``s_axil_bresp``
+     - out, in, out
+     - 1, 1, 2
+     - write response, always OKAY
+   * - ``s_axil_arvalid``, ``s_axil_arready``, ``s_axil_araddr``
+     - in, out, in
+     - 1, 1, 16
+     - register read address
+   * - ``s_axil_rvalid``, ``s_axil_rready``, ``s_axil_rdata``, ``s_axil_rresp``
+     - out, in, out, out
+     - 1, 1, 32, 2
+     - read data, always OKAY
+   * - ``m_axi_awvalid``, ``m_axi_awready``
+     - out, in
+     - 1
+     - write address handshake
+   * - ``m_axi_awid``, ``m_axi_awaddr``, ``m_axi_awlen``, ``m_axi_awsize``, ``m_axi_awburst``
+     - out
+     - 4, 40, 8, 3, 2
+     - write burst, INCR, size 32 bytes
+   * - ``m_axi_wvalid``, ``m_axi_wready``
+     - out, in
+     - 1
+     - write data handshake
+   * - ``m_axi_wdata``, ``m_axi_wstrb``, ``m_axi_wlast``
+     - out
+     - 256, 32, 1
+     - write data
+   * - ``m_axi_bvalid``, ``m_axi_bready``, ``m_axi_bid``, ``m_axi_bresp``
+     - in, out, in, in
+     - 1, 1, 4, 2
+     - write response
+   * - ``m_axi_arvalid``, ``m_axi_arready``
+     - out, in
+     - 1
+     - read address handshake
+   * - ``m_axi_arid``, ``m_axi_araddr``, ``m_axi_arlen``, ``m_axi_arsize``, ``m_axi_arburst``
+     - out
+     - 4, 40, 8, 3, 2
+     - read burst, INCR, size 32 bytes
+   * - ``m_axi_rvalid``, ``m_axi_rready``
+     - in, out
+     - 1
+     - read data handshake
+   * - ``m_axi_rid``, ``m_axi_rdata``, ``m_axi_rresp``, ``m_axi_rlast``
+     - in
+     - 4, 256, 2, 1
+     - read data
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt
+
+Reset
+~~~~~
+
+There is one clock domain, so one reset covers the whole block. While
+``rst_n`` is low, every valid and ready output of both ports is low and no
+transfer is accepted, and all control state returns to its reset value: ring
+indices, job tags, the HARQ pointer table, context states and counters. RAM
+contents are not cleared and are never used after a reset without being
+written first. The memory subsystem behind the manager port must be reset with
+the block, because bursts in flight at reset are abandoned. In the first cycle
+after ``rst_n`` rises both ports accept transfers normally.
+
+Memory port
+~~~~~~~~~~~
+
+The manager uses one AXI ID per requester, and responses of one ID must return
+in order. Bursts are INCR with ``AxSIZE`` 5 (32 bytes), at most 16 beats, and
+never cross a 4 KB boundary. ``m_axi_rready`` and ``m_axi_bready`` are held
+high out of reset. A write burst's ``AW`` is issued only once all its data is
+inside the block, so ``W`` never waits on a read.
+
+.. list-table:: Requesters on the manager port
+   :header-rows: 1
+
+   * - ID
+     - Requester
+     - Direction
+     - Outstanding bursts at most
+   * - 0
+     - descriptors
+     - read
+     - 4
+   * - 1
+     - LLRs
+     - read
+     - 16
+   * - 2
+     - soft buffers
+     - read
+     - 12
+   * - 3
+     - soft buffers
+     - write
+     - 12
+   * - 4
+     - decoded data, status records, completions
+     - write
+     - 4
+
+At most 32 reads and 16 writes are outstanding in total. ``SLVERR`` and
+``DECERR`` are handled as described under Errors. ``EXOKAY`` counts as
+``OKAY``.
+
+Registers
+---------
+
+Registers are 32 bits wide at byte addresses. Reads of undefined addresses
+return zero, writes to them are ignored, and every response is OKAY. Write
+strobes are honoured. Fields not listed read as zero.
+
+.. list-table:: Global registers
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0000
+     - ID
+     - RO
+     - 0x4C590100
+     - block identifier and version
+   * - 0x0004
+     - BUILD
+     - RO
+     - build
+     - [15:0] lanes, [19:16] contexts, [31:24] UEs
+   * - 0x0008
+     - CTRL
+     - RW
+     - 0
+     - [0] enable: descriptors are fetched only while set
+   * - 0x000C
+     - STATUS
+     - RO
+     - 1
+     - [0] idle: no job tag is held
+   * - 0x0010
+     - CYCLE_LO
+     - RO
+     - 0
+     - cycle counter bits [31:0]; a read latches bits [63:32]
+   * - 0x0014
+     - CYCLE_HI
+     - RO
+     - 0
+     - cycle counter bits [63:32] latched by the last CYCLE_LO read
+   * - 0x0018
+     - DEADLINE_HORIZON
+     - RW
+     - 0x40000000
+     - largest accepted distance of a deadline ahead of the counter
+   * - 0x0020
+     - IRQ_STATUS
+     - RO, W1C
+     - 0
+     - [0] CPL (RO), [1] CPL_WRITE_ERR, [2] RESULT_WRITE_ERR, [3] REJECT, [4] MEM_ERR
+   * - 0x0024
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - same bit positions as IRQ_STATUS
+   * - 0x0028
+     - CPL_ERR
+     - RO
+     - 0
+     - [0] valid, [13:8] UE, [31:16] ring slot of the last failed completion write
+   * - 0x0030
+     - CPL_PENDING_0
+     - RO
+     - 0
+     - bit u set when UE u (0 to 31) is enabled and has unread completions
+   * - 0x0034
+     - CPL_PENDING_1
+     - RO
+     - 0
+     - the same for UEs 32 to 63
+   * - 0x0040 to 0x0074
+     - counters
+     - RO, write clears
+     - 0
+     - see the counter table
+
+IRQ_STATUS bit 0 is set while any enabled UE has ``CPL_IDX`` different from
+``CPL_READ``. Bits 1 to 4 are set by their events and cleared by writing 1.
+Clearing bit 1 also clears CPL_ERR. ``irq`` is high while any bit of
+IRQ_STATUS and IRQ_ENABLE is set in both.
+
+.. list-table:: Counters (32 bits, wrapping; writing any value clears one)
+   :header-rows: 1
+
+   * - Address
+     - Counts
+   * - 0x0040
+     - descriptors accepted
+   * - 0x0044
+     - descriptors rejected
+   * - 0x0048
+     - transport blocks passed
+   * - 0x004C
+     - transport blocks failed
+   * - 0x0050
+     - code blocks passed
+   * - 0x0054
+     - code blocks failed
+   * - 0x0058
+     - code blocks stopped by a deadline
+   * - 0x005C
+     - evictions
+   * - 0x0060
+     - memory errors on LLR and soft-buffer reads and writes
+   * - 0x0064
+     - failed completion writes
+   * - 0x0068
+     - cycles with at least one resident context
+   * - 0x006C
+     - cycles in which the engine issues a circulant
+   * - 0x0070
+     - cycles with two or more resident contexts
+   * - 0x0074
+     - cycles with two or more resident contexts in which a circulant issues
+
+Per-UE registers
+~~~~~~~~~~~~~~~~
+
+UE ``u`` has a block of registers at ``0x1000 + 0x80 * u``. Addresses are
+40-bit byte addresses split into a low and a high register. Bits below the
+stated alignment read as zero and are ignored on write.
+
+.. list-table:: Per-UE registers (offset from the UE's block)
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x00
+     - UE_CTRL
+     - RW
+     - [0] enable
+   * - 0x04
+     - UE_CFG
+     - RW
+     - [2:0] LLR scale shift, [15:8] scheduling weight (0 counts as 1)
+   * - 0x08, 0x0C
+     - DESC_BASE_LO, DESC_BASE_HI
+     - RW
+     - descriptor ring base, 64-byte aligned; HI holds bits [39:32]
+   * - 0x10
+     - DESC_SIZE
+     - RW
+     - [15:0] ring entries, at least 2
+   * - 0x14
+     - DESC_PROD
+     - RW
+     - [15:0] producer index (the doorbell)
+   * - 0x18
+     - DESC_CONS
+     - RO
+     - [15:0] consumer index
+   * - 0x1C
+     - UE_STATUS
+     - RO
+     - [2:0] job tags held, [8] busy (a tag is held)
+   * - 0x20, 0x24
+     - CPL_BASE_LO, CPL_BASE_HI
+     - RW
+     - completion ring base, 32-byte aligned
+   * - 0x28
+     - CPL_SIZE
+     - RW
+     - [15:0] ring entries, at least 2
+   * - 0x2C
+     - CPL_IDX
+     - RO
+     - [15:0] completion index (next entry the block writes)
+   * - 0x30
+     - CPL_READ
+     - RW
+     - [15:0] software's read index
+   * - 0x38, 0x3C
+     - SB_BASE_LO, SB_BASE_HI
+     - RW
+     - soft-buffer window base, 32-byte aligned
+   * - 0x40, 0x44
+     - SB_LIMIT_LO, SB_LIMIT_HI
+     - RW
+     - soft-buffer window limit (exclusive), 32-byte aligned
+   * - 0x48, 0x4C
+     - RES_BASE_LO, RES_BASE_HI
+     - RW
+     - result window base, 32-byte aligned
+   * - 0x50, 0x54
+     - RES_LIMIT_LO, RES_LIMIT_HI
+     - RW
+     - result window limit (exclusive), 32-byte aligned
+
+All per-UE registers reset to zero. Ring indices run from 0 to size - 1 and
+wrap to 0. A DESC_PROD or CPL_READ value at or above the ring size is ignored.
+DESC_BASE, DESC_SIZE, CPL_BASE and CPL_SIZE ignore writes while the UE is
+enabled or busy, so a ring can't move under a job. Ring indices are cleared
+only by reset.
+
+Memory formats
+--------------
+
+All multi-byte fields are little endian. Words are 32 bits.
+
+Descriptor
+~~~~~~~~~~
+
+A descriptor is 64 bytes at ``DESC_BASE + 64 * slot``.
+
+.. list-table:: Descriptor
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - [8:0]
+     - Zc, the lifting size
+   * - 0
+     - [12]
+     - base graph: 0 for BG1, 1 for BG2
+   * - 0
+     - [17:16]
+     - redundancy version
+   * - 0
+     - [23:20]
+     - modulation order Qm
+   * - 0
+     - [26:24]
+     - layers
+   * - 0
+     - [28]
+     - TB CRC: 1 for CRC24A, 0 for CRC16
+   * - 1
+     - [13:0], [29:16]
+     - K' (code-block size with CB CRC), F (filler bits)
+   * - 2
+     - [7:0], [15:8]
+     - C (code blocks), C_first (code blocks that use E_first)
+   * - 2
+     - [19:16], [20], [28:24]
+     - HARQ process, NDI, iteration cap
+   * - 3
+     - [14:0]
+     - Ncb
+   * - 4
+     - [15:0], [31:16]
+     - E_first, E_rest
+   * - 5
+     - [31:0]
+     - deadline, in cycles of CYCLE_LO
+   * - 6
+     - [31:0]
+     - software tag, echoed in the completion
+   * - 7
+     - [31:0]
+     - soft-buffer offset in the UE's soft-buffer window, 32-byte aligned
+   * - 8, 9
+     - [39:0]
+     - LLR address, any alignment
+   * - 10, 11
+     - [39:0]
+     - output address, any alignment
+   * - 12, 13
+     - [39:0]
+     - status record address, 8-byte aligned
+   * - 14, 15
+     -
+     - ignored
+
+Code block ``c`` (0 to C - 1) uses ``E_c = E_first`` when ``c < C_first`` and
+``E_rest`` otherwise, as in the standard's rate matching. Its LLRs are ``E_c``
+bytes, one LLR a byte, starting at the LLR address plus the sum of ``E`` over
+the earlier code blocks. Its soft buffer is ``Ncb`` bytes at
+``SB_BASE + offset + c * S``, where the stride ``S`` is ``Ncb`` rounded up to a
+multiple of 32. The payload of a code block is ``P = K' - 24`` bits when
+``C > 1`` and ``P = K'`` bits when ``C = 1``, and ``P`` is a multiple of 8. Its
+decoded bytes go to the output address plus ``c * P / 8``, so the output buffer
+holds the transport block followed by its TB CRC, first bit in the MSB of the
+first byte. Its status record goes to the status address plus ``8 * c``.
+
+Code-block status record
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Status record (8 bytes)
+   :header-rows: 1
+
+   * - Byte
+     - Field
+   * - 0
+     - [0] pass, [1] CRC24B holds (only when C > 1), [2] combined with a stored
+       soft buffer, [3] a stored buffer of another shape was flushed
+   * - 1
+     - iterations used
+   * - 2, 3
+     - final syndrome weight
+   * - 4
+     - error code
+   * - 5
+     - zero
+   * - 6, 7
+     - code-block index
+
+Completion entry
+~~~~~~~~~~~~~~~~
+
+A completion entry is 32 bytes at ``CPL_BASE + 32 * CPL_IDX`` and is written in
+one beat.
+
+.. list-table:: Completion entry
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - [31:0]
+     - software tag
+   * - 1
+     - [0]
+     - phase
+   * - 1
+     - [1], [2], [3]
+     - transport block passed, TB CRC holds, descriptor rejected
+   * - 1
+     - [15:8]
+     - error code of the job
+   * - 1
+     - [31:16]
+     - descriptor ring slot
+   * - 2
+     - [15:0], [31:16]
+     - C from the descriptor, code blocks passed
+   * - 3
+     - [7:0]
+     - largest iterations used over the code blocks
+   * - 4
+     - [31:0]
+     - CYCLE_LO when the entry was built
+   * - 5 to 7
+     -
+     - zero
+
+The phase bit is 1 on the first lap of the ring after reset and flips every
+time ``CPL_IDX`` wraps to 0. Software that clears the ring to zero before use
+can then tell a new entry from an old one even when an entry write failed.
+Word 4 depends on timing, so the testbench does not compare it.
+
+The error code of a job is, in this order of priority: a result-window or
+result-write error of the job; the error of the lowest-indexed code block that
+has one; ``CB_FAIL`` when a code block failed to decode; ``TB_CRC`` when every
+code block passed and the TB CRC does not hold; otherwise zero. A transport
+block passes when its error code is zero.
+
+Soft buffer
+~~~~~~~~~~~
+
+A soft buffer holds one signed byte per circular-buffer position. Position
+``p`` carries codeword bit ``p + 2 Zc``, because the first two columns are
+punctured. Positions that hold filler bits are never written with channel data
+and stay zero.
+
+Error codes
+-----------
+
+.. list-table:: Error codes
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0x00
+     - NONE
+     -
+   * - 0x01
+     - DESC_READ
+     - the descriptor read returned an error
+   * - 0x02
+     - GRAPH
+     - illegal lifting size, or K' + F is not 22 Zc (BG1) or 10 Zc (BG2)
+   * - 0x03
+     - RATE
+     - illegal Qm, layers, Ncb or E
+   * - 0x04
+     - SIZE
+     - illegal C, C_first or payload size, or CRC16 with C > 1
+   * - 0x06
+     - ITER
+     - iteration cap of zero
+   * - 0x07
+     - SB_RANGE
+     - soft-buffer offset misaligned or extent outside the soft-buffer window
+   * - 0x08
+     - RESULT_RANGE
+     - output or status extent outside the result window, or status misaligned
+   * - 0x09
+     - DEADLINE_RANGE
+     - deadline passed, too far ahead, or earlier than an unfinished job's
+   * - 0x10
+     - LLR_READ
+     - an LLR read returned an error
+   * - 0x11
+     - SB_READ
+     - a soft-buffer read returned an error
+   * - 0x12
+     - SB_WRITE
+     - a soft-buffer write returned an error
+   * - 0x13
+     - SB_WINDOW
+     - a soft-buffer burst fell outside the window
+   * - 0x14
+     - RESULT_WRITE
+     - a data or status write returned an error
+   * - 0x15
+     - RESULT_WINDOW
+     - a data or status burst fell outside the result window
+   * - 0x20
+     - DEADLINE
+     - the job's deadline passed before the code block finished
+   * - 0x30
+     - CB_FAIL
+     - a code block did not decode (job level only)
+   * - 0x31
+     - TB_CRC
+     - every code block passed and the TB CRC failed (job level only)
+
+Descriptor validation
+---------------------
+
+A fetched descriptor is checked against these rules in order, and the first
+that fails gives the error code. A rejected descriptor gets a completion in
+its place in the UE's order, with the rejected bit, its error code, C as read,
+and zero code blocks passed. Nothing else changes: no LLR or soft buffer is
+read, no soft buffer, status record or output byte is written and no HARQ state
+changes.
+
+.. list-table:: Validation, in order
+   :header-rows: 1
+
+   * - Code
+     - Rule
+   * - DESC_READ
+     - both beats of the descriptor were read without error
+   * - GRAPH
+     - Zc is ``a * 2^j`` with ``a`` in {2, 3, 5, 7, 9, 11, 13, 15} and Zc at most 384;
+       ``K' + F`` equals ``22 Zc`` for BG1 or ``10 Zc`` for BG2
+   * - SIZE
+     - ``1 <= C <= 152``; ``C_first <= C``; ``P`` is a positive multiple of 8; CRC24A when ``C > 1``
+   * - RATE
+     - Qm is 1, 2, 4, 6 or 8; layers 1 to 4; ``(Kb + 2) Zc <= Ncb <= N`` with
+       ``Kb`` = 22 and ``N = 66 Zc`` for BG1, ``Kb`` = 10 and ``N = 50 Zc`` for BG2;
+       every E in use (E_first when ``C_first > 0``, E_rest when ``C_first < C``)
+       is non-zero and a multiple of layers times Qm
+   * - ITER
+     - iteration cap at least 1 (at most 31 by its width)
+   * - SB_RANGE
+     - the offset is a multiple of 32 and ``[SB_BASE + offset, SB_BASE + offset + C * S)``
+       lies inside ``[SB_BASE, SB_LIMIT)``
+   * - RESULT_RANGE
+     - the status address is a multiple of 8, and both ``[out, out + C * P / 8)`` and
+       ``[status, status + 8 C)`` lie inside ``[RES_BASE, RES_LIMIT)``
+   * - DEADLINE_RANGE
+     - ``d = deadline - CYCLE_LO`` taken as a signed 32-bit number satisfies
+       ``0 < d <= DEADLINE_HORIZON``, and the deadline is not earlier (by the same
+       signed difference) than the deadline of any accepted job of the UE that has
+       not completed
+
+Windows and the settings in UE_CFG are taken as a snapshot when the
+descriptor is fetched and hold for the whole job. Comparing deadlines only with
+unfinished jobs keeps one descriptor with a wild deadline from blocking the
+UE's later jobs once it has completed.
+
+Decoding rules
+--------------
+
+These rules fix every value the block produces. They are what the reference
+model implements.
+
+LLRs
+~~~~
+
+An LLR is an 8-bit two's complement byte. A positive LLR means bit 0. With the
+UE's scale shift ``s``, an LLR ``x`` becomes ``x`` when ``s = 0`` and
+``(x + 2^(s-1)) >> s`` (arithmetic shift) otherwise, and then saturates to
+the range -31 to 31. Every saturation in the block is symmetric, so a negation
+never overflows.
+
+Rate recovery
+~~~~~~~~~~~~~
+
+Rate recovery inverts the standard's rate matching (TS 38.212, section 5.4.2).
+LLR ``n`` of a code block belongs to bit ``e_k`` with
+``k = (n mod Qm) * E / Qm + floor(n / Qm)``, which undoes the bit interleaver.
+Bit ``e_k`` is placed at the circular-buffer position that bit selection
+reads it from: starting at ``k0``, positions that hold filler bits
+(``K' - 2 Zc`` up to ``K - 2 Zc - 1``) are skipped, and the position wraps at
+``Ncb``. ``k0`` is ``floor(r * Ncb / (N)) * Zc`` with ``r`` = 0, 17, 33, 56 for
+BG1 RV 0 to 3 (``N = 66 Zc``) and 0, 13, 25, 43 for BG2 (``N = 50 Zc``), where
+``floor(r * Ncb / N)`` is taken over integers. When ``E`` exceeds the positions
+available, later bits land on positions already written and their values are
+added. The staging sum saturates to -127 to 127.
+
+The fill end of a transmission is ``Ncb`` when bit selection reaches position
+``Ncb`` (it wrapped), and otherwise ``k0 + E`` plus the number of filler
+positions skipped. A job's new fill length is
+``L_new = max(L_old, fill end of the largest E in use)``.
+
+HARQ combining
+~~~~~~~~~~~~~~
+
+The block keeps, per UE and HARQ process, whether a stored buffer is valid, its
+NDI, its shape (base graph, Zc, C, Ncb, soft-buffer offset) and its fill
+length ``L``. A job is new data when its NDI differs from the stored one, when
+no valid buffer is stored, or when the shape differs. The last case also sets
+the flush flag in every status record of the job. New data takes ``L_old = 0``.
+A retransmission takes ``L_old = L`` and its combined value at position ``p``
+is ``sat(soft[p] + staged[p])`` with saturation to -127 to 127, where
+``soft[p]`` reads as zero at and beyond ``L_old``. Every code block of the job
+writes positions 0 to ``L_new - 1`` of its soft buffer with the combined
+values, and the combined flag is set in its record when ``L_old > 0``.
+
+The stored entry takes the job's NDI, shape and ``L_new`` when the job's last
+code block has been loaded and every soft-buffer write of the job has returned
+OKAY. If any code block of the job was not loaded or not written (deadline,
+read, write or window error), the entry becomes not valid, so the next job on
+that process is decoded without combining.
+
+A job is not started while an earlier job of the same UE and HARQ process has
+not completed. The stored entry is therefore always up to date when a job
+starts, and a job can never overwrite the soft buffer of an earlier job that
+may still need it.
+
+Initial APP values
+~~~~~~~~~~~~~~~~~~
+
+The decoder starts from the combined values. Codeword columns 0 and 1 are
+zero (punctured), filler positions are +127, and positions at or beyond
+``L_new`` are zero. A code block uses
+
+``layers = min(max(ceil(L_new / Zc) + 2 - Kb, 4), R)``
+
+layers, with ``R`` = 46 for BG1 and 42 for BG2, and the columns below
+``Kb + layers``.
+
+Layered decoding
+~~~~~~~~~~~~~~~~
+
+Each iteration processes layers 0 to ``layers - 1`` in base-graph row order.
+For a row and each of its edges, with APP value ``q`` and the edge's previous
+check message ``r`` (zero in the first iteration):
+
+1. ``v = sat8(q - r)``, with sat8 saturating to -127 to 127.
+2. ``m = min(|v|, 31)``. ``min1`` and ``min2`` are the two smallest ``m`` of the
+   row (equal when the smallest occurs twice), and the row's sign is the
+   exclusive OR of the signs of all ``v`` (a zero counts as positive).
+3. The new check message has magnitude ``max(min2 - 1, 0)`` on the edge that
+   holds ``min1`` and ``max(min1 - 1, 0)`` on the others, and the row's sign
+   combined with the edge's own sign.
+4. The new APP value is ``sat8(v + r_new)``.
+
+A hard decision is 1 when the APP value is negative. For Zc above the lane
+count, a layer runs as F passes over interleaved lanes, and the result does
+not depend on F.
+
+Termination
+~~~~~~~~~~~
+
+A row is unsatisfied when the hard decisions of the APP values read for it
+have odd parity, or when any of those values is zero. The syndrome weight of a
+layer is its number of unsatisfied rows, taken when the layer is read.
+
+A code block terminates early after a run of consecutive layers that covers
+every layer once, in which each layer was satisfied when read and its
+write-back changed no hard decision. The run is checked after each layer's
+write-back, and any other layer starts the run again. A code block that reaches
+its iteration cap gets one more pass over all layers that only reads, and its
+final syndrome weight is the total from that pass. Iterations used counts the
+iterations begun, so early termination inside iteration ``i`` reports ``i``.
+
+A code block passes when it terminated early or its final syndrome weight is
+zero, its CRC24B holds when ``C > 1``, and it has no error. A code block stopped
+by its deadline reports the syndrome weight summed over the layers of its last
+complete iteration, or 0xFFFF when it completed none. An evicted code block is
+loaded again later and decodes from the start, so its results are those it
+would have had without eviction.
+
+CRCs
+~~~~
+
+The CRCs are those of TS 38.212, section 5.1, with zero initial value, no
+reflection and no final inversion. When ``C > 1``, CRC24B over the K' decoded
+bits of a code block must give zero. The partial TB CRC of code block ``c`` is
+the CRC (CRC24A or CRC16 as the descriptor says) of its ``P`` payload bits. The
+TB CRC holds when the exclusive OR over all code blocks of
+``partial_c * x^((C - 1 - c) P) mod g(x)`` is zero, which equals the CRC of the
+whole output buffer.
+
+Ordering and concurrency
+------------------------
+
+Requests that meet on one address or resource have these outcomes.
+
+.. list-table:: Meeting requests
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - DESC_PROD written in the cycle a descriptor of that UE is fetched
+     - the fetch decision uses the old value, and the new one is seen a cycle later;
+       no descriptor is fetched twice or skipped
+   * - CPL_READ written in the cycle the block writes a completion of that UE
+     - both take effect; ring room for the next fetch is computed from the new values
+       a cycle later
+   * - UE_CFG or a window changed while jobs of the UE are in flight
+     - jobs already fetched keep their snapshot; the weight takes effect at the next
+       scheduling decision
+   * - ring registers written while the UE is enabled or busy
+     - the write is ignored
+   * - UE disabled with jobs in flight
+     - no more descriptors are fetched; jobs already fetched run to completion and
+       their completions are written
+   * - CTRL.enable cleared
+     - the same as disabling every UE
+   * - NDI toggled on a process whose earlier job is still resident or loading
+     - the new job waits until the earlier job has completed, then flushes
+   * - two jobs of one UE on different HARQ processes
+     - they may decode in parallel; completions still follow descriptor order
+   * - code blocks of one job finishing out of order
+     - data and records are written as they finish; the completion waits for all
+   * - a UE's completion ring without room for another tag
+     - that UE's fetching waits; other UEs go on
+   * - a soft-buffer read overlapping an outstanding soft-buffer write
+     - the read waits for the write's response
+   * - completion-entry write returns an error
+     - CPL_ERR records the UE and slot, IRQ_STATUS bit 1 is set, and CPL_IDX still
+       advances
+   * - data or status write returns an error
+     - the job's error code is RESULT_WRITE and IRQ_STATUS bit 2 is set
+
+Completions of a UE are written in descriptor order, and ``CPL_IDX`` moves
+after the entry's write response. A completion is written only when every code
+block of the job has finished, the TB CRC verdict is known (or not needed
+because a code block failed), every write of the job has its response, and
+every earlier job of the UE has completed.
+
+Scheduling, contexts and deadlines
+----------------------------------
+
+Job tags. The block holds JOBS job tags. One is reserved for each UE and the
+rest are shared, and a UE holds at most four. A descriptor is fetched only
+while CTRL.enable and the UE's enable are set, the UE has a free tag (its
+reserved one or a shared one), and its completion ring has room:
+``(CPL_IDX - CPL_READ) mod CPL_SIZE + tags held + 1 <= CPL_SIZE - 1``. Fetching
+is round-robin over the UEs that qualify.
+
+Dispatch. Code blocks of a UE are dispatched in descriptor and code-block
+order. Among UEs with a code block ready, those holding the fewest contexts and
+staging buffers go first, and ties are broken by weighted round-robin with the
+weights in UE_CFG. A code block holds a staging buffer from dispatch to the end
+of its load, and takes a context when the second phase of its load starts. A
+UE takes a second staging buffer only while its first is in the second phase.
+
+Resident contexts. A context is resident from the end of its load until its
+code block terminates, reaches its cap, is stopped or is evicted. Lane
+utilization is the ratio of counter 0x0074 to counter 0x0070: cycles issuing a
+circulant while two or more contexts are resident, over cycles with two or
+more contexts resident.
+
+Waiting and eviction. A UE is waiting while it has a code block ready for
+dispatch or loaded into a staging buffer and holds no context. When a UE
+starts waiting, no context is free and another UE holds more than one, the
+block evicts the most recently loaded resident context of the UE that holds
+the most. The eviction takes place within 1,000 cycles of the start of the
+wait, plus the rest of a second load phase when the context being evicted is
+still loading. Outside that window, a UE holds at most one context while
+another UE waits.
+
+Deadlines. When CYCLE_LO passes a job's deadline, its code blocks that were
+not dispatched are not started, a code block in a load stops at once, and a
+resident code block stops at its next layer boundary. Each such code block gets
+a record with the DEADLINE error, and the job's HARQ entry becomes not valid.
+The completion's write response arrives at most ``4,000 + 4 * T`` cycles after
+the deadline, where ``T`` is the largest memory latency in cycles seen on the
+port, provided every earlier job of the UE had an earlier deadline or has
+completed.
+
+Throughput and isolation. The engine gives each resident context one layer
+per turn, so a UE whose code blocks all run to the iteration cap takes no more
+than its share of engine cycles.

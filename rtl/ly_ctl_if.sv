@@ -1,0 +1,21 @@
+// Context and load control between the scheduler, the load path and the decoding core
+interface ly_ctl_if;
+  import ly_pkg::*;
+
+  // Stop at the next layer boundary; evicted blocks are released without a result
+  logic abort[CONTEXTS];
+  logic evict[CONTEXTS];
+
+  // Deadline stop of the code block that owns a staging buffer, in phase 1 or 2
+  logic abort_stage[STAGE_BUFFERS];
+
+  // One pulse per context as it becomes free again
+  logic release_valid;
+  logic [CTX_W-1:0] release_ctx;
+  logic release_evicted;
+  logic resident[CONTEXTS];
+
+  modport sched(output abort, output evict, output abort_stage, input release_valid, input release_ctx, input release_evicted, input resident);
+  modport core(input abort, input evict, output release_valid, output release_ctx, output release_evicted, output resident);
+  modport load(input abort_stage);
+endinterface
