@@ -1,0 +1,158 @@
+#!/usr/bin/env python3
+"""Runs the unit, top-level and model tests in parallel and summarizes them."""
+
+import argparse
+import concurrent.futures
+import pathlib
+import shlex
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+BUILDS = ("large", "small")
+TIMEOUT_S = 1800
+
+
+def read_list(path):
+    """Non-empty, non-comment lines of a text file."""
+    if not path.exists():
+        return []
+    lines = []
+    for line in path.read_text().splitlines():
+        line = line.strip()
+        if line and not line.startswith("#"):
+            lines.append(line)
+    return lines
+
+
+def rtl_files(build):
+    return ["-f", str(ROOT / "rtl" / f"ly_{build}.f"), "-f", str(ROOT / "rtl" / "ly_chk.f")]
+
+
+def sim_test(name, sim, build, top, sources, extra_files, gen, gen_args, plusargs, out, seed):
+    """A testbench run: optional case generation, then the simulator."""
+    work = out / name
+    work.mkdir(parents=True, exist_ok=True)
+    log = work / "log.txt"
+    with log.open("w") as log_file:
+        if gen is not None:
+            command = [sys.executable, str(gen), str(work), build] + gen_args
+            log_file.write("$ " + " ".join(command) + "\n")
+            log_file.flush()
+            result = subprocess.run(command, cwd=ROOT, stdout=log_file, stderr=subprocess.STDOUT, timeout=TIMEOUT_S)
+            if result.returncode != 0:
+                return False, log
+        files = rtl_files(build)
+        for extra in extra_files:
+            files.append(str(ROOT / extra))
+        files += [str(source) for source in sources]
+        args = [f"+cases={work}"] + plusargs
+        command = sim.format(files=" ".join(files), top=top, seed=seed, plusargs=" ".join(args))
+        log_file.write("$ " + command + "\n")
+        log_file.flush()
+        result = subprocess.run(shlex.split(command), cwd=work, stdout=log_file, stderr=subprocess.STDOUT, timeout=TIMEOUT_S)
+    lines = [line for line in log.read_text().splitlines() if line.strip()]
+    passed = result.returncode == 0 and bool(lines) and "PASS" in lines[-1] and not any("FAIL" in line for line in lines)
+    return passed, log
+
+
+def python_test(name, command, out):
+    """A Python check that exits 0 only when it ran and passed."""
+    work = out / name
+    work.mkdir(parents=True, exist_ok=True)
+    log = work / "log.txt"
+    with log.open("w") as log_file:
+        log_file.write("$ " + " ".join(command) + "\n")
+        log_file.flush()
+        result = subprocess.run(command, cwd=ROOT, stdout=log_file, stderr=subprocess.STDOUT, timeout=TIMEOUT_S)
+    return result.returncode == 0, log
+
+
+def collect(args, out):
+    tests = {}
+
+    # Model and constant-table checks
+    if (ROOT / "dv" / "model").is_dir():
+        tests["model"] = lambda: python_test("model", [sys.executable, "-m", "unittest", "discover", "-s", "dv/model", "-t", "dv", "-p", "test_*.py"], out)
+    if (ROOT / "dv" / "tools" / "check_bg_pkg.py").exists():
+        tests["bgpkg"] = lambda: python_test("bgpkg", [sys.executable, "dv/tools/check_bg_pkg.py"], out)
+
+    # Unit testbenches
+    for unit_dir in sorted((ROOT / "dv" / "unit").glob("*")):
+        unit = unit_dir.name
+        bench = unit_dir / f"tb_{unit}.sv"
+        if not bench.exists():
+            continue
+        builds = read_list(unit_dir / "builds") or list(BUILDS)
+        extra = read_list(unit_dir / "files.f")
+        gen = unit_dir / "gen.py"
+        sources = sorted(path for path in unit_dir.glob("*.sv"))
+        for build in builds:
+            name = f"unit-{unit}-{build}"
+            tests[name] = (lambda n=name, b=build, s=sources, e=extra, g=gen, t=f"tb_{unit}": sim_test(
+                n, args.sim, b, t, s, e, g if g.exists() else None, [], [], out, args.seed))
+
+    # Top-level cases
+    top_dir = ROOT / "dv" / "top"
+    for line in read_list(top_dir / "cases.txt"):
+        fields = line.split()
+        case = fields[0]
+        builds = fields[1:] or list(BUILDS)
+        sources = sorted(top_dir.glob("*.sv"))
+        for build in builds:
+            name = f"top-{case}-{build}"
+            tests[name] = (lambda n=name, b=build, c=case, s=sources: sim_test(
+                n, args.sim, b, "tb_top", s, [], top_dir / "gen.py", [c], [f"+case={c}"], out, args.seed))
+    return tests
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--sim", required=True)
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", default="build/test")
+    parser.add_argument("--only", default="")
+    args = parser.parse_args()
+    out = (ROOT / args.out).resolve()
+    out.mkdir(parents=True, exist_ok=True)
+
+    known = {}
+    for line in read_list(ROOT / "dv" / "known_failures.txt"):
+        name, _, reason = line.partition(" ")
+        known[name] = reason.strip()
+
+    tests = collect(args, out)
+    if args.only:
+        tests = {name: run for name, run in tests.items() if args.only in name}
+    if not tests:
+        print("FAIL: no tests selected")
+        return 1
+
+    start = time.time()
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(run): name for name, run in tests.items()}
+        for future in concurrent.futures.as_completed(futures):
+            name = futures[future]
+            try:
+                passed, log = future.result()
+            except subprocess.TimeoutExpired:
+                passed, log = False, out / name / "log.txt"
+            results[name] = passed
+            state = "pass" if passed else ("known failure" if name in known else "FAIL")
+            print(f"{state:14s} {name}  ({log.relative_to(ROOT) if log.is_relative_to(ROOT) else log})", flush=True)
+
+    failed = [name for name, passed in results.items() if not passed and name not in known]
+    expected = [name for name, passed in results.items() if not passed and name in known]
+    fixed = [name for name, passed in results.items() if passed and name in known]
+    print(f"{len(results)} tests in {time.time() - start:.0f} s: {len(results) - len(failed) - len(expected)} passed, "
+          f"{len(expected)} known failures, {len(failed)} failed")
+    for name in fixed:
+        print(f"note: {name} is listed as a known failure but passed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
