@@ -15,6 +15,7 @@ module ly_fifo #(
 );
 
   localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int unsigned LEVEL_W = $clog2(DEPTH + 1);
 
   logic [WIDTH-1:0] store[DEPTH];
   logic [PTR_W-1:0] wr_ptr;
@@ -22,7 +23,7 @@ module ly_fifo #(
   logic push;
   logic pop;
 
-  assign in_ready = (level < ($clog2(DEPTH + 1))'(DEPTH));
+  assign in_ready = (level < LEVEL_W'(DEPTH));
   assign out_valid = (level != '0);
   assign out_data = store[rd_ptr];
   assign push = in_valid && in_ready;
@@ -36,7 +37,8 @@ module ly_fifo #(
     end else begin
       if (push) wr_ptr <= (wr_ptr == PTR_W'(DEPTH - 1)) ? '0 : wr_ptr + 1'b1;
       if (pop) rd_ptr <= (rd_ptr == PTR_W'(DEPTH - 1)) ? '0 : rd_ptr + 1'b1;
-      level <= level + (push ? 1'b1 : 1'b0) - (pop ? 1'b1 : 1'b0);
+      if (push && !pop) level <= level + 1'b1;
+      else if (pop && !push) level <= level - 1'b1;
     end
   end
 
