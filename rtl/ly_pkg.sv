@@ -202,6 +202,9 @@ package ly_pkg;
     logic crc24b;
     logic tbcrc24;
     logic [SCALE_W-1:0] scale;
+    // Filled in by the second load phase
+    logic combined;
+    logic flush_warn;
   } cb_t;
 
   // Decoder parameters saved in a context bank
@@ -218,6 +221,7 @@ package ly_pkg;
     logic pass;
     logic crc24b_ok;
     logic combined;
+    logic flush_warn;
     logic [ITER_W-1:0] iterations;
     logic [SYND_W-1:0] syndrome;
     err_e error;
