@@ -627,7 +627,7 @@ changes.
      - both beats of the descriptor were read without error
    * - GRAPH
      - Zc is ``a * 2^j`` with ``a`` in {2, 3, 5, 7, 9, 11, 13, 15} and Zc at most 384;
-       ``K' + F`` equals ``22 Zc`` for BG1 or ``10 Zc`` for BG2
+       ``K' + F`` equals ``22 Zc`` for BG1 or ``10 Zc`` for BG2; ``K'`` is at least ``2 Zc``
    * - SIZE
      - ``1 <= C <= 152``; ``C_first <= C``; ``P`` is a positive multiple of 8; CRC24A when ``C > 1``
    * - RATE
@@ -678,11 +678,37 @@ LLR ``n`` of a code block belongs to bit ``e_k`` with
 Bit ``e_k`` is placed at the circular-buffer position that bit selection
 reads it from: starting at ``k0``, positions that hold filler bits
 (``K' - 2 Zc`` up to ``K - 2 Zc - 1``) are skipped, and the position wraps at
-``Ncb``. ``k0`` is ``floor(r * Ncb / (N)) * Zc`` with ``r`` = 0, 17, 33, 56 for
+``Ncb``. ``k0`` is ``floor(r * Ncb / N) * Zc`` with ``r`` = 0, 17, 33, 56 for
 BG1 RV 0 to 3 (``N = 66 Zc``) and 0, 13, 25, 43 for BG2 (``N = 50 Zc``), where
 ``floor(r * Ncb / N)`` is taken over integers. When ``E`` exceeds the positions
 available, later bits land on positions already written and their values are
-added. The staging sum saturates to -127 to 127.
+added. The staging sum saturates to -127 to 127 after every addition.
+
+Because saturation makes the sum depend on the order of the additions once a
+position collects five or more values of mixed sign, the order is part of the
+specification. The block takes the LLRs in beats of 32 in stream order, and
+LLR ``n`` belongs to sub-stream ``r = n mod Qm``. Sub-stream ``r`` starts at the
+position of bit ``e_k`` with ``k = r * E / Qm`` and keeps a window of two
+32-position words, starting with the word that holds its pointer. The
+circular buffer is cut into regions at the filler, ``[0, K' - 2 Zc)`` and
+``[K - 2 Zc, Ncb)`` (one region ``[0, Ncb)`` without filler). A beat is handled
+in steps. In each step the sub-streams act in order ``r = 0`` to ``Qm - 1``:
+
+1. A sub-stream holding a word left over from the previous step hands that
+   word on and does nothing else in this step.
+2. Otherwise, if it still has LLRs of this beat, it places as many as fit
+   before the end of its region at consecutive positions of its window, and
+   advances its pointer past them, to the start of the next region when it
+   reached the region end (wrapping to the first region after ``Ncb``).
+3. It hands on the first word of its window when this placement filled that
+   word, reached a region end, or placed the sub-stream's last LLR. In the last
+   two cases a second word touched by the placement is left over for the next
+   step and the window restarts at the new pointer. When only the first case
+   applies, the window slides by one word.
+
+The beat is done when no sub-stream has LLRs of the beat or a word left over.
+Words handed on are added into the staging buffer in the order they were
+handed on, position by position, each addition saturating.
 
 The fill end of a transmission is ``Ncb`` when bit selection reaches position
 ``Ncb`` (it wrapped), and otherwise ``k0 + E`` plus the number of filler
