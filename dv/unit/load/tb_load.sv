@@ -1,0 +1,561 @@
+// Load path unit test: ly_llrin and ly_ratercv against a behavioral LLR memory
+module tb_load;
+  import ly_pkg::*;
+
+  localparam int unsigned MAX_CASES = 256;
+  localparam int unsigned WATCHDOG_CYCLES = 4_000_000;
+  localparam int unsigned STALL_CYCLES = 40_000;
+  localparam int unsigned LATENCY_MAX = 200;
+  localparam int unsigned STAGE_WORDS = (COLS_MAX * ZC_MAX + LLRS_PER_CYCLE - 1) / LLRS_PER_CYCLE;
+  localparam int unsigned RESET_CASE = 40;
+
+  logic   clk;
+  logic   rst_n;
+  longint cycle;
+
+  ly_cb_if dispatch ();
+  ly_cb_if staged ();
+  ly_rd_if rd ();
+  ly_llr_if llr ();
+  ly_ctl_if ctl ();
+  ly_stage_if stage ();
+
+  ly_llrin u_llrin (
+      .clk(clk),
+      .rst_n(rst_n),
+      .dispatch(dispatch),
+      .rd(rd),
+      .llr(llr),
+      .ctl(ctl)
+  );
+
+  ly_ratercv u_ratercv (
+      .clk(clk),
+      .rst_n(rst_n),
+      .llr(llr),
+      .staged(staged),
+      .stage(stage),
+      .ctl(ctl)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  // Cases
+  int case_count;
+  int case_bg2[MAX_CASES];
+  int case_zc[MAX_CASES];
+  int case_kp[MAX_CASES];
+  int case_filler[MAX_CASES];
+  int case_ncb[MAX_CASES];
+  int case_rv[MAX_CASES];
+  int case_qm[MAX_CASES];
+  int case_e[MAX_CASES];
+  int case_e_max[MAX_CASES];
+  int case_shift[MAX_CASES];
+  logic [ADDR_W-1:0] case_addr[MAX_CASES];
+  int case_fill_end[MAX_CASES];
+  logic [ADDR_W-1:0] case_err_low[MAX_CASES];
+  logic [ADDR_W-1:0] case_err_high[MAX_CASES];
+  int case_abort[MAX_CASES];
+  int case_check_stage[MAX_CASES];
+  int case_throughput[MAX_CASES];
+  int case_err[MAX_CASES];
+  int case_stream_base[MAX_CASES];
+  int case_stream_beats[MAX_CASES];
+  int case_stage_base[MAX_CASES];
+  bit case_done[MAX_CASES];
+
+  logic [LLRS_PER_CYCLE*CH_W-1:0] stream_data[$];
+  int stream_count[$];
+  logic [LLRS_PER_CYCLE*APP_W-1:0] stage_data[$];
+  logic [DATA_W-1:0] memory[logic [ADDR_W-6:0]];
+
+  string case_dir;
+
+  task automatic fail(input string reason);
+    $display("FAIL: %s (cycle %0d)", reason, cycle);
+    $error("FAIL");
+    $finish;
+  endtask
+
+  task automatic read_cases();
+    int fd;
+    int code;
+    int lines;
+    string tag;
+    string path;
+    int id;
+    logic [ADDR_W-6:0] line;
+    logic [DATA_W-1:0] data;
+    int count;
+    logic [LLRS_PER_CYCLE*CH_W-1:0] beat;
+    logic [LLRS_PER_CYCLE*APP_W-1:0] word;
+    case_count = 0;
+    forever begin
+      path = $sformatf("%s/case_%03d.txt", case_dir, case_count);
+      fd   = $fopen(path, "r");
+      if (fd == 0) break;
+      if (case_count == MAX_CASES) fail("too many cases");
+      id = case_count;
+      case_stream_base[id] = stream_data.size();
+      case_stage_base[id] = stage_data.size();
+      case_stream_beats[id] = 0;
+      code = $fscanf(fd, "%s", tag);
+      if (code != 1 || tag != "P") fail($sformatf("%s: no parameter line", path));
+      code = $fscanf(
+          fd,
+          "%d %d %d %d %d %d %d %d %d %d %d %h %d %h %h %d %d %d %d %d",
+          id,
+          case_bg2[id],
+          case_zc[id],
+          case_kp[id],
+          case_filler[id],
+          case_ncb[id],
+          case_rv[id],
+          case_qm[id],
+          case_e[id],
+          case_e_max[id],
+          case_shift[id],
+          case_addr[id],
+          case_fill_end[id],
+          case_err_low[id],
+          case_err_high[id],
+          case_abort[id],
+          case_check_stage[id],
+          case_throughput[id],
+          case_err[id],
+          lines
+      );
+      if (code != 20 || id != case_count) fail($sformatf("%s: bad parameter line", path));
+      forever begin
+        code = $fscanf(fd, "%s", tag);
+        if (code != 1) break;
+        if (tag == "M") begin
+          code = $fscanf(fd, "%h %h", line, data);
+          if (code != 2) fail($sformatf("%s: bad memory line", path));
+          memory[line] = data;
+        end else if (tag == "S") begin
+          code = $fscanf(fd, "%d %h", count, beat);
+          if (code != 2) fail($sformatf("%s: bad stream line", path));
+          stream_data.push_back(beat);
+          stream_count.push_back(count);
+          case_stream_beats[id]++;
+        end else if (tag == "W") begin
+          code = $fscanf(fd, "%h", word);
+          if (code != 1) fail($sformatf("%s: bad stage line", path));
+          stage_data.push_back(word);
+        end else begin
+          fail($sformatf("%s: unknown tag %s", path, tag));
+        end
+      end
+      $fclose(fd);
+      if (case_stream_beats[id] != (case_e[id] + 31) / 32) fail($sformatf("%s: stream length", path));
+      if (case_check_stage[id] != 0 && stage_data.size() - case_stage_base[id] != (case_ncb[id] + 31) / 32) fail($sformatf("%s: stage length", path));
+      case_done[id] = 1'b0;
+      case_count++;
+    end
+    if (case_count == 0) fail("no cases found");
+    $display("%0d cases read", case_count);
+  endtask
+
+  function automatic cb_t case_cb(input int id);
+    cb_t cb;
+    cb = '0;
+    cb.tag = TAG_W'(id * 7 + 3);
+    cb.ue = UE_W'(id * 5 + 1);
+    cb.cb = C_W'(id);
+    cb.bg2 = case_bg2[id][0];
+    cb.zc = ZC_W'(case_zc[id]);
+    cb.kp = K_W'(case_kp[id]);
+    cb.filler = K_W'(case_filler[id]);
+    cb.ncb = NCB_W'(case_ncb[id]);
+    cb.rv = 2'(case_rv[id]);
+    cb.qm = 4'(case_qm[id]);
+    cb.layers = 3'd1;
+    cb.c = C_W'(1);
+    cb.e = E_W'(case_e[id]);
+    cb.e_max = E_W'(case_e_max[id]);
+    cb.llr_addr = case_addr[id];
+    cb.sb_addr = ADDR_W'(id) << 12;
+    cb.iter_cap = ITER_W'(8);
+    cb.scale = SCALE_W'(case_shift[id]);
+    return cb;
+  endfunction
+
+  // Run state
+  int next_case;
+  bit buffer_busy[STAGE_BUFFERS];
+  int buffer_case[STAGE_BUFFERS];
+  int ar_cases[$];
+  int llr_cases[$];
+  int staged_cases[$];
+  int done_count;
+  longint last_progress;
+  bit fast_memory;
+  longint fast_start;
+  bit reset_done;
+  bit restart;
+  int restart_case;
+
+  // Throughput record
+  longint stream_cycles;
+  longint stream_beats;
+  longint memory_beats;
+  longint cb_first_cycle;
+  longint dispatch_cycle[MAX_CASES];
+  longint phase1_cycles;
+  int phase1_blocks;
+
+  // Dispatch, one case at a time in order, into alternating buffers
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      // Held through a reset, so the first cycle after it carries a request
+      if (dispatch.valid && dispatch.ready) fail("dispatch accepted in reset");
+      dispatch.err <= ERR_NONE;
+      dispatch.ctx <= '0;
+      if (restart) begin
+        next_case <= restart_case;
+        dispatch.valid <= 1'b1;
+        dispatch.buffer <= 1'(restart_case % 2);
+        dispatch.cb <= case_cb(restart_case);
+      end else begin
+        dispatch.valid <= 1'b0;
+      end
+    end else if (dispatch.valid && dispatch.ready) begin
+      buffer_busy[dispatch.buffer] <= 1'b1;
+      buffer_case[dispatch.buffer] <= next_case;
+      ar_cases.push_back(next_case);
+      llr_cases.push_back(next_case);
+      staged_cases.push_back(next_case);
+      dispatch_cycle[next_case] <= cycle;
+      if (case_throughput[next_case] != 0 && !fast_memory) begin
+        fast_memory <= 1'b1;
+        fast_start  <= cycle;
+      end
+      next_case <= next_case + 1;
+      dispatch.valid <= 1'b0;
+    end else if (!dispatch.valid && next_case < case_count && !buffer_busy[next_case%2] && $urandom_range(0, 3) != 0) begin
+      dispatch.valid <= 1'b1;
+      dispatch.buffer <= 1'(next_case % 2);
+      dispatch.cb <= case_cb(next_case);
+      dispatch.err <= ERR_NONE;
+      dispatch.ctx <= '0;
+    end
+  end
+
+  // Deadline stops, a one-cycle pulse at a fixed delay after dispatch
+  always @(posedge clk) begin
+    for (int b = 0; b < STAGE_BUFFERS; b++) begin
+      ctl.abort_stage[b] <= 1'b0;
+      if (rst_n && buffer_busy[b] && case_abort[buffer_case[b]] != 0 && cycle == dispatch_cycle[buffer_case[b]] + longint'(case_abort[buffer_case[b]]))
+        ctl.abort_stage[b] <= 1'b1;
+    end
+  end
+
+  // Memory: AR checks and bursts in order with random latency
+  typedef struct {
+    logic [ADDR_W-1:0] addr;
+    int beats;
+    longint due;
+  } burst_t;
+  burst_t bursts[$];
+  int burst_beat;
+  logic [ADDR_W-6:0] ar_next_line;
+  bit ar_open;
+
+  function automatic logic [ADDR_W-6:0] first_line(input int id);
+    return case_addr[id][ADDR_W-1:5];
+  endfunction
+
+  function automatic logic [ADDR_W-6:0] last_line(input int id);
+    logic [ADDR_W-1:0] last_byte;
+    last_byte = case_addr[id] + ADDR_W'(case_e[id] - 1);
+    return last_byte[ADDR_W-1:5];
+  endfunction
+
+  always @(posedge clk) begin
+    rd.ar_ready <= fast_memory || ($urandom_range(0, 3) != 0);
+    if (rst_n && rd.ar_valid && rd.ar_ready) begin
+      burst_t burst;
+      logic [ADDR_W-6:0] line;
+      line = rd.ar_addr[ADDR_W-1:5];
+      if (rd.ar_addr[4:0] != '0) fail("unaligned AR");
+      if (int'(rd.ar_len) >= BURST_MAX) fail("burst over 16 beats");
+      if (int'(rd.ar_addr[11:0]) + (int'(rd.ar_len) + 1) * BEAT_BYTES > 4096) fail($sformatf("burst at %h crosses 4 KB", rd.ar_addr));
+      if (bursts.size() >= QUOTA_RD_LLR) fail("more than 16 bursts outstanding");
+      if (!ar_open || line != ar_next_line) begin
+        // Start of the next code block's reads
+        while (ar_cases.size() > 0 && line != first_line(ar_cases[0])) void'(ar_cases.pop_front());
+        if (ar_cases.size() == 0) fail($sformatf("AR at %h belongs to no code block", rd.ar_addr));
+        ar_open = 1'b1;
+      end
+      if (line + (ADDR_W - 5)'(rd.ar_len) > last_line(ar_cases[0])) fail("AR past the code block");
+      ar_next_line = line + (ADDR_W - 5)'(rd.ar_len) + 1'b1;
+      if (ar_next_line > last_line(ar_cases[0])) begin
+        void'(ar_cases.pop_front());
+        ar_open = 1'b0;
+      end
+      burst.addr  = rd.ar_addr;
+      burst.beats = int'(rd.ar_len) + 1;
+      // The throughput cases use the full 600 ns on every burst, so the memory
+      // can return a beat every cycle; the others get random latency.
+      burst.due   = cycle + (fast_memory ? longint'(LATENCY_MAX) : longint'($urandom_range(1, LATENCY_MAX)));
+      bursts.push_back(burst);
+    end
+  end
+
+  always @(posedge clk) begin
+    rd.r_valid <= 1'b0;
+    rd.r_last  <= 1'b0;
+    rd.r_err   <= 1'b0;
+    if (rst_n && bursts.size() > 0 && bursts[0].due <= cycle && (fast_memory || $urandom_range(0, 7) != 0)) begin
+      logic [ADDR_W-6:0] line;
+      line = bursts[0].addr[ADDR_W-1:5] + (ADDR_W - 5)'(burst_beat);
+      rd.r_valid <= 1'b1;
+      rd.r_data  <= memory.exists(line) ? memory[line] : {8{$urandom()}};
+      rd.r_err   <= 1'b0;
+      for (int i = 0; i < case_count; i++) begin
+        if (line >= case_err_low[i][ADDR_W-6:0] && line < case_err_high[i][ADDR_W-6:0]) rd.r_err <= 1'b1;
+      end
+      if (fast_memory) memory_beats <= memory_beats + 1;
+      if (burst_beat + 1 == bursts[0].beats) begin
+        rd.r_last  <= 1'b1;
+        burst_beat <= 0;
+        void'(bursts.pop_front());
+      end else begin
+        burst_beat <= burst_beat + 1;
+      end
+    end
+  end
+
+  // LLR stream against the expected scaled values
+  int llr_beat;
+  always @(posedge clk) begin
+    if (rst_n && llr.valid && llr.ready) begin
+      int id;
+      int index;
+      if (llr_cases.size() == 0) fail("LLR beat without a code block");
+      id = llr_cases[0];
+      last_progress <= cycle;
+      if (llr.cb !== case_cb(id) || llr.buffer != 1'(id % 2)) fail($sformatf("case %0d: beat carries another code block", id));
+      if (llr.first != (llr_beat == 0)) fail($sformatf("case %0d: first flag on beat %0d", id, llr_beat));
+      if (case_throughput[id] != 0) begin
+        if (llr_beat == 0) cb_first_cycle = cycle;
+        stream_beats++;
+        if (llr.last) stream_cycles += cycle - cb_first_cycle + 1;
+      end
+      if (case_abort[id] != 0 && llr.count == '0) begin
+        if (!llr.last || !llr.err) fail($sformatf("case %0d: empty beat that does not end an aborted stream", id));
+        void'(llr_cases.pop_front());
+        llr_beat = 0;
+      end else begin
+        index = case_stream_base[id] + llr_beat;
+        if (llr_beat >= case_stream_beats[id]) fail($sformatf("case %0d: too many beats", id));
+        if (int'(llr.count) != stream_count[index])
+          fail($sformatf("case %0d beat %0d: count %0d, expected %0d", id, llr_beat, llr.count, stream_count[index]));
+        for (int j = 0; j < stream_count[index]; j++) begin
+          if (llr.llr[j] !== stream_data[index][j*CH_W+:CH_W])
+            fail($sformatf(
+                 "case %0d beat %0d LLR %0d: %0d, expected %0d", id, llr_beat, j, $signed(llr.llr[j]), $signed(stream_data[index][j*CH_W+:CH_W])));
+        end
+        if (llr.last != (llr_beat + 1 == case_stream_beats[id])) fail($sformatf("case %0d: last flag on beat %0d", id, llr_beat));
+        if (llr.last && llr.err != (case_err[id] == int'(ERR_LLR_READ))) fail($sformatf("case %0d: err %0d on the last beat", id, llr.err));
+        if (!llr.last && llr.err) fail($sformatf("case %0d: err before the last beat", id));
+        if (llr.last) begin
+          void'(llr_cases.pop_front());
+          llr_beat = 0;
+        end else begin
+          llr_beat++;
+        end
+      end
+    end
+  end
+
+  // Staged reports
+  int readback_cases[$];
+  always @(posedge clk) begin
+    staged.ready <= ($urandom_range(0, 7) != 0);
+    if (rst_n && staged.valid && staged.ready) begin
+      int  id;
+      cb_t expected;
+      if (staged_cases.size() == 0) fail("staged report without a code block");
+      id = staged_cases.pop_front();
+      last_progress <= cycle;
+      expected = case_cb(id);
+      expected.fill_end = staged.cb.fill_end;
+      if (staged.cb !== expected) fail($sformatf("case %0d: staged report carries another code block", id));
+      if (staged.buffer != 1'(id % 2)) fail($sformatf("case %0d: staged buffer %0d", id, staged.buffer));
+      if (int'(staged.err) != case_err[id]) fail($sformatf("case %0d: staged err %h, expected %h", id, staged.err, case_err[id]));
+      if (case_abort[id] == 0 && int'(staged.cb.fill_end) != case_fill_end[id])
+        fail($sformatf("case %0d: fill end %0d, expected %0d", id, staged.cb.fill_end, case_fill_end[id]));
+      if (case_throughput[id] != 0) begin
+        phase1_cycles += cycle - dispatch_cycle[id];
+        phase1_blocks++;
+      end
+      if (case_check_stage[id] != 0) readback_cases.push_back(id);
+      else finish_case(id);
+    end
+  end
+
+  task automatic finish_case(input int id);
+    buffer_busy[id%2] = 1'b0;
+    if (!case_done[id]) done_count++;
+    case_done[id] = 1'b1;
+  endtask
+
+  // Phase 2 stand-in: read the whole buffer back through the stage port
+  int read_case;
+  int read_word;
+  int read_words;
+  bit reading;
+  int pipe_word  [3];
+  bit pipe_valid [3];
+  always @(posedge clk) begin
+    stage.rd_en <= 1'b0;
+    if (!rst_n) begin
+      reading = 1'b0;
+      for (int i = 0; i < 3; i++) pipe_valid[i] = 1'b0;
+    end else begin
+      // Data of a request in cycle c is there in cycle c + 2
+      if (pipe_valid[2]) begin
+        logic [LLRS_PER_CYCLE*APP_W-1:0] expected;
+        expected = (pipe_word[2] * 32 < case_ncb[read_case]) ? stage_data[case_stage_base[read_case]+pipe_word[2]] : '0;
+        if (stage.data !== expected) begin
+          for (int j = 0; j < LLRS_PER_CYCLE; j++) begin
+            if (stage.data[j] !== expected[j*APP_W+:APP_W])
+              fail($sformatf(
+                   "case %0d: staged position %0d is %0d, expected %0d",
+                   read_case,
+                   pipe_word[2] * 32 + j,
+                   $signed(
+                       stage.data[j]
+                   ),
+                   $signed(
+                       expected[j*APP_W+:APP_W]
+                   )
+                   ));
+          end
+        end
+        if (pipe_word[2] + 1 == read_words) begin
+          reading = 1'b0;
+          last_progress <= cycle;
+          finish_case(read_case);
+        end
+      end
+      pipe_valid[2] = pipe_valid[1];
+      pipe_word[2]  = pipe_word[1];
+      pipe_valid[1] = pipe_valid[0];
+      pipe_word[1]  = pipe_word[0];
+      pipe_valid[0] = 1'b0;
+
+      if (!reading && readback_cases.size() > 0) begin
+        read_case  = readback_cases.pop_front();
+        read_word  = 0;
+        read_words = (case_ncb[read_case] + 31) / 32;
+        if (read_words < STAGE_WORDS) read_words++;
+        reading = 1'b1;
+      end else if (reading && read_word < read_words && $urandom_range(0, 7) != 0) begin
+        stage.rd_en  <= 1'b1;
+        stage.buffer <= 1'(read_case % 2);
+        stage.addr   <= $clog2(STAGE_WORDS)'(read_word);
+        pipe_valid[0] = 1'b1;
+        pipe_word[0]  = read_word;
+        read_word++;
+      end
+    end
+  end
+
+  // Reset in mid-traffic: everything in flight is dropped and run again
+  task automatic mid_reset();
+    int earliest;
+    $display("reset in mid-traffic at cycle %0d", cycle);
+    earliest = next_case;
+    for (int i = 0; i < case_count; i++) begin
+      if (!case_done[i] && i < earliest) earliest = i;
+    end
+    restart_case = earliest;
+    restart = 1'b1;
+    rst_n <= 1'b0;
+    repeat (6) begin
+      @(posedge clk);
+      if (rd.ar_valid || llr.valid || staged.valid || dispatch.ready || llr.ready) fail("a port is active in reset");
+    end
+    bursts.delete();
+    burst_beat = 0;
+    ar_cases.delete();
+    ar_open = 1'b0;
+    llr_cases.delete();
+    llr_beat = 0;
+    staged_cases.delete();
+    readback_cases.delete();
+    buffer_busy[0] = 1'b0;
+    buffer_busy[1] = 1'b0;
+    rst_n <= 1'b1;
+  endtask
+
+  // Sequence, watchdog and summary
+  initial begin
+    if (!$value$plusargs("cases=%s", case_dir)) case_dir = ".";
+    rst_n = 1'b0;
+    cycle = 0;
+    next_case = 0;
+    done_count = 0;
+    fast_memory = 1'b0;
+    reset_done = 1'b0;
+    stream_cycles = 0;
+    stream_beats = 0;
+    memory_beats = 0;
+    phase1_cycles = 0;
+    phase1_blocks = 0;
+    burst_beat = 0;
+    ar_open = 1'b0;
+    llr_beat = 0;
+    reading = 1'b0;
+    buffer_busy[0] = 1'b0;
+    buffer_busy[1] = 1'b0;
+    restart = 1'b0;
+    restart_case = 0;
+    ctl.abort_stage[0] = 1'b0;
+    ctl.abort_stage[1] = 1'b0;
+    staged.ready = 1'b0;
+    stage.rd_en = 1'b0;
+    stage.buffer = 1'b0;
+    stage.addr = '0;
+    rd.ar_ready = 1'b0;
+    rd.r_valid = 1'b0;
+    rd.r_last = 1'b0;
+    rd.r_err = 1'b0;
+    rd.r_data = '0;
+    read_cases();
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    last_progress = 0;
+    forever begin
+      @(posedge clk);
+      if (!reset_done && next_case > RESET_CASE && llr_cases.size() > 0 && llr_beat > 3) begin
+        reset_done = 1'b1;
+        mid_reset();
+      end
+      if (done_count == case_count) break;
+      if (cycle > longint'(WATCHDOG_CYCLES)) fail("watchdog: the run did not finish");
+      if (cycle - last_progress > longint'(STALL_CYCLES)) fail($sformatf("watchdog: no progress, %0d of %0d cases done", done_count, case_count));
+    end
+    if (!reset_done) fail("the mid-traffic reset never ran");
+    if (stream_cycles == 0 || phase1_blocks == 0) fail("no throughput case ran");
+    $display("phase 1 streaming at 600 ns latency: %0d beats in %0d cycles, %0.3f beats a cycle (32 LLRs a beat)", stream_beats, stream_cycles,
+             real'(stream_beats) / real'(stream_cycles));
+    $display("phase 1 from dispatch to staged: %0.1f cycles a code block over %0d blocks of E near 9400",
+             real'(phase1_cycles) / real'(phase1_blocks), phase1_blocks);
+    $display("memory while the throughput cases ran: %0d beats in %0d cycles, %0.3f beats a cycle", memory_beats, cycle - fast_start,
+             real'(memory_beats) / real'(cycle - fast_start));
+    $display("PASS: %0d load-path cases", case_count);
+    $finish;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (done_count == case_count && case_count != 0) last_progress <= cycle;
+  end
+
+endmodule

@@ -1,0 +1,310 @@
+// LLR fetch of one code block at a time, scaled and saturated to 6 bits.
+// We read the code block's E bytes in bursts that stay inside 4 KB pages, with
+// return-buffer space reserved for every beat before its AR goes out, so the
+// read data is always taken at once. The output side strips the unaligned head,
+// shifts each LLR by the UE's scale with rounding and sends 32 LLRs a beat,
+// while the request side already fetches the next code block.
+module ly_llrin
+  import ly_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    ly_cb_if.dst dispatch,
+    ly_rd_if.req rd,
+    ly_llr_if.src llr,
+    ly_ctl_if.load ctl
+);
+
+  localparam int unsigned RBUF_DEPTH = QUOTA_RD_LLR * BURST_MAX;
+  localparam int unsigned CREDIT_W = $clog2(RBUF_DEPTH + 1);
+  localparam int unsigned OUTSTANDING_W = $clog2(QUOTA_RD_LLR + 1);
+  localparam int unsigned BEATS_W = 12;
+  localparam int unsigned OFFSET_W = $clog2(BEAT_BYTES);
+  localparam int unsigned PAGE_BEATS = 4096 / BEAT_BYTES;
+  localparam int unsigned PAGE_W = $clog2(PAGE_BEATS);
+  localparam int unsigned BURST_W = $clog2(BURST_MAX + 1);
+  localparam int unsigned ENTRIES = STAGE_BUFFERS;
+  localparam int unsigned RBUF_W = DATA_W + 1;
+  localparam int unsigned COUNT_W = $clog2(LLRS_PER_CYCLE + 1);
+
+  // Code blocks between dispatch and their last beat
+  logic [ENTRIES-1:0] entry_valid;
+  cb_t entry_cb[ENTRIES];
+  logic [ENTRIES-1:0] entry_buffer;
+  logic [BEATS_W-1:0] entry_issued[ENTRIES];
+  logic [ENTRIES-1:0] entry_req_done;
+  logic [ENTRIES-1:0] entry_aborted;
+  logic alloc_index;
+  logic req_index;
+  logic out_index;
+
+  // Request side
+  logic req_busy;
+  logic [ADDR_W-1:0] req_addr;
+  logic [BEATS_W-1:0] req_left;
+  logic [OUTSTANDING_W-1:0] outstanding;
+  logic [CREDIT_W-1:0] credit;
+  logic ar_pending;
+  logic [ADDR_W-1:0] ar_addr_q;
+  logic [LEN_W-1:0] ar_len_q;
+  logic [BURST_W-1:0] burst_beats;
+  logic [PAGE_W:0] page_left;
+  logic req_abort;
+  logic issue;
+  logic [OFFSET_W+E_W:0] span;
+  logic [BEATS_W-1:0] beats_total;
+  logic accept;
+
+  // Output side
+  logic head_started;
+  logic [BEATS_W-1:0] head_received;
+  logic [E_W-1:0] out_left;
+  logic first_sent;
+  logic err_seen;
+  logic have_prev;
+  logic [DATA_W-1:0] prev_data;
+  logic rbuf_valid;
+  logic rbuf_pop;
+  logic [RBUF_W-1:0] rbuf_head;
+  logic [DATA_W-1:0] in_data;
+  logic in_err;
+  logic head_aborted;
+  logic [OFFSET_W-1:0] offset;
+  logic need_next;
+  logic out_free;
+  logic emit;
+  logic emit_tail;
+  logic drain_done;
+  logic [COUNT_W-1:0] emit_count;
+  logic emit_last;
+  logic [LLRS_PER_CYCLE-1:0][LLR_IN_W-1:0] aligned;
+  logic [LLRS_PER_CYCLE-1:0][CH_W-1:0] scaled;
+  logic out_valid;
+
+  function automatic logic [CH_W-1:0] scale_llr(input logic [LLR_IN_W-1:0] x, input logic [SCALE_W-1:0] shift);
+    logic signed [LLR_IN_W:0] value;
+    logic signed [LLR_IN_W:0] rounded;
+    value = signed'({x[LLR_IN_W-1], x});
+    if (shift == '0) rounded = value;
+    else rounded = (value + (LLR_IN_W + 1)'(1 << (shift - 1'b1))) >>> shift;
+    if (rounded > (LLR_IN_W + 1)'(CH_MAX)) rounded = (LLR_IN_W + 1)'(CH_MAX);
+    else if (rounded < -(LLR_IN_W + 1)'(CH_MAX)) rounded = -(LLR_IN_W + 1)'(CH_MAX);
+    return rounded[CH_W-1:0];
+  endfunction
+
+  // Dispatch
+  assign accept = dispatch.valid && dispatch.ready;
+  assign dispatch.ready = rst_n && !req_busy && !entry_valid[alloc_index];
+  assign span = (OFFSET_W + E_W + 1)'(dispatch.cb.llr_addr[OFFSET_W-1:0]) + (OFFSET_W + E_W + 1)'(dispatch.cb.e) - 1'b1;
+  assign beats_total = BEATS_W'(span >> OFFSET_W) + 1'b1;
+
+  // Burst size: quota of 16 beats, the code block's rest, the 4 KB page
+  assign page_left = (PAGE_W + 1)'(PAGE_BEATS) - (PAGE_W + 1)'(req_addr[OFFSET_W+:PAGE_W]);
+  always_comb begin
+    burst_beats = BURST_W'(BURST_MAX);
+    if (req_left < BEATS_W'(burst_beats)) burst_beats = BURST_W'(req_left);
+    if ((PAGE_W + 1)'(burst_beats) > page_left) burst_beats = BURST_W'(page_left);
+  end
+
+  assign req_abort = req_busy && (ctl.abort_stage[entry_buffer[req_index]] || entry_aborted[req_index]);
+  assign issue = req_busy && !req_abort && !ar_pending && (outstanding < OUTSTANDING_W'(QUOTA_RD_LLR)) && (credit >= CREDIT_W'(burst_beats));
+
+  assign rd.ar_valid = rst_n && ar_pending;
+  assign rd.ar_addr = ar_addr_q;
+  assign rd.ar_len = ar_len_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_busy <= 1'b0;
+      req_addr <= '0;
+      req_left <= '0;
+      req_index <= 1'b0;
+      alloc_index <= 1'b0;
+      ar_pending <= 1'b0;
+      ar_addr_q <= '0;
+      ar_len_q <= '0;
+    end else begin
+      if (rd.ar_valid && rd.ar_ready) ar_pending <= 1'b0;
+
+      if (accept) begin
+        req_busy <= 1'b1;
+        req_addr <= {dispatch.cb.llr_addr[ADDR_W-1:OFFSET_W], OFFSET_W'(0)};
+        req_left <= beats_total;
+        req_index <= alloc_index;
+        alloc_index <= !alloc_index;
+      end else if (req_abort) begin
+        req_busy <= 1'b0;
+      end else if (issue) begin
+        ar_pending <= 1'b1;
+        ar_addr_q  <= req_addr;
+        ar_len_q   <= LEN_W'(burst_beats - 1'b1);
+        req_addr   <= req_addr + (ADDR_W'(burst_beats) << OFFSET_W);
+        req_left   <= req_left - BEATS_W'(burst_beats);
+        if (req_left == BEATS_W'(burst_beats)) req_busy <= 1'b0;
+      end
+    end
+  end
+
+  // Bursts in flight and reserved return-buffer beats
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+      credit <= CREDIT_W'(RBUF_DEPTH);
+    end else begin
+      outstanding <= outstanding + OUTSTANDING_W'(issue) - OUTSTANDING_W'(rd.r_valid && rd.r_last);
+      credit <= credit - (issue ? CREDIT_W'(burst_beats) : '0) + CREDIT_W'(rbuf_pop);
+    end
+  end
+
+  // Read data, taken every cycle
+  ly_llrin_rbuf #(
+      .WIDTH(RBUF_W),
+      .DEPTH(RBUF_DEPTH)
+  ) u_rbuf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(rd.r_valid),
+      .in_data({rd.r_err, rd.r_data}),
+      .out_valid(rbuf_valid),
+      .out_ready(rbuf_pop),
+      .out_data(rbuf_head)
+  );
+
+  // Errored beats carry no LLRs
+  assign in_err  = rbuf_head[DATA_W];
+  assign in_data = in_err ? '0 : rbuf_head[DATA_W-1:0];
+
+  // Entry table
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entry_valid <= '0;
+      entry_buffer <= '0;
+      entry_req_done <= '0;
+      entry_aborted <= '0;
+      for (int i = 0; i < ENTRIES; i++) begin
+        entry_cb[i] <= '0;
+        entry_issued[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < ENTRIES; i++) begin
+        if (entry_valid[i] && ctl.abort_stage[entry_buffer[i]]) entry_aborted[i] <= 1'b1;
+      end
+
+      if (issue) entry_issued[req_index] <= entry_issued[req_index] + BEATS_W'(burst_beats);
+      if (req_abort || (issue && req_left == BEATS_W'(burst_beats))) entry_req_done[req_index] <= 1'b1;
+
+      if (emit_last) entry_valid[out_index] <= 1'b0;
+
+      if (accept) begin
+        entry_valid[alloc_index] <= 1'b1;
+        entry_cb[alloc_index] <= dispatch.cb;
+        entry_buffer[alloc_index] <= dispatch.buffer;
+        entry_issued[alloc_index] <= '0;
+        entry_req_done[alloc_index] <= 1'b0;
+        entry_aborted[alloc_index] <= ctl.abort_stage[dispatch.buffer];
+      end
+    end
+  end
+
+  // Output side: aligned beats of the head entry
+  assign head_aborted = entry_aborted[out_index];
+  assign offset = entry_cb[out_index].llr_addr[OFFSET_W-1:0];
+  assign need_next = (offset != '0) && (out_left > E_W'(BEAT_BYTES - offset));
+  assign out_free = !out_valid || llr.ready;
+  assign drain_done = entry_req_done[out_index] && (head_received == entry_issued[out_index]);
+  assign emit = head_started && !head_aborted && have_prev && (!need_next || rbuf_valid) && out_free;
+  assign emit_tail = head_started && head_aborted && drain_done && out_free;
+  assign emit_count = (out_left > E_W'(LLRS_PER_CYCLE)) ? COUNT_W'(LLRS_PER_CYCLE) : COUNT_W'(out_left);
+  assign emit_last = emit_tail || (emit && out_left <= E_W'(LLRS_PER_CYCLE));
+
+  always_comb begin
+    rbuf_pop = 1'b0;
+    if (head_started && rbuf_valid) begin
+      if (head_aborted) rbuf_pop = (head_received != entry_issued[out_index]);
+      else if (emit) rbuf_pop = need_next || (out_left > E_W'(LLRS_PER_CYCLE));
+      else rbuf_pop = !have_prev;
+    end
+  end
+
+  // Funnel shift across the previous and the incoming beat
+  assign aligned = DATA_W'({in_data, prev_data} >> {offset, 3'b000});
+
+  always_comb begin
+    for (int j = 0; j < LLRS_PER_CYCLE; j++) scaled[j] = scale_llr(aligned[j], entry_cb[out_index].scale);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_index <= 1'b0;
+      head_started <= 1'b0;
+      head_received <= '0;
+      out_left <= '0;
+      first_sent <= 1'b0;
+      err_seen <= 1'b0;
+      have_prev <= 1'b0;
+      prev_data <= '0;
+    end else begin
+      if (!head_started) begin
+        if (entry_valid[out_index]) begin
+          head_started <= 1'b1;
+          head_received <= '0;
+          out_left <= entry_cb[out_index].e;
+          first_sent <= 1'b0;
+          err_seen <= 1'b0;
+          have_prev <= 1'b0;
+        end
+      end else begin
+        if (rbuf_pop) begin
+          head_received <= head_received + 1'b1;
+          err_seen <= err_seen || in_err;
+        end
+
+        if (head_aborted) begin
+          have_prev <= 1'b0;
+        end else if (emit) begin
+          out_left   <= out_left - E_W'(emit_count);
+          first_sent <= 1'b1;
+          have_prev  <= rbuf_pop;
+          if (rbuf_pop) prev_data <= in_data;
+        end else if (rbuf_pop) begin
+          have_prev <= 1'b1;
+          prev_data <= in_data;
+        end
+
+        if (emit_last) begin
+          head_started <= 1'b0;
+          out_index <= !out_index;
+        end
+      end
+    end
+  end
+
+  // Output register, quiet while in reset
+  assign llr.valid = rst_n && out_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+      llr.first <= 1'b0;
+      llr.last <= 1'b0;
+      llr.cb <= '0;
+      llr.buffer <= 1'b0;
+      llr.llr <= '0;
+      llr.count <= '0;
+      llr.err <= 1'b0;
+    end else begin
+      if (out_valid && llr.ready) out_valid <= 1'b0;
+      if (emit || emit_tail) begin
+        out_valid <= 1'b1;
+        llr.first <= !first_sent;
+        llr.last <= emit_last;
+        llr.cb <= entry_cb[out_index];
+        llr.buffer <= entry_buffer[out_index];
+        llr.llr <= emit_tail ? '0 : scaled;
+        llr.count <= emit_tail ? '0 : emit_count;
+        llr.err <= emit_tail || (emit_last && (err_seen || (rbuf_pop && in_err)));
+      end
+    end
+  end
+
+endmodule

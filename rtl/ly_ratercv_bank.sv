@@ -1,0 +1,216 @@
+// Half of both staging buffers (the even or the odd words) with its
+// read-modify-write pipeline. Each sub-stream has its own small queue, and we
+// take the oldest head (then the lowest sub-stream) each cycle, so the adds to
+// one word keep the order of the steps that closed them. The two results in
+// flight are forwarded to the add, so back-to-back words on one address count.
+module ly_ratercv_bank
+  import ly_pkg::*;
+#(
+    parameter int unsigned STREAMS = 8,
+    parameter int unsigned ROWS = 408,
+    parameter int unsigned STAMP_W = 6
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Words from the sub-streams
+    input logic [STREAMS-1:0] push_valid,
+    input logic [$clog2(ROWS)-1:0] push_row[STREAMS],
+    input logic [STREAMS-1:0][LLRS_PER_CYCLE-1:0][CH_W-1:0] push_data,
+    input logic push_buffer,
+    input logic [STAMP_W-1:0] stamp,
+    output logic [STREAMS-1:0] full,
+
+    // Valid bits of one buffer cleared at the start of a code block
+    input logic clear,
+    input logic clear_buffer,
+
+    // Stage read port, data one cycle after the request
+    input logic read_en,
+    input logic read_buffer,
+    input logic [$clog2(ROWS)-1:0] read_row,
+    output logic [LLRS_PER_CYCLE-1:0][APP_W-1:0] read_data,
+
+    // Write of a word to a buffer, for the code block's drain count
+    output logic commit_valid,
+    output logic commit_buffer
+);
+
+  localparam int unsigned BANK_ROW_W = $clog2(ROWS);
+  localparam int unsigned WORD_BITS = LLRS_PER_CYCLE * CH_W;
+  localparam int unsigned ENTRY_W = 1 + BANK_ROW_W + STAMP_W + WORD_BITS;
+  localparam int unsigned QUEUE_DEPTH = 2;
+  localparam int unsigned LEVEL_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned STREAM_W = $clog2(STREAMS);
+
+  logic [STREAMS-1:0] queue_ready;
+  logic [STREAMS-1:0] queue_valid;
+  logic [STREAMS-1:0] queue_pop;
+  logic [ENTRY_W-1:0] queue_head[STREAMS];
+  // Level is only watched by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [LEVEL_W-1:0] queue_level[STREAMS];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic pick_valid;
+  logic [STREAM_W-1:0] pick;
+  logic [STAMP_W-1:0] pick_age;
+  logic pick_buffer;
+  logic [BANK_ROW_W-1:0] pick_row;
+
+  logic [STAGE_BUFFERS-1:0][ROWS-1:0] word_valid;
+  logic [STAGE_BUFFERS-1:0] ram_read;
+  logic [BANK_ROW_W-1:0] ram_read_row[STAGE_BUFFERS];
+  logic [LLRS_PER_CYCLE*APP_W-1:0] ram_data[STAGE_BUFFERS];
+  logic [STAGE_BUFFERS-1:0] ram_write;
+
+  // Read-modify-write stages: add, write, and the word written last cycle
+  logic add_valid;
+  logic add_buffer;
+  logic [BANK_ROW_W-1:0] add_row;
+  logic [LLRS_PER_CYCLE-1:0][CH_W-1:0] add_llr;
+  logic [LLRS_PER_CYCLE-1:0][APP_W-1:0] add_old;
+  logic [LLRS_PER_CYCLE-1:0][APP_W-1:0] add_sum;
+  logic write_valid;
+  logic write_buffer;
+  logic [BANK_ROW_W-1:0] write_row;
+  logic [LLRS_PER_CYCLE-1:0][APP_W-1:0] write_data;
+  logic late_valid;
+  logic late_buffer;
+  logic [BANK_ROW_W-1:0] late_row;
+  logic [LLRS_PER_CYCLE-1:0][APP_W-1:0] late_data;
+
+  logic stage_buffer;
+  logic stage_word_valid;
+
+  // Per sub-stream queues
+  for (genvar s = 0; s < STREAMS; s++) begin : g_queue
+    ly_fifo #(
+        .WIDTH(ENTRY_W),
+        .DEPTH(QUEUE_DEPTH)
+    ) u_queue (
+        .clk(clk),
+        .rst_n(rst_n),
+        .in_valid(push_valid[s]),
+        .in_ready(queue_ready[s]),
+        .in_data({push_buffer, push_row[s], stamp, push_data[s]}),
+        .out_valid(queue_valid[s]),
+        .out_ready(queue_pop[s]),
+        .out_data(queue_head[s]),
+        .level(queue_level[s])
+    );
+    assign full[s] = !queue_ready[s];
+  end
+
+  // Oldest head first, then the lowest sub-stream
+  always_comb begin
+    logic [STAMP_W-1:0] age;
+    pick_valid = 1'b0;
+    pick = '0;
+    pick_age = '0;
+    for (int s = 0; s < STREAMS; s++) begin
+      age = stamp - queue_head[s][WORD_BITS+:STAMP_W];
+      if (queue_valid[s] && (!pick_valid || age > pick_age)) begin
+        pick_valid = 1'b1;
+        pick = STREAM_W'(s);
+        pick_age = age;
+      end
+    end
+    queue_pop = '0;
+    queue_pop[pick] = pick_valid;
+    pick_buffer = queue_head[pick][ENTRY_W-1];
+    pick_row = queue_head[pick][WORD_BITS+STAMP_W+:BANK_ROW_W];
+  end
+
+  // RAM read ports: the stage port owns the buffer that is in phase 2
+  always_comb begin
+    for (int b = 0; b < STAGE_BUFFERS; b++) begin
+      ram_read[b] = (read_en && read_buffer == b[0]) || (pick_valid && pick_buffer == b[0]);
+      ram_read_row[b] = (read_en && read_buffer == b[0]) ? read_row : pick_row;
+      ram_write[b] = write_valid && write_buffer == b[0];
+    end
+  end
+
+  for (genvar b = 0; b < STAGE_BUFFERS; b++) begin : g_ram
+    ly_ram_1r1w #(
+        .WIDTH(LLRS_PER_CYCLE * APP_W),
+        .DEPTH(ROWS)
+    ) u_ram (
+        .clk(clk),
+        .rd_en(ram_read[b]),
+        .rd_addr(ram_read_row[b]),
+        .rd_data(ram_data[b]),
+        .wr_en(ram_write[b]),
+        .wr_addr(write_row),
+        .wr_data(write_data)
+    );
+  end
+
+  // Old word: forwarded result, RAM data, or zero for an unwritten word
+  always_comb begin
+    if (write_valid && write_buffer == add_buffer && write_row == add_row) add_old = write_data;
+    else if (late_valid && late_buffer == add_buffer && late_row == add_row) add_old = late_data;
+    else if (word_valid[add_buffer][add_row]) add_old = ram_data[add_buffer];
+    else add_old = '0;
+  end
+
+  always_comb begin
+    for (int i = 0; i < LLRS_PER_CYCLE; i++) begin
+      logic signed [APP_W:0] total;
+      total = (APP_W + 1)'(signed'(add_old[i])) + (APP_W + 1)'(signed'(add_llr[i]));
+      if (total > (APP_W + 1)'(APP_MAX)) add_sum[i] = APP_W'(APP_MAX);
+      else if (total < -(APP_W + 1)'(APP_MAX)) add_sum[i] = APP_W'(-APP_MAX);
+      else add_sum[i] = total[APP_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      add_valid   <= 1'b0;
+      write_valid <= 1'b0;
+      late_valid  <= 1'b0;
+    end else begin
+      add_valid   <= pick_valid;
+      write_valid <= add_valid;
+      late_valid  <= write_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    add_buffer <= pick_buffer;
+    add_row <= pick_row;
+    add_llr <= queue_head[pick][WORD_BITS-1:0];
+    write_buffer <= add_buffer;
+    write_row <= add_row;
+    write_data <= add_sum;
+    late_buffer <= write_buffer;
+    late_row <= write_row;
+    late_data <= write_data;
+  end
+
+  // Word valid bits
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      word_valid <= '0;
+    end else begin
+      if (write_valid) word_valid[write_buffer][write_row] <= 1'b1;
+      if (clear) word_valid[clear_buffer] <= '0;
+    end
+  end
+
+  // Stage read: unwritten words read as zero
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_buffer <= 1'b0;
+      stage_word_valid <= 1'b0;
+    end else if (read_en) begin
+      stage_buffer <= read_buffer;
+      stage_word_valid <= (read_row < BANK_ROW_W'(ROWS)) && word_valid[read_buffer][read_row];
+    end
+  end
+  assign read_data = stage_word_valid ? ram_data[stage_buffer] : '0;
+
+  assign commit_valid = write_valid;
+  assign commit_buffer = write_buffer;
+
+endmodule

@@ -1,0 +1,105 @@
+// Assertions for ly_ratercv
+module ly_ratercv_chk
+  import ly_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic streaming,
+    input logic head_valid,
+    input logic head_first,
+    input logic head_last,
+    input logic [$clog2(LLRS_PER_CYCLE+1)-1:0] head_count,
+    input logic active_buffer,
+    input logic load,
+    input logic beat_done,
+    input logic next_buffer,
+    input logic [6:0] in_flight_0,
+    input logic [6:0] in_flight_1,
+    input logic stage_read,
+    input logic stage_buffer,
+    input logic staged_valid,
+    input logic staged_ready,
+    input cb_t staged_cb,
+    input logic staged_buffer,
+    input err_e staged_err,
+    input logic llr_ready,
+    input logic [1:0][7:0] bank_full,
+    input logic [1:0] bank_rmw_read,
+    input logic [1:0] bank_rmw_buffer
+);
+
+  localparam int unsigned COUNT_W = $clog2(LLRS_PER_CYCLE + 1);
+
+  // Beats at the head of the input queue: no first beat once a block has begun
+  logic begun;
+  always_ff @(posedge clk) begin
+    if (!rst_n || load) begun <= 1'b0;
+    else if (beat_done) begun <= 1'b1;
+  end
+  one_block_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n) streaming && begun && head_valid |-> !head_first);
+  full_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid && !head_last |-> head_count == COUNT_W'(LLRS_PER_CYCLE));
+
+  // Staging buffer ownership: a new code block and the stage port find no words in flight
+  clear_when_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) load |-> (next_buffer ? in_flight_1 : in_flight_0) == '0);
+  read_idle_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_read |-> (stage_buffer ? in_flight_1 : in_flight_0) == '0 &&
+                                         !(streaming && stage_buffer == active_buffer));
+  read_port_free_0 :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_read |-> !(bank_rmw_read[0] && bank_rmw_buffer[0] == stage_buffer));
+  read_port_free_1 :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_read |-> !(bank_rmw_read[1] && bank_rmw_buffer[1] == stage_buffer));
+  count_bound_0 :
+  assert property (@(posedge clk) disable iff (!rst_n) in_flight_0 <= 7'd64);
+  count_bound_1 :
+  assert property (@(posedge clk) disable iff (!rst_n) in_flight_1 <= 7'd64);
+
+  // Staged report
+  staged_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) staged_valid && !staged_ready |=> staged_valid && $stable(
+      staged_cb
+  ) && $stable(
+      staged_buffer
+  ) && $stable(
+      staged_err
+  ));
+  staged_fill_end :
+  assert property (@(posedge clk) disable iff (!rst_n) staged_valid && staged_err == ERR_NONE |-> staged_cb.fill_end != '0 &&
+                                        staged_cb.fill_end <= staged_cb.ncb);
+  quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !staged_valid && !llr_ready);
+
+  // Coverage of the queue backpressure and of a lane stall
+  cover_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) |bank_full);
+
+endmodule
+
+bind ly_ratercv ly_ratercv_chk u_ly_ratercv_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .streaming(state == STREAM),
+    .head_valid(head_valid),
+    .head_first(head.first),
+    .head_last(head.last),
+    .head_count(head.count),
+    .active_buffer(active_buffer),
+    .load(load),
+    .beat_done(beat_done),
+    .next_buffer(next_buffer),
+    .in_flight_0(in_flight[0]),
+    .in_flight_1(in_flight[1]),
+    .stage_read(stage.rd_en),
+    .stage_buffer(stage.buffer),
+    .staged_valid(staged.valid),
+    .staged_ready(staged.ready),
+    .staged_cb(staged.cb),
+    .staged_buffer(staged.buffer),
+    .staged_err(staged.err),
+    .llr_ready(llr.ready),
+    .bank_full(bank_full),
+    .bank_rmw_read({g_bank[1].u_bank.pick_valid, g_bank[0].u_bank.pick_valid}),
+    .bank_rmw_buffer({g_bank[1].u_bank.pick_buffer, g_bank[0].u_bank.pick_buffer})
+);
