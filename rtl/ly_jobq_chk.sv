@@ -1,0 +1,146 @@
+// Assertions for ly_jobq
+module ly_jobq_chk
+  import ly_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic ar_valid,
+    input logic ar_ready,
+    input logic [ADDR_W-1:0] ar_addr,
+    input logic r_valid,
+    input logic r_last,
+    input logic beat_second,
+    input logic data_push,
+    input logic data_ready,
+    input logic info_ready,
+    input logic pick_q,
+    input logic pick,
+    input logic [TAG_W-1:0] free_tag,
+    input logic [UE_W-1:0] pick_ue,
+    input logic tag_busy[JOBS],
+    input logic [2:0] tags_held[UES],
+    input logic [$clog2(JOBS-UES+1)-1:0] shared_used,
+    input logic [$clog2(QUOTA_RD_DESC+1)-1:0] slots_used,
+    input logic [$clog2(QUOTA_RD_DESC+1)-1:0] data_level,
+    input logic [$clog2(QUOTA_RD_DESC+1)-1:0] info_level,
+    input logic tag_free_valid,
+    input logic [TAG_W-1:0] tag_free_tag,
+    input logic [UE_W-1:0] tag_free_ue,
+    input logic wr_valid,
+    input logic wr_ready,
+    input job_t wr_job,
+    input err_e wr_err,
+    input logic sched_valid,
+    input logic sched_ready,
+    input job_t sched_job,
+    input err_e sched_err,
+    input logic s1_valid,
+    input logic s2_valid,
+    input logic s3_valid,
+    input logic s4_valid
+);
+
+  // Beats still to come and owner of every tag, tracked here
+  int beats_due;
+  logic [UE_W-1:0] owner[JOBS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beats_due <= 0;
+    end else begin
+      beats_due <= beats_due + ((ar_valid && ar_ready) ? 2 : 0) - (r_valid ? 1 : 0);
+      if (pick) owner[free_tag] <= pick_ue;
+    end
+  end
+
+  // Read port
+  ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_valid && !ar_ready |=> ar_valid && $stable(ar_addr));
+  ar_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_valid |-> ar_addr[5:0] == 6'd0);
+  no_unasked_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) r_valid |-> beats_due > 0);
+  last_on_second_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) r_valid |-> (r_last == beat_second));
+  return_room :
+  assert property (@(posedge clk) disable iff (!rst_n) data_push |-> data_ready);
+  info_room :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_q |-> info_ready);
+  slots_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) slots_used <= ($clog2(QUOTA_RD_DESC + 1))'(QUOTA_RD_DESC));
+  return_within_slots :
+  assert property (@(posedge clk) disable iff (!rst_n) data_level <= slots_used && info_level <= slots_used);
+
+  // Tags
+  pick_free_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) pick |-> !tag_busy[free_tag]);
+  pick_under_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) pick |-> tags_held[pick_ue] < 3'(TAGS_PER_UE));
+  shared_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) shared_used <= ($clog2(JOBS - UES + 1))'(JOBS - UES));
+  free_busy_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_free_valid |-> tag_busy[tag_free_tag]);
+  free_by_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_free_valid |-> owner[tag_free_tag] == tag_free_ue);
+
+  generate
+    for (genvar u = 0; u < UES; u++) begin : g_ue
+      cap_held :
+      assert property (@(posedge clk) disable iff (!rst_n) tags_held[u] <= 3'(TAGS_PER_UE));
+    end
+  endgenerate
+
+  // Validation keeps a gap between descriptors
+  pipeline_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) !(s1_valid && s2_valid) && !(s2_valid && s3_valid) && !(s3_valid && s4_valid));
+
+  // Job outputs
+  wr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid && !wr_ready |=> wr_valid && $stable(wr_job) && $stable(wr_err));
+  sched_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_valid && !sched_ready |=> sched_valid && $stable(sched_job));
+  sched_accepted_only :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_valid |-> sched_err == ERR_NONE);
+  idle_after_reset :
+  assert property (@(posedge clk) $rose(rst_n) |-> !ar_valid && !wr_valid && !sched_valid);
+
+endmodule
+
+bind ly_jobq ly_jobq_chk u_ly_jobq_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ar_valid(rd.ar_valid),
+    .ar_ready(rd.ar_ready),
+    .ar_addr(rd.ar_addr),
+    .r_valid(rd.r_valid),
+    .r_last(rd.r_last),
+    .beat_second(beat_second),
+    .data_push(data_push),
+    .data_ready(data_ready),
+    .info_ready(info_ready),
+    .pick_q(pick_q),
+    .pick(pick),
+    .free_tag(free_tag),
+    .pick_ue(pick_ue),
+    .tag_busy(tag_busy),
+    .tags_held(tags_held),
+    .shared_used(shared_used),
+    .slots_used(slots_used),
+    .data_level(data_level),
+    .info_level(info_level),
+    .tag_free_valid(tag_free.valid),
+    .tag_free_tag(tag_free.tag),
+    .tag_free_ue(tag_free.ue),
+    .wr_valid(wr_job.valid),
+    .wr_ready(wr_job.ready),
+    .wr_job(wr_job.job),
+    .wr_err(wr_job.err),
+    .sched_valid(sched_job.valid),
+    .sched_ready(sched_job.ready),
+    .sched_job(sched_job.job),
+    .sched_err(sched_job.err),
+    .s1_valid(u_check.s1_valid),
+    .s2_valid(u_check.s2_valid),
+    .s3_valid(u_check.s3_valid),
+    .s4_valid(u_check.s4_valid)
+);

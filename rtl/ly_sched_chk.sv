@@ -1,0 +1,198 @@
+// Assertions for ly_sched
+module ly_sched_chk
+  import ly_pkg::*;
+#(
+    parameter int unsigned EVICT_WINDOW = 1000
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic dispatch_valid,
+    input logic dispatch_ready,
+    input cb_t dispatch_cb,
+    input logic phase2_valid,
+    input logic phase2_ready,
+    input cb_t phase2_cb,
+    input logic [CTX_W-1:0] phase2_ctx,
+    input logic fail_valid,
+    input logic fail_ready,
+    input logic [TAG_W-1:0] fail_tag,
+    input logic [C_W-1:0] fail_cb,
+    input logic staged_valid,
+    input logic staged_buffer,
+    input logic loaded_valid,
+    input logic [CTX_W-1:0] loaded_ctx,
+    input logic release_valid,
+    input logic [CTX_W-1:0] release_ctx,
+    input logic release_evicted,
+    input logic [2:0] buf_state[STAGE_BUFFERS],
+    input logic [UE_W-1:0] buf_ue[STAGE_BUFFERS],
+    input logic [1:0] ctx_state[CONTEXTS],
+    input logic [UE_W-1:0] ctx_ue[CONTEXTS],
+    input logic ctx_evict[CONTEXTS],
+    input logic pool_valid[CONTEXTS],
+    input logic assign_go,
+    input logic [CTX_W-1:0] assign_ctx,
+    input logic [UE_W-1:0] assign_ue,
+    input logic reserve_go,
+    input logic [CTX_W-1:0] reserve_ctx,
+    input logic waiting_q[UES],
+    input logic tag_free_valid,
+    input logic [TAG_W-1:0] tag_free_tag,
+    input logic [UE_W-1:0] tag_free_ue,
+    input logic [$clog2(5)-1:0] fail_level
+);
+
+  localparam logic [2:0] BUF_FREE = 3'd0;
+  localparam logic [2:0] BUF_PHASE1 = 3'd2;
+  localparam logic [2:0] BUF_PHASE2 = 3'd4;
+  localparam logic [1:0] CTX_FREE = 2'd0;
+  localparam logic [1:0] CTX_RESERVED = 2'd1;
+  localparam logic [1:0] CTX_LOADING = 2'd2;
+  localparam logic [1:0] CTX_RESIDENT = 2'd3;
+
+  // Handshakes
+  dispatch_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) dispatch_valid && !dispatch_ready |=> dispatch_valid && $stable(dispatch_cb));
+  phase2_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) phase2_valid && !phase2_ready |=> phase2_valid && $stable(phase2_cb) && $stable(phase2_ctx));
+  fail_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) fail_valid && !fail_ready |=> fail_valid && $stable(fail_tag) && $stable(fail_cb));
+  fail_queue_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) fail_level <= 3'd4);
+  idle_after_reset :
+  assert property (@(posedge clk) $rose(rst_n) |-> !dispatch_valid && !phase2_valid && !fail_valid);
+
+  // Reports only for code blocks that are where the report says
+  staged_from_phase1 :
+  assert property (@(posedge clk) disable iff (!rst_n) staged_valid |-> buf_state[staged_buffer] == BUF_PHASE1);
+  loaded_from_loading :
+  assert property (@(posedge clk) disable iff (!rst_n) loaded_valid |-> ctx_state[loaded_ctx] == CTX_LOADING);
+  release_resident :
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> ctx_state[release_ctx] == CTX_RESIDENT);
+  evicted_when_asked :
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid && release_evicted |-> ctx_evict[release_ctx]);
+
+  // No context is handed out twice
+  assign_free_or_own :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    assign_go |-> ctx_state[assign_ctx] == CTX_FREE || (ctx_state[assign_ctx] == CTX_RESERVED && ctx_ue[assign_ctx] == assign_ue));
+  reserve_free :
+  assert property (@(posedge clk) disable iff (!rst_n) reserve_go |-> ctx_state[reserve_ctx] == CTX_FREE);
+  assign_or_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n) !(assign_go && reserve_go));
+
+  // An evicted block always finds a pool entry
+  logic pool_room;
+  always_comb begin
+    pool_room = 1'b0;
+    for (int r = 0; r < CONTEXTS; r++) if (!pool_valid[r]) pool_room = 1'b1;
+  end
+  pool_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid && release_evicted |-> pool_room);
+
+  // Per-UE code-block order of fresh dispatches within a job
+  logic [TAG_W-1:0] last_tag[UES];
+  logic [C_W-1:0] last_cb[UES];
+  logic last_known[UES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int u = 0; u < UES; u++) last_known[u] <= 1'b0;
+    end else begin
+      // A freed tag can come back with a new job of the same UE
+      if (tag_free_valid && last_tag[tag_free_ue] == tag_free_tag) last_known[tag_free_ue] <= 1'b0;
+      if (dispatch_valid && dispatch_ready && !dispatch_cb.reload) begin
+        last_known[dispatch_cb.ue] <= 1'b1;
+        last_tag[dispatch_cb.ue] <= dispatch_cb.tag;
+        last_cb[dispatch_cb.ue] <= dispatch_cb.cb;
+      end
+    end
+  end
+
+  cb_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dispatch_valid && dispatch_ready && last_known[dispatch_cb.ue] && last_tag[dispatch_cb.ue] == dispatch_cb.tag |-> dispatch_cb.cb > last_cb[dispatch_cb.ue]);
+
+  // At most one staging buffer per UE outside phase 2
+  generate
+    for (genvar u = 0; u < UES; u++) begin : g_ue
+      logic [1:0] early_buffers;
+      always_comb begin
+        early_buffers = '0;
+        for (int b = 0; b < STAGE_BUFFERS; b++)
+        if (buf_state[b] != BUF_FREE && buf_state[b] != BUF_PHASE2 && buf_ue[b] == UE_W'(u)) early_buffers = early_buffers + 1'b1;
+      end
+      one_early_buffer :
+      assert property (@(posedge clk) disable iff (!rst_n) early_buffers <= 2'd1);
+    end
+  endgenerate
+
+  // A UE holds at most one context while another UE has waited longer than
+  // the eviction window
+  int wait_age[UES];
+  logic long_wait;
+  logic multi_holder;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int u = 0; u < UES; u++) wait_age[u] <= 0;
+    end else begin
+      for (int u = 0; u < UES; u++) wait_age[u] <= waiting_q[u] ? wait_age[u] + 1 : 0;
+    end
+  end
+
+  always_comb begin
+    long_wait = 1'b0;
+    for (int u = 0; u < UES; u++) if (wait_age[u] > int'(EVICT_WINDOW)) long_wait = 1'b1;
+    multi_holder = 1'b0;
+    for (int u = 0; u < UES; u++) begin
+      int held;
+      held = 0;
+      for (int k = 0; k < CONTEXTS; k++) if (ctx_state[k] != CTX_FREE && ctx_ue[k] == UE_W'(u)) held++;
+      if (held > 1) multi_holder = 1'b1;
+    end
+  end
+
+  one_context_while_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) long_wait |-> !multi_holder);
+
+endmodule
+
+bind ly_sched ly_sched_chk u_ly_sched_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .dispatch_valid(dispatch.valid),
+    .dispatch_ready(dispatch.ready),
+    .dispatch_cb(dispatch.cb),
+    .phase2_valid(phase2.valid),
+    .phase2_ready(phase2.ready),
+    .phase2_cb(phase2.cb),
+    .phase2_ctx(phase2.ctx),
+    .fail_valid(fail.valid),
+    .fail_ready(fail.ready),
+    .fail_tag(fail.tag),
+    .fail_cb(fail.cb),
+    .staged_valid(staged.valid),
+    .staged_buffer(staged.buffer),
+    .loaded_valid(loaded.valid),
+    .loaded_ctx(loaded.ctx),
+    .release_valid(ctl.release_valid),
+    .release_ctx(ctl.release_ctx),
+    .release_evicted(ctl.release_evicted),
+    .buf_state(buf_state_bits),
+    .buf_ue(buf_ue),
+    .ctx_state(ctx_state_bits),
+    .ctx_ue(ctx_ue),
+    .ctx_evict(ctx_evict),
+    .pool_valid(pool_valid),
+    .assign_go(assign_go),
+    .assign_ctx(assign_ctx),
+    .assign_ue(assign_rec.ue),
+    .reserve_go(reserve_go),
+    .reserve_ctx(free_ctx),
+    .waiting_q(waiting_q),
+    .tag_free_valid(tag_free.valid),
+    .tag_free_tag(tag_free.tag),
+    .tag_free_ue(tag_free.ue),
+    .fail_level(fail_level)
+);
