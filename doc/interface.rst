@@ -337,7 +337,8 @@ stated alignment read as zero and are ignored on write.
    * - 0x18
      - DESC_CONS
      - RO
-     - [15:0] consumer index
+     - [15:0] consumer index, advanced once a descriptor has been read, so software
+       may then reuse its slot
    * - 0x1C
      - UE_STATUS
      - RO
@@ -790,7 +791,9 @@ iterations begun, so early termination inside iteration ``i`` reports ``i``.
 A code block passes when it terminated early or its final syndrome weight is
 zero, its CRC24B holds when ``C > 1``, and it has no error. A code block stopped
 by its deadline reports the syndrome weight summed over the layers of its last
-complete iteration, or 0xFFFF when it completed none. An evicted code block is
+complete iteration, or 0xFFFF when it completed none. A code block that was
+never decoded (a load error, or a deadline before decoding began) reports zero
+iterations and syndrome weight 0xFFFF. An evicted code block is
 loaded again later and decodes from the start, so its results are those it
 would have had without eviction.
 
@@ -885,7 +888,8 @@ wait, plus the rest of a second load phase when the context being evicted is
 still loading. Outside that window, a UE holds at most one context while
 another UE waits.
 
-Deadlines. When CYCLE_LO passes a job's deadline, its code blocks that were
+Deadlines. A job is past its deadline when ``deadline - CYCLE_LO``, taken as a
+signed 32-bit number, is negative. From then on its code blocks that were
 not dispatched are not started, a code block in a load stops at once, and a
 resident code block stops at its next layer boundary. Each such code block gets
 a record with the DEADLINE error, and the job's HARQ entry becomes not valid.
