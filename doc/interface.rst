@@ -722,8 +722,9 @@ HARQ combining
 The block keeps, per UE and HARQ process, whether a stored buffer is valid, its
 NDI, its shape (base graph, Zc, C, Ncb, soft-buffer offset) and its fill
 length ``L``. A job is new data when its NDI differs from the stored one, when
-no valid buffer is stored, or when the shape differs. The last case also sets
-the flush flag in every status record of the job. New data takes ``L_old = 0``.
+no valid buffer is stored, or when the shape differs. A valid buffer with the
+same NDI and another shape is a retransmission that can't be combined, so it
+also sets the flush flag in every status record of the job. New data takes ``L_old = 0``.
 A retransmission takes ``L_old = L`` and its combined value at position ``p``
 is ``sat(soft[p] + staged[p])`` with saturation to -127 to 127, where
 ``soft[p]`` reads as zero at and beyond ``L_old``. Every code block of the job
@@ -745,8 +746,8 @@ Initial APP values
 ~~~~~~~~~~~~~~~~~~
 
 The decoder starts from the combined values. Codeword columns 0 and 1 are
-zero (punctured), filler positions are +127, and positions at or beyond
-``L_new`` are zero. A code block uses
+zero (punctured), filler positions are +127 (also beyond ``L_new``, because
+filler bits are known), and other positions at or beyond ``L_new`` are zero. A code block uses
 
 ``layers = min(max(ceil(L_new / Zc) + 2 - Kb, 4), R)``
 
@@ -789,7 +790,10 @@ final syndrome weight is the total from that pass. Iterations used counts the
 iterations begun, so early termination inside iteration ``i`` reports ``i``.
 
 A code block passes when it terminated early or its final syndrome weight is
-zero, its CRC24B holds when ``C > 1``, and it has no error. A code block stopped
+zero, its CRC24B holds when ``C > 1``, and it has no error. A soft-buffer write
+error does not stop decoding, so such a record carries the error together with
+the decoder's iterations and syndrome weight. A deadline that stops the
+read-only pass at the cap reports the weight of the last complete iteration. A code block stopped
 by its deadline reports the syndrome weight summed over the layers of its last
 complete iteration, or 0xFFFF when it completed none. A code block that was
 never decoded (a load error, or a deadline before decoding began) reports zero
