@@ -1,0 +1,1 @@
+"""Bit-exact transaction model of Longyan-LDPC."""

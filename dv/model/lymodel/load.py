@@ -1,0 +1,151 @@
+"""Load path: LLR scaling, rate recovery, HARQ combining and initial APP columns."""
+
+import dataclasses
+
+import numpy as np
+
+from . import basegraph
+
+CH_MAX = 31
+SOFT_MAX = 127
+K0_FRACTION = {1: (0, 17, 33, 56), 2: (0, 13, 25, 43)}
+FULL_COLUMNS = {1: 66, 2: 50}
+
+
+def sat(values, limit):
+    """Symmetric saturation to [-limit, limit]."""
+    return np.clip(values, -limit, limit)
+
+
+def scale(llrs, shift):
+    """8-bit LLRs shifted right with rounding by the UE's scale, saturated to 6 bits."""
+    values = np.asarray(llrs, dtype=np.int8).astype(np.int32)
+    if shift:
+        values = (values + (1 << (shift - 1))) >> shift
+    return sat(values, CH_MAX)
+
+
+def k0(graph, rv, ncb, zc):
+    """Start of redundancy version rv in the circular buffer."""
+    return (K0_FRACTION[graph][rv] * ncb // (FULL_COLUMNS[graph] * zc)) * zc
+
+
+@dataclasses.dataclass(frozen=True)
+class CodeShape:
+    graph: int
+    zc: int
+    kp: int
+    ncb: int
+
+    @property
+    def k(self):
+        return basegraph.SHAPE[self.graph]["info"] * self.zc
+
+    @property
+    def filler_range(self):
+        """Buffer positions [start, end) of the filler bits."""
+        return self.kp - 2 * self.zc, self.k - 2 * self.zc
+
+    def is_filler(self, positions):
+        start, end = self.filler_range
+        return (positions >= start) & (positions < end)
+
+    def cycle(self, start):
+        """Buffer positions visited from start, filler skipped, one full turn."""
+        order = (start + np.arange(self.ncb)) % self.ncb
+        return order[~self.is_filler(order)]
+
+
+def deinterleave(stream, qm):
+    """Rate-matching order of a code block's LLR stream (TS 38.212 section 5.4.2.2)."""
+    stream = np.asarray(stream)
+    rows = len(stream) // qm
+    order = np.empty_like(stream)
+    n = np.arange(len(stream))
+    order[(n % qm) * rows + n // qm] = stream
+    return order
+
+
+def positions(shape, start, count):
+    """Buffer position of each rate-matched bit 0 .. count-1."""
+    turn = shape.cycle(start)
+    return turn[np.arange(count) % len(turn)]
+
+
+def stage(shape, start, stream, qm):
+    """Staging buffer after phase 1: saturating sums per position, zero where nothing landed."""
+    # Sums run in rate-matching order. The order matters only when one position
+    # collects five or more values of mixed sign.
+    ordered = deinterleave(stream, qm).astype(np.int32)
+    turn = shape.cycle(start)
+    staged = np.zeros(shape.ncb, dtype=np.int32)
+    for begin in range(0, len(ordered), len(turn)):
+        chunk = ordered[begin:begin + len(turn)]
+        where = turn[: len(chunk)]
+        staged[where] = sat(staged[where] + chunk, SOFT_MAX)
+    return staged
+
+
+def fill_end(shape, start, count):
+    """End of one transmission in the buffer: Ncb when it wrapped."""
+    if count == 0:
+        return 0
+    start_f, end_f = shape.filler_range
+    position = start
+    remaining = count
+    while remaining:
+        if start_f <= position < end_f:
+            position = end_f
+        elif position < start_f:
+            step = min(remaining, start_f - position)
+            position += step
+            remaining -= step
+        else:
+            step = min(remaining, shape.ncb - position)
+            position += step
+            remaining -= step
+        if position >= shape.ncb:
+            return shape.ncb
+    return position
+
+
+def layer_count(graph, zc, l_new):
+    """Layers decoded for a buffer filled to l_new."""
+    info = basegraph.SHAPE[graph]["info"]
+    rows = basegraph.SHAPE[graph]["rows"]
+    return min(max(-(-l_new // zc) + 2 - info, 4), rows)
+
+
+def combine(soft, staged, l_old, l_new):
+    """Phase 2: the soft buffer's new positions 0 .. l_new-1."""
+    stored = np.zeros(l_new, dtype=np.int32)
+    stored[:min(l_old, l_new)] = np.asarray(soft[:min(l_old, l_new)], dtype=np.int8)
+    return sat(stored + np.asarray(staged[:l_new], dtype=np.int32), SOFT_MAX)
+
+
+def app_columns(shape, buffer, l_new, layers):
+    """Initial APP values of the columns in use (Kb + layers columns of zc)."""
+    info = basegraph.SHAPE[shape.graph]["info"]
+    columns = info + layers
+    app = np.zeros(columns * shape.zc, dtype=np.int16)
+    length = min(l_new, columns * shape.zc - 2 * shape.zc)
+    app[2 * shape.zc: 2 * shape.zc + length] = np.asarray(buffer[:length])
+    start, end = shape.filler_range
+    app[2 * shape.zc + start: 2 * shape.zc + end] = SOFT_MAX
+    return app
+
+
+@dataclasses.dataclass
+class HarqEntry:
+    valid: bool = False
+    ndi: int = 0
+    shape: tuple = ()
+    length: int = 0
+
+
+def harq_lookup(entry, ndi, shape_key):
+    """(l_old, combined, flush_warning) for a job on this process."""
+    shape_differs = entry.valid and entry.shape != shape_key
+    if entry.valid and entry.ndi == ndi and not shape_differs:
+        return entry.length, entry.length > 0, False
+    return 0, False, shape_differs
