@@ -1,0 +1,441 @@
+#!/usr/bin/env python3
+"""Cases and expected values for the phase-2 unit test, from the interface rules."""
+import os
+import random
+import sys
+
+BG_INFO = {0: 22, 1: 10}
+BG_ROWS = {0: 46, 1: 42}
+BG_NCB = {0: 66, 1: 50}
+
+ERR_SB_READ = 0x11
+ERR_SB_WRITE = 0x12
+ERR_SB_WINDOW = 0x13
+ERR_DEADLINE = 0x20
+
+CB_FIELDS = ["tag", "ue", "cb", "last", "reload", "bg2", "zc", "fold", "kp", "filler", "ncb", "c", "fill_end",
+             "sb_addr", "sb_offset", "sb_base", "sb_limit", "harq", "ndi", "iter_cap", "err_in", "abort"]
+
+
+def build_params(build):
+    if build == "small":
+        return {"lanes": 96, "fold_max": 4}
+    return {"lanes": 384, "fold_max": 1}
+
+
+def fold_of(zc, lanes):
+    if zc <= lanes:
+        return 0
+    if zc <= 2 * lanes:
+        return 1
+    base = zc
+    while base % 2 == 0:
+        base //= 2
+    if zc <= 3 * lanes and base in (3, 9, 15):
+        return 2
+    return 3
+
+
+def sat(value):
+    return max(-127, min(127, value))
+
+
+def shape_of(cb):
+    return (cb["bg2"], cb["zc"], cb["c"], cb["ncb"], cb["sb_offset"])
+
+
+class Model:
+    """Pointer table and soft-buffer memory as the specification states them.
+
+    The generator says where each job starts (start_job) and which of its code
+    blocks never reach phase 2 (skip), because it knows the jobs it builds."""
+
+    def __init__(self, params):
+        self.params = params
+        self.table = {}
+        self.memory = {}
+        self.jobs = {}
+
+    def start_job(self, tag):
+        self.jobs[tag] = None
+
+    def skip(self, tag):
+        """A block of the job failed before phase 2, so the job can't be stored."""
+        job = self.jobs.get(tag)
+        if job is None:
+            self.jobs[tag] = {"pending_skip": True}
+        else:
+            job["ok"] = False
+
+    def reset(self, lost_addresses):
+        self.table = {}
+        self.jobs = {}
+        for address in lost_addresses:
+            self.memory.pop(address, None)
+
+    def lookup(self, cb):
+        """Returns L_old, combined and flush flags of a job's first block."""
+        entry = self.table.get((cb["ue"], cb["harq"]))
+        if entry and entry["ndi"] == cb["ndi"]:
+            if entry["shape"] == shape_of(cb):
+                return entry["fill"], entry["fill"] > 0, False
+            return 0, False, True
+        return 0, False, False
+
+    def phase2(self, cb, staged, write_fail, window_fail, read_fail):
+        """Returns the expected outcome of one code block."""
+        lanes = self.params["lanes"]
+        fold_max = self.params["fold_max"]
+        tag = cb["tag"]
+        job = self.jobs.get(tag)
+        if not cb["reload"] and (job is None or "old" not in job):
+            old, combined, flush = self.lookup(cb)
+            self.table.pop((cb["ue"], cb["harq"]), None)
+            ok = not (job and job.get("pending_skip"))
+            job = {"old": old, "new": max(old, cb["fill_end"]), "ok": ok, "combined": combined, "flush": flush}
+            self.jobs[tag] = job
+        fill_old, fill_new = job["old"], job["new"]
+        zc = cb["zc"]
+        kb = BG_INFO[cb["bg2"]]
+        columns_needed = -(-fill_new // zc)
+        layers = min(max(columns_needed + 2 - kb, 4), BG_ROWS[cb["bg2"]])
+        cols = kb + layers
+        result = {"layers": layers, "writes": {}, "app": {}, "combined": job["combined"], "flush": job["flush"]}
+        err = cb["err_in"]
+        if err == 0:
+            if cb["abort"]:
+                err = ERR_DEADLINE
+            elif read_fail:
+                err = ERR_SB_READ
+            elif window_fail:
+                err = ERR_SB_WINDOW
+        combined = []
+        base = cb["sb_addr"]
+        for p in range(fill_new):
+            stored = self.memory.get(base + p, 0)
+            if cb["reload"]:
+                combined.append(stored)
+            else:
+                old = stored if p < fill_old else 0
+                combined.append(sat(old + staged.get(p, 0)))
+        if err == 0:
+            filler_lo = cb["kp"] - 2 * zc
+            filler_hi = (kb - 2) * zc
+            fold = cb["fold"] + 1
+            for col in range(cols):
+                column = [0] * zc
+                if col >= 2:
+                    for i in range(zc):
+                        p = (col - 2) * zc + i
+                        if filler_lo <= p < filler_hi:
+                            column[i] = 127
+                        elif p < fill_new:
+                            column[i] = combined[p]
+                for f in range(fold):
+                    word = [0] * lanes
+                    for i in range(lanes):
+                        if i * fold + f < zc:
+                            word[i] = column[i * fold + f]
+                    result["app"][col * fold_max + f] = word
+        if not cb["reload"] and err == 0 and not write_fail:
+            for p in range(fill_new):
+                self.memory[base + p] = combined[p]
+                result["writes"][base + p] = combined[p]
+        if not cb["reload"]:
+            if err != 0 or write_fail:
+                job["ok"] = False
+            if cb["last"]:
+                if job["ok"]:
+                    self.table[(cb["ue"], cb["harq"])] = {"ndi": cb["ndi"], "shape": shape_of(cb), "fill": fill_new}
+        result["err"] = err
+        result["sbdone"] = (not cb["reload"]) and cb["err_in"] == 0
+        result["sbdone_err"] = ERR_SB_WRITE if write_fail else 0
+        return result
+
+
+def random_staged(rng, cb, fill_end):
+    zc = cb["zc"]
+    filler_lo = cb["kp"] - 2 * zc
+    filler_hi = filler_lo + cb["filler"]
+    staged = {}
+    for p in range(fill_end):
+        if filler_lo <= p < filler_hi:
+            continue
+        staged[p] = rng.choice([rng.randint(-127, 127), rng.randint(-20, 20), 127, -127])
+    return staged
+
+
+def make_cb(rng, params, tag, ue, harq, ndi, bg2, zc, c, index, fill_fraction, sb_base, sb_offset, reload=0, limit=None, iter_cap=8):
+    kb = BG_INFO[bg2]
+    k = kb * zc
+    filler = rng.randrange(0, zc) & ~7
+    kp = k - filler
+    ncb = BG_NCB[bg2] * zc
+    stride = (ncb + 31) // 32 * 32
+    fill_end = ncb if fill_fraction >= 1 else max(int(ncb * fill_fraction), kp - 2 * zc + filler + 1)
+    return {
+        "tag": tag, "ue": ue, "cb": index, "last": int(index == c - 1), "reload": reload, "bg2": bg2, "zc": zc,
+        "fold": fold_of(zc, params["lanes"]), "kp": kp, "filler": filler, "ncb": ncb, "c": c, "fill_end": fill_end,
+        "sb_addr": sb_base + sb_offset + index * stride, "sb_offset": sb_offset, "sb_base": sb_base,
+        "sb_limit": limit if limit is not None else sb_base + 0x100000, "harq": harq, "ndi": ndi, "iter_cap": iter_cap,
+        "err_in": 0, "abort": 0,
+    }
+
+
+def hex_bytes(values):
+    return "".join("%02x" % (v & 0xFF) for v in reversed(values))
+
+
+class Writer:
+    """Case file lines. Knob lines set the memory model: latency range, ready
+    percentage, extra write-response latency and response gap percentage."""
+
+    def __init__(self, model):
+        self.model = model
+        self.lines = []
+        self.open_processes = set()
+
+    def drain(self):
+        self.lines.append("drain")
+        self.open_processes = set()
+
+    def knob(self, latency_min, latency_max, ready_pct, b_extra=0, gap_pct=20):
+        self.lines.append("knob %x %x %x %x %x" % (latency_min, latency_max, ready_pct, b_extra, gap_pct))
+
+    def cb(self, cb, staged, write_fail=False, window_fail=False, read_fail=False, measure=0, reset_at=0, overlap=0):
+        # A job starts only once the earlier job of its process has completed
+        process = (cb["ue"], cb["harq"])
+        job = self.model.jobs.get(cb["tag"])
+        if not cb["reload"] and (job is None or "old" not in job) and process in self.open_processes:
+            self.drain()
+        if not cb["reload"]:
+            self.open_processes.add(process)
+        if reset_at:
+            self.open_processes = set()
+            result = {"err": 0, "layers": 0, "app": {}, "sbdone": False, "sbdone_err": 0, "combined": False,
+                      "flush": False, "writes": {}}
+        else:
+            result = self.model.phase2(cb, staged, write_fail, window_fail, read_fail)
+        self.lines.append("cb " + " ".join("%x" % cb[f] for f in CB_FIELDS) + " %x %x %x" % (measure, reset_at, overlap))
+        words = {}
+        for p, v in staged.items():
+            words.setdefault(p // 32, [0] * 32)[p % 32] = v
+        self.lines.append("stage %x" % len(words))
+        for w in sorted(words):
+            self.lines.append("%x %s" % (w, hex_bytes(words[w])))
+        self.lines.append("expect %x %x %x %x %x %x %x" % (
+            result["err"], result["layers"], int(result["err"] == 0), int(result["sbdone"]), result["sbdone_err"],
+            int(result["combined"]), int(result["flush"])))
+        self.lines.append("app %x" % len(result["app"]))
+        for addr in sorted(result["app"]):
+            self.lines.append("%x %s" % (addr, hex_bytes(result["app"][addr])))
+        return result
+
+    def check_memory(self, addresses):
+        beats = {}
+        for a in addresses:
+            beats.setdefault(a // 32, {})[a % 32] = self.model.memory[a]
+        self.lines.append("mem %x" % len(beats))
+        for b in sorted(beats):
+            values = [0] * 32
+            mask = 0
+            for k, v in beats[b].items():
+                values[k] = v
+                mask |= 1 << k
+            self.lines.append("%x %s %08x" % (b, hex_bytes(values), mask))
+
+
+def main():
+    out_dir, build = sys.argv[1], sys.argv[2]
+    params = build_params(build)
+    rng = random.Random(20261220 + (1 if build == "small" else 0))
+    model = Model(params)
+    out = Writer(model)
+    lines = out.lines
+
+    base_ue1 = 0x12_0000_0000
+    base_ue2 = 0x13_0000_0000
+    base_ue3 = 0x14_0000_0000
+    base_ue6 = 0x15_0000_0000
+    big_zc = 384
+    mid_zc = 144 if build == "small" else 208
+    tag = 0
+
+    # New data, then a retransmission of the same process that combines
+    out.knob(0, 200, 60)
+    written = []
+    model.start_job(tag)
+    for index in range(2):
+        cb = make_cb(rng, params, tag, 1, 3, 0, 1, mid_zc, 2, index, 0.55, base_ue1, 0x400)
+        written += list(out.cb(cb, random_staged(rng, cb, cb["fill_end"]))["writes"].keys())
+    out.check_memory(written)
+    tag += 1
+    written = []
+    model.start_job(tag)
+    for index in range(2):
+        cb = make_cb(rng, params, tag, 1, 3, 0, 1, mid_zc, 2, index, 1.0, base_ue1, 0x400)
+        staged = random_staged(rng, cb, rng.randint(cb["ncb"] // 3, cb["ncb"]))
+        written += list(out.cb(cb, staged)["writes"].keys())
+        # An evicted block reloads from its soft buffer while its writes may be in flight
+        reload = dict(cb)
+        reload["reload"] = 1
+        out.cb(reload, {})
+    out.check_memory(written)
+    tag += 1
+
+    # Same process and NDI with another shape: flushed, and both blocks say so
+    model.start_job(tag)
+    for index in range(2):
+        cb = make_cb(rng, params, tag, 1, 3, 0, 1, 2 * mid_zc if 2 * mid_zc <= 384 else 96, 2, index, 0.7, base_ue1, 0x400)
+        out.cb(cb, random_staged(rng, cb, cb["ncb"] // 2))
+    tag += 1
+
+    # SLVERR on one soft-buffer write, then a retransmission on that process starts clean
+    model.start_job(tag)
+    cb = make_cb(rng, params, tag, 2, 0, 1, 0, big_zc, 1, 0, 0.6, base_ue2, 0)
+    lines.append("err_add %x %x 1" % (cb["sb_addr"] + 600, cb["sb_addr"] + 1200))
+    out.cb(cb, random_staged(rng, cb, cb["fill_end"]), write_fail=True)
+    out.drain()
+    lines.append("err_clear")
+    tag += 1
+    # The retransmission runs once with an ideal memory to measure the stream rate
+    model.start_job(tag)
+    cb = make_cb(rng, params, tag, 2, 0, 1, 0, big_zc, 1, 0, 1.0, base_ue2, 0)
+    out.knob(0, 0, 100, gap_pct=0)
+    result = out.cb(cb, random_staged(rng, cb, cb["ncb"]), measure=1)
+    out.drain()
+    out.knob(0, 200, 60)
+    out.check_memory(list(result["writes"].keys()))
+    tag += 1
+
+    # Soft buffer past the window: the block fails and the process is emptied
+    model.start_job(tag)
+    cb = make_cb(rng, params, tag, 3, 1, 0, 1, mid_zc, 1, 0, 0.8, base_ue3, 0x40)
+    cb["sb_limit"] = cb["sb_addr"] + (cb["fill_end"] // 2) // 32 * 32
+    out.cb(cb, random_staged(rng, cb, cb["fill_end"]), window_fail=True)
+    lines.append("guard %x %x" % (cb["sb_limit"], cb["sb_addr"] + cb["ncb"] + 32))
+    tag += 1
+    model.start_job(tag)
+    cb = make_cb(rng, params, tag, 3, 1, 0, 1, mid_zc, 1, 0, 0.8, base_ue3, 0x40)
+    out.cb(cb, random_staged(rng, cb, cb["fill_end"]))
+    tag += 1
+
+    # Small lifting size, several columns in one 32-position word
+    for zc in (20, 6):
+        model.start_job(tag)
+        cb = make_cb(rng, params, tag, 4, 2, 0, 1, zc, 1, 0, 0.9, base_ue3 + 0x100000, 0)
+        out.cb(cb, random_staged(rng, cb, cb["fill_end"]))
+        tag += 1
+
+    # Retransmission with a read error, then a deadline stop, then a phase-1 error
+    model.start_job(tag)
+    cb = make_cb(rng, params, tag, 5, 4, 0, 1, mid_zc, 1, 0, 0.5, base_ue3 + 0x200000, 0)
+    out.cb(cb, random_staged(rng, cb, cb["fill_end"]))
+    tag += 1
+    model.start_job(tag)
+    cb = make_cb(rng, params, tag, 5, 4, 0, 1, mid_zc, 1, 0, 0.9, base_ue3 + 0x200000, 0)
+    out.drain()
+    lines.append("err_add %x %x 0" % (cb["sb_addr"], cb["sb_addr"] + 1))
+    out.cb(cb, random_staged(rng, cb, cb["fill_end"]), read_fail=True)
+    lines.append("err_clear")
+    tag += 1
+    model.start_job(tag)
+    cb = make_cb(rng, params, tag, 5, 5, 0, 1, mid_zc, 1, 0, 0.9, base_ue3 + 0x300000, 0)
+    cb["abort"] = 1
+    out.cb(cb, random_staged(rng, cb, cb["fill_end"]))
+    tag += 1
+    model.start_job(tag)
+    cb = make_cb(rng, params, tag, 5, 6, 0, 1, mid_zc, 1, 0, 0.9, base_ue3 + 0x400000, 0)
+    cb["err_in"] = 0x10
+    out.cb(cb, {})
+    tag += 1
+
+    # Blocks that fail in phase 1 never reach phase 2. A job whose first block
+    # failed: its second block looks the process up and combines, and the
+    # process ends up empty, so the next job on it does not combine.
+    def job(job_tag, indexes, c, fraction, skipped=()):
+        model.start_job(job_tag)
+        for index in range(c):
+            if index in skipped:
+                model.skip(job_tag)
+            if index in indexes:
+                cb = make_cb(rng, params, job_tag, 6, 7, 1, 1, mid_zc, c, index, fraction, base_ue6, 0)
+                out.cb(cb, random_staged(rng, cb, cb["fill_end"]))
+        out.drain()
+
+    job(tag, (0, 1), 2, 0.6)
+    job(tag + 1, (1,), 2, 0.8, skipped=(0,))
+    job(tag + 2, (0, 1), 2, 0.6)
+
+    # A job that lost its last block leaves its tag open. The next job on that
+    # tag starts again at block 0 and must not continue the old one.
+    job(tag + 2, (0,), 2, 0.7, skipped=(1,))
+    job(tag + 2, (0, 1), 2, 0.5)
+    tag += 3
+
+    # Reload while the block's own writes wait for slow responses: its reads
+    # must wait for them
+    out.knob(20, 60, 100, 600)
+    model.start_job(tag)
+    cb = make_cb(rng, params, tag, 7, 9, 0, 1, mid_zc, 1, 0, 1.0, base_ue6 + 0x300000, 0)
+    result = out.cb(cb, random_staged(rng, cb, cb["ncb"]))
+    reload = dict(cb)
+    reload["reload"] = 1
+    out.cb(reload, {}, overlap=1)
+    out.drain()
+    out.check_memory(list(result["writes"].keys()))
+    out.knob(0, 200, 60)
+    tag += 1
+
+    # Phase 2 of a BG1 Zc 384 first transmission (K' 8448, E 9408 at rate
+    # near 0.9) at 200 cycles of memory latency
+    out.knob(200, 200, 100, gap_pct=0)
+    model.start_job(tag)
+    cb = make_cb(rng, params, tag, 8, 0, 0, 0, 384, 1, 0, 0.5, base_ue6 + 0x400000, 0)
+    cb["kp"] = 22 * 384
+    cb["filler"] = 0
+    cb["fill_end"] = 9408
+    out.cb(cb, random_staged(rng, cb, cb["fill_end"]), measure=2)
+    out.drain()
+    tag += 1
+    # and of a retransmission that wraps, reading and writing the whole buffer
+    model.start_job(tag)
+    cb = make_cb(rng, params, tag, 8, 0, 0, 0, 384, 1, 0, 1.0, base_ue6 + 0x400000, 0)
+    cb["kp"] = 22 * 384
+    cb["filler"] = 0
+    out.cb(cb, random_staged(rng, cb, cb["fill_end"]), measure=2)
+    out.drain()
+    out.knob(0, 200, 60)
+    tag += 1
+
+    # Reset in the middle of a retransmission's phase 2 on one process, while
+    # another holds a valid entry. In the first cycle after reset a job on the
+    # other process arrives and must not combine, because reset empties the table.
+    ue_reset = 9
+    for harq, fraction in ((1, 0.7), (2, 0.5)):
+        model.start_job(tag)
+        cb = make_cb(rng, params, tag, ue_reset, harq, 0, 1, mid_zc, 1, 0, fraction, base_ue6 + 0x500000 + harq * 0x100000, 0)
+        out.cb(cb, random_staged(rng, cb, cb["fill_end"]))
+        tag += 1
+    out.drain()
+    model.start_job(tag)
+    cb = make_cb(rng, params, tag, ue_reset, 2, 0, 1, mid_zc, 1, 0, 1.0, base_ue6 + 0x700000, 0)
+    out.cb(cb, random_staged(rng, cb, cb["ncb"]), reset_at=rng.randint(150, 300))
+    model.reset(range(cb["sb_addr"], cb["sb_addr"] + cb["ncb"]))
+    tag += 1
+    written = []
+    for fraction in (0.6, 0.9):
+        model.start_job(tag)
+        cb = make_cb(rng, params, tag, ue_reset, 1, 0, 1, mid_zc, 1, 0, fraction, base_ue6 + 0x600000, 0)
+        written += list(out.cb(cb, random_staged(rng, cb, cb["fill_end"]))["writes"].keys())
+        tag += 1
+    out.check_memory(sorted(set(written)))
+
+    lines.append("end")
+    os.makedirs(out_dir, exist_ok=True)
+    with open(os.path.join(out_dir, "harq_cases.txt"), "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+
+if __name__ == "__main__":
+    main()

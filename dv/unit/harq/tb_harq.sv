@@ -1,0 +1,583 @@
+// Unit test of phase 2 and the HARQ pointer table, through the memory arbiter
+// into a behavioral AXI memory, with a fake staging buffer and context bank
+module tb_harq;
+  import ly_pkg::*;
+  import tb_axi_pkg::*;
+
+  localparam longint WATCHDOG = 400000;
+  localparam int unsigned APP_ADDR_W = $clog2(COLS_MAX * FOLD_MAX);
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint cycle = 0;
+  int unsigned failures = 0;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $display("FAIL: watchdog at cycle %0d, block state %0d, columns %0d, reads idle %0d, writes idle %0d, issued %0d of %0d", cycle, u_dut.state,
+               u_dut.u_col.state, u_dut.rd_idle, u_dut.wr_idle, u_dut.issue_word, u_dut.words_app);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  ly_cb_if phase2 ();
+  ly_cb_if loaded ();
+  ly_stage_if stage ();
+  ly_rd_if sb_rd ();
+  ly_wr_if sb_wr ();
+  ly_load_if load ();
+  ly_sbdone_if sbdone ();
+  ly_ctl_if ctl ();
+  ly_rd_if desc_rd ();
+  ly_rd_if llr_rd ();
+  ly_wr_if res_wr ();
+
+  ly_harq u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .phase2(phase2),
+      .loaded(loaded),
+      .stage(stage),
+      .rd(sb_rd),
+      .wr(sb_wr),
+      .load(load),
+      .sbdone(sbdone),
+      .ctl(ctl)
+  );
+
+  // Memory side
+  logic m_axi_awvalid;
+  logic m_axi_awready;
+  logic [ID_W-1:0] m_axi_awid;
+  logic [ADDR_W-1:0] m_axi_awaddr;
+  logic [LEN_W-1:0] m_axi_awlen;
+  logic [2:0] m_axi_awsize;
+  logic [1:0] m_axi_awburst;
+  logic m_axi_wvalid;
+  logic m_axi_wready;
+  logic [DATA_W-1:0] m_axi_wdata;
+  logic [STRB_W-1:0] m_axi_wstrb;
+  logic m_axi_wlast;
+  logic m_axi_bvalid;
+  logic m_axi_bready;
+  logic [ID_W-1:0] m_axi_bid;
+  logic [1:0] m_axi_bresp;
+  logic m_axi_arvalid;
+  logic m_axi_arready;
+  logic [ID_W-1:0] m_axi_arid;
+  logic [ADDR_W-1:0] m_axi_araddr;
+  logic [LEN_W-1:0] m_axi_arlen;
+  logic [2:0] m_axi_arsize;
+  logic [1:0] m_axi_arburst;
+  logic m_axi_rvalid;
+  logic m_axi_rready;
+  logic [ID_W-1:0] m_axi_rid;
+  logic [DATA_W-1:0] m_axi_rdata;
+  logic [1:0] m_axi_rresp;
+  logic m_axi_rlast;
+
+  assign desc_rd.ar_valid = 1'b0;
+  assign desc_rd.ar_addr = '0;
+  assign desc_rd.ar_len = '0;
+  assign llr_rd.ar_valid = 1'b0;
+  assign llr_rd.ar_addr = '0;
+  assign llr_rd.ar_len = '0;
+  assign res_wr.aw_valid = 1'b0;
+  assign res_wr.aw_addr = '0;
+  assign res_wr.aw_len = '0;
+  assign res_wr.w_valid = 1'b0;
+  assign res_wr.w_data = '0;
+  assign res_wr.w_strb = '0;
+  assign res_wr.w_last = 1'b0;
+
+  ly_mem u_arbiter (
+      .clk(clk),
+      .rst_n(rst_n),
+      .desc_rd(desc_rd),
+      .llr_rd(llr_rd),
+      .sb_rd(sb_rd),
+      .sb_wr(sb_wr),
+      .res_wr(res_wr),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_awid(m_axi_awid),
+      .m_axi_awaddr(m_axi_awaddr),
+      .m_axi_awlen(m_axi_awlen),
+      .m_axi_awsize(m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_wvalid(m_axi_wvalid),
+      .m_axi_wready(m_axi_wready),
+      .m_axi_wdata(m_axi_wdata),
+      .m_axi_wstrb(m_axi_wstrb),
+      .m_axi_wlast(m_axi_wlast),
+      .m_axi_bvalid(m_axi_bvalid),
+      .m_axi_bready(m_axi_bready),
+      .m_axi_bid(m_axi_bid),
+      .m_axi_bresp(m_axi_bresp),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_arid(m_axi_arid),
+      .m_axi_araddr(m_axi_araddr),
+      .m_axi_arlen(m_axi_arlen),
+      .m_axi_arsize(m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(m_axi_rready),
+      .m_axi_rid(m_axi_rid),
+      .m_axi_rdata(m_axi_rdata),
+      .m_axi_rresp(m_axi_rresp),
+      .m_axi_rlast(m_axi_rlast)
+  );
+
+  tb_axi_mem u_memory (
+      .clk(clk),
+      .rst_n(rst_n),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_awid(m_axi_awid),
+      .m_axi_awaddr(m_axi_awaddr),
+      .m_axi_awlen(m_axi_awlen),
+      .m_axi_awsize(m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_wvalid(m_axi_wvalid),
+      .m_axi_wready(m_axi_wready),
+      .m_axi_wdata(m_axi_wdata),
+      .m_axi_wstrb(m_axi_wstrb),
+      .m_axi_wlast(m_axi_wlast),
+      .m_axi_bvalid(m_axi_bvalid),
+      .m_axi_bready(m_axi_bready),
+      .m_axi_bid(m_axi_bid),
+      .m_axi_bresp(m_axi_bresp),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_arid(m_axi_arid),
+      .m_axi_araddr(m_axi_araddr),
+      .m_axi_arlen(m_axi_arlen),
+      .m_axi_arsize(m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(m_axi_rready),
+      .m_axi_rid(m_axi_rid),
+      .m_axi_rdata(m_axi_rdata),
+      .m_axi_rresp(m_axi_rresp),
+      .m_axi_rlast(m_axi_rlast)
+  );
+
+  // Staging buffers: unwritten words read as zero, data two cycles after the address
+  logic [DATA_W-1:0] stage_mem  [2][longint];
+  logic [DATA_W-1:0] stage_pipe;
+
+  always @(posedge clk) begin
+    stage_pipe <= (stage.rd_en && stage_mem[stage.buffer].exists(longint'(stage.addr))) ? stage_mem[stage.buffer][longint'(stage.addr)] : '0;
+    stage.data <= stage_pipe;
+  end
+
+  // Fake context bank
+  logic [LANES*APP_W-1:0] ctx_mem[longint];
+  int unsigned done_count;
+  dec_cfg_t done_cfg;
+  cb_t done_cb;
+  longint done_cycle;
+
+  always @(posedge clk) begin
+    if (rst_n && load.we) ctx_mem[longint'(load.addr)] = load.data;
+    if (rst_n && load.done) begin
+      done_count++;
+      done_cfg   = load.cfg;
+      done_cb    = load.cb;
+      done_cycle = cycle;
+    end
+  end
+
+  // Soft-buffer done reports, taken with random backpressure
+  typedef struct {
+    int unsigned tag;
+    int unsigned cb;
+    int unsigned err;
+  } report_t;
+
+  report_t expected_reports[$];
+  int unsigned report_count = 0;
+  longint report_cycle;
+
+  always @(posedge clk) begin
+    sbdone.ready <= ($urandom % 100) < 60;
+    loaded.ready <= ($urandom % 100) < 70;
+    if (rst_n && sbdone.valid && sbdone.ready) begin
+      report_count++;
+      report_cycle = cycle;
+      if (expected_reports.size() == 0) begin
+        $display("FAIL: unexpected soft-buffer report for tag %0d cb %0d", sbdone.tag, sbdone.cb);
+        failures++;
+      end else begin
+        report_t head;
+        head = expected_reports.pop_front();
+        if (sbdone.tag !== TAG_W'(head.tag) || sbdone.cb !== C_W'(head.cb) || sbdone.err !== err_e'(head.err)) begin
+          $display("FAIL: soft-buffer report tag %0d cb %0d err %h, expected tag %0d cb %0d err %h", sbdone.tag, sbdone.cb, sbdone.err, head.tag,
+                   head.cb, head.err);
+          failures++;
+        end
+      end
+    end
+  end
+
+  // Every soft-buffer AW, for the guard check
+  longint aw_lo[$];
+  longint aw_hi[$];
+
+  always @(posedge clk) begin
+    if (rst_n && sb_wr.aw_valid && sb_wr.aw_ready) begin
+      aw_lo.push_back(longint'(sb_wr.aw_addr));
+      aw_hi.push_back(longint'(sb_wr.aw_addr) + (longint'(sb_wr.aw_len) + 1) * 32);
+    end
+  end
+
+  // Bursts open on the manager port, to show that a reset cuts real traffic
+  int unsigned port_reads;
+  int unsigned port_writes;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      port_reads  = 0;
+      port_writes = 0;
+    end else begin
+      if (m_axi_arvalid && m_axi_arready) port_reads++;
+      if (m_axi_rvalid && m_axi_rready && m_axi_rlast) port_reads--;
+      if (m_axi_awvalid && m_axi_awready) port_writes++;
+      if (m_axi_bvalid && m_axi_bready) port_writes--;
+    end
+  end
+
+  // While reset is low nothing is offered or accepted on any port
+  int unsigned reset_cycles = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n && cycle > 0) begin
+      reset_cycles++;
+      if (phase2.ready !== 1'b0 || loaded.valid !== 1'b0 || sbdone.valid !== 1'b0 || load.we !== 1'b0 || load.done !== 1'b0
+          || sb_rd.ar_valid !== 1'b0 || sb_wr.aw_valid !== 1'b0 || sb_wr.w_valid !== 1'b0 || m_axi_arvalid !== 1'b0
+          || m_axi_awvalid !== 1'b0 || m_axi_wvalid !== 1'b0 || m_axi_rready !== 1'b0 || m_axi_bready !== 1'b0) begin
+        $display("FAIL: a valid or ready is high in reset at cycle %0d", cycle);
+        failures++;
+      end
+    end
+  end
+
+  // Stream rate while the block streams, and reads held back by a write
+  longint stream_cycles;
+  longint stream_words;
+  longint overlap_waits;
+
+  always @(posedge clk) begin
+    if (u_dut.state == u_dut.STREAM) stream_cycles++;
+    if (u_dut.issue) stream_words++;
+    if (u_dut.u_rd.want && u_dut.u_rd.in_window && u_dut.u_rd.overlap) overlap_waits++;
+  end
+
+  logic abort_now;
+  logic abort_buffer;
+  logic release_pending;
+  assign ctl.abort_stage[0] = abort_now && !abort_buffer;
+  assign ctl.abort_stage[1] = abort_now && abort_buffer;
+
+  task automatic run_block(input int fd, input logic stage_buffer);
+    longint field[25];
+    int unsigned count;
+    longint word_index;
+    logic [DATA_W-1:0] word;
+    string label;
+    int unsigned exp_err;
+    int unsigned exp_layers;
+    int unsigned exp_done;
+    int unsigned exp_report;
+    int unsigned exp_report_err;
+    int unsigned exp_combined;
+    int unsigned exp_flush;
+    logic [LANES*APP_W-1:0] app_word;
+    longint app_addr;
+    cb_t cb;
+    longint accept_cycle;
+    int unsigned mismatches;
+    bit after_reset;
+
+    for (int i = 0; i < 25; i++) void'($fscanf(fd, "%h", field[i]));
+    cb = '0;
+    cb.tag = TAG_W'(field[0]);
+    cb.ue = UE_W'(field[1]);
+    cb.cb = C_W'(field[2]);
+    cb.last = field[3][0];
+    cb.reload = field[4][0];
+    cb.bg2 = field[5][0];
+    cb.zc = ZC_W'(field[6]);
+    cb.fold = FOLD_W'(field[7]);
+    cb.kp = K_W'(field[8]);
+    cb.filler = K_W'(field[9]);
+    cb.ncb = NCB_W'(field[10]);
+    cb.c = C_W'(field[11]);
+    cb.fill_end = NCB_W'(field[12]);
+    cb.sb_addr = ADDR_W'(field[13]);
+    cb.sb_offset = 32'(field[14]);
+    cb.sb_base = ADDR_W'(field[15]);
+    cb.sb_limit = ADDR_W'(field[16]);
+    cb.harq = HARQ_W'(field[17]);
+    cb.ndi = field[18][0];
+    cb.iter_cap = ITER_W'(field[19]);
+
+    // Staging contents
+    stage_mem[stage_buffer].delete();
+    void'($fscanf(fd, "%s", label));
+    void'($fscanf(fd, "%h", count));
+    for (int unsigned i = 0; i < count; i++) begin
+      void'($fscanf(fd, "%h %h", word_index, word));
+      stage_mem[stage_buffer][word_index] = word;
+    end
+
+    // Expected outcome
+    void'($fscanf(fd, "%s", label));
+    void'($fscanf(fd, "%h %h %h %h %h %h %h", exp_err, exp_layers, exp_done, exp_report, exp_report_err, exp_combined, exp_flush));
+    if (exp_report != 0) expected_reports.push_back('{tag: int'(cb.tag), cb: int'(cb.cb), err: exp_report_err});
+
+    // Hand the block over, in the first cycle after reset when one is pending
+    ctx_mem.delete();
+    done_count = 0;
+    stream_cycles = 0;
+    stream_words = 0;
+    overlap_waits = 0;
+    @(negedge clk);
+    phase2.valid = 1'b1;
+    phase2.cb = cb;
+    phase2.buffer = stage_buffer;
+    phase2.ctx = CTX_W'($urandom);
+    phase2.err = err_e'(field[20]);
+    abort_buffer = stage_buffer;
+    after_reset = release_pending;
+    if (release_pending) begin
+      rst_n = 1'b1;
+      release_pending = 1'b0;
+    end
+    @(posedge clk);
+    if (after_reset && !phase2.ready) begin
+      $display("FAIL: phase 2 not taken in the first cycle after reset");
+      failures++;
+    end
+    while (!phase2.ready) @(posedge clk);
+    accept_cycle = cycle;
+    @(negedge clk);
+    phase2.valid = 1'b0;
+
+    // Reset in mid-traffic: nothing of this block is checked
+    if (field[23] != 0) begin
+      repeat (field[23]) @(negedge clk);
+      if (u_dut.state == u_dut.IDLE || port_reads + port_writes == 0) begin
+        $display("FAIL: the reset did not fall in the middle of phase 2 (state %0d, %0d reads and %0d writes open)", u_dut.state, port_reads,
+                 port_writes);
+        failures++;
+      end
+      $display("reset in phase 2 of tag %0d with %0d reads and %0d writes open on the port", cb.tag, port_reads, port_writes);
+      rst_n = 1'b0;
+      repeat (4) @(negedge clk);
+      expected_reports.delete();
+      release_pending = 1'b1;
+      void'($fscanf(fd, "%s", label));
+      void'($fscanf(fd, "%h", count));
+      return;
+    end
+
+    fork
+      begin
+        if (field[21] != 0) begin
+          repeat (40) @(posedge clk);
+          abort_now = 1'b1;
+        end
+      end
+      begin
+        do @(posedge clk); while (!(loaded.valid && loaded.ready));
+      end
+    join_any
+    while (!(loaded.valid && loaded.ready)) @(posedge clk);
+    @(negedge clk);
+    abort_now = 1'b0;
+
+    if (loaded.err !== err_e'(exp_err) || loaded.cb.tag !== cb.tag || loaded.cb.cb !== cb.cb || loaded.buffer !== stage_buffer) begin
+      $display("FAIL: block tag %0d cb %0d loaded with err %h, expected %h", cb.tag, cb.cb, loaded.err, exp_err);
+      failures++;
+    end
+    if (loaded.cb.combined !== exp_combined[0] || loaded.cb.flush_warn !== exp_flush[0]) begin
+      $display("FAIL: block tag %0d cb %0d loaded with combined %0d flush %0d, expected %0d %0d", cb.tag, cb.cb, loaded.cb.combined,
+               loaded.cb.flush_warn, exp_combined, exp_flush);
+      failures++;
+    end
+    if (done_count != exp_done) begin
+      $display("FAIL: block tag %0d cb %0d gave %0d load done pulses, expected %0d", cb.tag, cb.cb, done_count, exp_done);
+      failures++;
+    end
+    if (exp_done != 0 && int'(done_cfg.layers) != exp_layers) begin
+      $display("FAIL: block tag %0d cb %0d layers %0d, expected %0d", cb.tag, cb.cb, done_cfg.layers, exp_layers);
+      failures++;
+    end
+    if (exp_done != 0 && (done_cb.tag !== cb.tag || done_cb.cb !== cb.cb || done_cb.combined !== exp_combined[0]
+        || done_cb.flush_warn !== exp_flush[0])) begin
+      $display("FAIL: block tag %0d cb %0d load done with tag %0d cb %0d combined %0d flush %0d", cb.tag, cb.cb, done_cb.tag, done_cb.cb,
+               done_cb.combined, done_cb.flush_warn);
+      failures++;
+    end
+
+    // Context columns
+    void'($fscanf(fd, "%s", label));
+    void'($fscanf(fd, "%h", count));
+    mismatches = 0;
+    for (int unsigned i = 0; i < count; i++) begin
+      void'($fscanf(fd, "%h %h", app_addr, app_word));
+      if (!ctx_mem.exists(app_addr) || ctx_mem[app_addr] !== app_word) begin
+        if (mismatches < 3) $display("FAIL: block tag %0d cb %0d APP word %0d wrong", cb.tag, cb.cb, app_addr);
+        mismatches++;
+      end
+    end
+    if (exp_done != 0 && ctx_mem.num() != count) begin
+      $display("FAIL: block tag %0d cb %0d wrote %0d APP words, expected %0d", cb.tag, cb.cb, ctx_mem.num(), count);
+      mismatches++;
+    end
+    failures += mismatches;
+
+    // Reads that had to wait for a write of the same beats
+    if (field[24] != 0) begin
+      $display("reload of tag %0d: soft-buffer reads held back by an open write in %0d cycles", cb.tag, overlap_waits);
+      if (overlap_waits == 0) begin
+        $display("FAIL: no read of the reload met an open write, the case does not test the wait");
+        failures++;
+      end
+    end
+
+    // Stream rate with an ideal memory
+    if (field[22] == 1) begin
+      $display("phase 2 of tag %0d: %0d words in %0d streaming cycles (%0d positions a cycle), %0d cycles from handoff to load done", cb.tag,
+               stream_words, stream_cycles, (32 * stream_words) / (stream_cycles == 0 ? 1 : stream_cycles), done_cycle - accept_cycle);
+      if (stream_words != stream_cycles) begin
+        $display("FAIL: the stream did not keep 32 positions a cycle with an ideal memory");
+        failures++;
+      end
+    end
+
+    // Phase-2 duration at a fixed memory latency
+    if (field[22] == 2) begin
+      longint free_cycle;
+      while (!phase2.ready) @(posedge clk);
+      free_cycle = cycle;
+      while (expected_reports.size() != 0) @(posedge clk);
+      $display(
+          "phase 2 of a BG%0d Zc %0d block, L_old %0d, L_new %0d, %0d-cycle memory latency: %0d cycles to load done, %0d until the next block can start, %0d to the soft-buffer report",
+          cb.bg2 ? 2 : 1, cb.zc, u_dut.fill_old, u_dut.fill_new, latency_min, done_cycle - accept_cycle, free_cycle - accept_cycle,
+          report_cycle - accept_cycle);
+    end
+  endtask
+
+  task automatic drain_reports();
+    while (expected_reports.size() != 0) @(posedge clk);
+    repeat (20) @(posedge clk);
+  endtask
+
+  initial begin
+    int fd;
+    string cases;
+    string command;
+    int unsigned blocks;
+    logic stage_buffer;
+
+    if (!$value$plusargs("cases=%s", cases)) begin
+      $display("FAIL: no +cases");
+      $fatal(1, "FAIL");
+    end
+    fd = $fopen({cases, "/harq_cases.txt"}, "r");
+    if (fd == 0) begin
+      $display("FAIL: cannot open the cases in %s", cases);
+      $fatal(1, "FAIL");
+    end
+    phase2.valid = 1'b0;
+    abort_now = 1'b0;
+    abort_buffer = 1'b0;
+    release_pending = 1'b0;
+    stage_buffer = 1'b0;
+    blocks = 0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    while ($fscanf(
+        fd, "%s", command
+    ) == 1) begin
+      if (command == "end") break;
+      if (command == "knob") begin
+        void'($fscanf(fd, "%h %h %h %h %h", latency_min, latency_max, ready_pct, b_extra, resp_gap_pct));
+      end else if (command == "err_add") begin
+        err_range_t  range;
+        int unsigned write;
+        void'($fscanf(fd, "%h %h %h", range.lo, range.hi, write));
+        range.write = write[0];
+        err_ranges.push_back(range);
+      end else if (command == "err_clear") begin
+        err_ranges.delete();
+      end else if (command == "drain") begin
+        drain_reports();
+      end else if (command == "cb") begin
+        run_block(fd, stage_buffer);
+        stage_buffer = !stage_buffer;
+        blocks++;
+      end else if (command == "guard") begin
+        longint lo;
+        longint hi;
+        void'($fscanf(fd, "%h %h", lo, hi));
+        drain_reports();
+        foreach (aw_lo[i]) begin
+          if (aw_lo[i] < hi && lo < aw_hi[i]) begin
+            $display("FAIL: soft-buffer write at %h reached outside the window", aw_lo[i]);
+            failures++;
+          end
+        end
+      end else if (command == "mem") begin
+        int unsigned count;
+        longint beat_addr;
+        logic [DATA_W-1:0] word;
+        logic [31:0] mask;
+        int unsigned bad;
+        drain_reports();
+        void'($fscanf(fd, "%h", count));
+        bad = 0;
+        for (int unsigned i = 0; i < count; i++) begin
+          logic [DATA_W-1:0] stored;
+          void'($fscanf(fd, "%h %h %h", beat_addr, word, mask));
+          stored = read_beat(beat_addr);
+          for (int k = 0; k < 32; k++) begin
+            if (mask[k] && stored[8*k+:8] !== word[8*k+:8]) bad++;
+          end
+        end
+        if (bad != 0) begin
+          $display("FAIL: %0d soft-buffer bytes wrong in memory", bad);
+          failures++;
+        end
+      end else begin
+        $display("FAIL: unknown case line %s", command);
+        failures++;
+        break;
+      end
+    end
+    drain_reports();
+    $display("%0d blocks, %0d soft-buffer reports, %0d cycles in reset", blocks, report_count, reset_cycles);
+    if (blocks == 0 || command != "end") begin
+      $display("FAIL: the case file did not run to its end");
+      failures++;
+    end
+    if (release_pending) begin
+      $display("FAIL: the case file ends in reset");
+      failures++;
+    end
+    if (failures != 0) begin
+      $display("FAIL: %0d errors", failures);
+      $fatal(1, "FAIL");
+    end
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+dv/unit/mem/tb_axi_pkg.sv

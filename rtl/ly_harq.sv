@@ -1,0 +1,594 @@
+// HARQ soft combining and phase 2 of the load path. The first code block of a
+// job looks up its process in the pointer table, then every block streams its
+// positions 32 a cycle: staged values are added to the stored soft buffer,
+// written back, and cut into context columns. A reloaded block streams from
+// its soft buffer alone. The table takes the new fill length only after the
+// job's last block and every soft-buffer write of the job came back clean.
+module ly_harq
+  import ly_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    ly_cb_if.dst phase2,
+    ly_cb_if.src loaded,
+    ly_stage_if.rd stage,
+    ly_rd_if.req rd,
+    ly_wr_if.req wr,
+    ly_load_if.src load,
+    ly_sbdone_if.src sbdone,
+    ly_ctl_if.load ctl
+);
+
+  localparam int unsigned WORD = LLRS_PER_CYCLE;
+  localparam int unsigned INDEX_W = UE_W + HARQ_W;
+  localparam int unsigned WORDS_W = NCB_W;
+  localparam int unsigned APP_ADDR_W = $clog2(COLS_MAX * FOLD_MAX);
+  localparam int unsigned STAGE_ADDR_W = $clog2((COLS_MAX * ZC_MAX + WORD - 1) / WORD);
+  localparam int unsigned QUOTIENT_BITS = 7;
+  localparam logic signed [APP_W-1:0] VALUE_MAX = APP_W'(APP_MAX);
+  localparam logic signed [APP_W-1:0] VALUE_MIN = -APP_W'(APP_MAX);
+
+  typedef logic [LLRS_PER_CYCLE-1:0][APP_W-1:0] word_t;
+
+  typedef struct packed {
+    logic ndi;
+    logic bg2;
+    logic [ZC_W-1:0] zc;
+    logic [C_W-1:0] c;
+    logic [NCB_W-1:0] ncb;
+    logic [31:0] sb_offset;
+    logic [NCB_W-1:0] fill;
+  } entry_t;
+
+  typedef struct packed {
+    logic report;
+    logic last;
+    logic ok;
+    logic [TAG_W-1:0] tag;
+    logic [C_W-1:0] cb;
+    logic [INDEX_W-1:0] index;
+    entry_t entry;
+  } mark_t;
+
+  typedef enum logic [3:0] {
+    IDLE,
+    LOOKUP,
+    LOOKUP_DATA,
+    SIZE,
+    LAYERS,
+    EXTENT,
+    START,
+    STREAM,
+    DRAIN,
+    DONE,
+    REPORT,
+    MARK
+  } state_e;
+
+  state_e state;
+  cb_t cb;
+  logic buffer;
+  logic [CTX_W-1:0] ctx;
+  err_e err;
+  logic first;
+  logic gap;
+  logic phase1_err;
+  logic combined_flag;
+  logic flush_flag;
+
+  // Job state, indexed by tag. A job is open from its first block in phase 2
+  // to its last one; next is the block index expected after the latest.
+  logic job_open[JOBS];
+  logic [C_W-1:0] job_next[JOBS];
+  logic job_ok[JOBS];
+  logic [NCB_W-1:0] job_old[JOBS];
+  logic [NCB_W-1:0] job_new[JOBS];
+  logic job_combined[JOBS];
+  logic job_flush[JOBS];
+
+  // Sizes of the block
+  logic [NCB_W-1:0] fill_old;
+  logic [NCB_W-1:0] fill_new;
+  logic [15:0] remainder;
+  logic [QUOTIENT_BITS-1:0] quotient;
+  logic [2:0] bit_index;
+  logic [ROW_W-1:0] layers;
+  logic [COL_W-1:0] cols;
+  logic [NCB_W-1:0] app_positions;
+  logic [NCB_W-1:0] filler_lo;
+  logic [NCB_W-1:0] filler_hi;
+  logic [WORDS_W-1:0] words_old;
+  logic [WORDS_W-1:0] words_new;
+  logic [WORDS_W-1:0] words_app;
+  logic [WORDS_W-1:0] issue_word;
+
+  logic [COL_W-1:0] info_cols;
+  logic [ROW_W-1:0] graph_rows;
+
+  assign info_cols  = cb.bg2 ? COL_W'(BG2_INFO_COLS) : COL_W'(BG1_INFO_COLS);
+  assign graph_rows = cb.bg2 ? ROW_W'(BG2_ROWS) : ROW_W'(BG1_ROWS);
+
+  // Pointer table
+  logic table_rd;
+  logic table_valid;
+  entry_t table_entry;
+  logic table_clear;
+  logic table_wr;
+  logic [INDEX_W-1:0] table_wr_index;
+  entry_t table_wr_entry;
+  logic [INDEX_W-1:0] cb_index;
+
+  assign cb_index = {cb.ue, cb.harq};
+  assign table_rd = (state == LOOKUP) && first;
+  assign table_clear = (state == LOOKUP_DATA) && first;
+
+  ly_harq_table #(
+      .ENTRY_W($bits(entry_t))
+  ) u_table (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_en(table_rd),
+      .rd_index(cb_index),
+      .rd_valid(table_valid),
+      .rd_entry(table_entry),
+      .clear(table_clear),
+      .clear_index(cb_index),
+      .wr_en(table_wr),
+      .wr_index(table_wr_index),
+      .wr_entry(table_wr_entry)
+  );
+
+  // New data or retransmission
+  logic same_shape;
+  logic retransmission;
+  logic shape_flush;
+  logic [NCB_W-1:0] lookup_old;
+
+  assign same_shape = (table_entry.bg2 == cb.bg2) && (table_entry.zc == cb.zc) && (table_entry.c == cb.c) && (table_entry.ncb == cb.ncb)
+      && (table_entry.sb_offset == cb.sb_offset);
+  assign retransmission = table_valid && (table_entry.ndi == cb.ndi) && same_shape;
+  assign shape_flush = table_valid && (table_entry.ndi == cb.ndi) && !same_shape;
+  assign lookup_old = retransmission ? table_entry.fill : '0;
+
+  logic [NCB_W-1:0] lookup_new;
+
+  always_comb begin
+    if (!first) lookup_new = job_new[cb.tag];
+    else if (lookup_old > cb.fill_end) lookup_new = lookup_old;
+    else lookup_new = cb.fill_end;
+  end
+
+  // Engines
+  logic stop;
+  logic engines_start;
+  logic [ADDR_W-1:0] window_lo;
+  logic [ADDR_W-1:0] window_hi;
+  logic [ADDR_W-6:0] check_lo;
+  logic [ADDR_W-6:0] check_hi;
+  logic overlap;
+  logic [8:0] ready_beats;
+  logic sb_pop;
+  logic [DATA_W-1:0] sb_data;
+  logic rd_err_read;
+  logic rd_err_window;
+  logic rd_idle;
+  logic wr_push;
+  logic [DATA_W-1:0] wr_push_data;
+  logic [STRB_W-1:0] wr_push_strb;
+  logic [5:0] wr_free;
+  logic mark;
+  mark_t mark_data;
+  logic mark_room;
+  logic done_valid;
+  mark_t done_data;
+  logic done_write_err;
+  logic done_ready;
+  logic wr_err_window;
+  logic wr_idle;
+  logic wr_decided;
+  logic col_busy;
+
+  assign window_lo = cb.sb_base;
+  assign window_hi = cb.sb_limit;
+  assign stop = (err != ERR_NONE);
+  assign engines_start = (state == START) && rd_idle && wr_idle && !col_busy;
+
+  ly_harq_rd u_rd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(engines_start),
+      .base(cb.sb_addr[ADDR_W-1:5]),
+      .words(cb.reload ? words_new : words_old),
+      .window_lo(window_lo[ADDR_W-1:5]),
+      .window_hi(window_hi[ADDR_W-1:5]),
+      .stop(stop),
+      .check_lo(check_lo),
+      .check_hi(check_hi),
+      .overlap(overlap),
+      .rd(rd),
+      .ready_beats(ready_beats),
+      .pop(sb_pop),
+      .pop_data(sb_data),
+      .err_read(rd_err_read),
+      .err_window(rd_err_window),
+      .idle(rd_idle)
+  );
+
+  ly_harq_wr #(
+      .MARK_W($bits(mark_t))
+  ) u_wr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(engines_start),
+      .base(cb.sb_addr[ADDR_W-1:5]),
+      .words(cb.reload ? '0 : words_new),
+      .window_lo(window_lo[ADDR_W-1:5]),
+      .window_hi(window_hi[ADDR_W-1:5]),
+      .stop(stop),
+      .push(wr_push),
+      .push_data(wr_push_data),
+      .push_strb(wr_push_strb),
+      .free(wr_free),
+      .check_lo(check_lo),
+      .check_hi(check_hi),
+      .overlap(overlap),
+      .wr(wr),
+      .mark(mark),
+      .mark_data(mark_data),
+      .mark_room(mark_room),
+      .done_valid(done_valid),
+      .done_data(done_data),
+      .done_write_err(done_write_err),
+      .done_ready(done_ready),
+      .err_window(wr_err_window),
+      .decided(wr_decided),
+      .idle(wr_idle)
+  );
+
+  // Column words for the assembler
+  localparam int unsigned COL_QUEUE = 8;
+  logic col_push;
+  logic [WORD-1:0][APP_W-1:0] col_push_data;
+  logic col_word_valid;
+  logic [DATA_W-1:0] col_word_bits;
+  logic [WORD-1:0][APP_W-1:0] col_word;
+  logic col_pop;
+  logic [$clog2(COL_QUEUE+1)-1:0] col_level;
+  logic col_room_unused;
+  logic stream_end;
+
+  ly_fifo #(
+      .WIDTH(WORD * APP_W),
+      .DEPTH(COL_QUEUE)
+  ) u_col_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(col_push),
+      .in_ready(col_room_unused),
+      .in_data(DATA_W'(col_push_data)),
+      .out_valid(col_word_valid),
+      .out_ready(col_pop),
+      .out_data(col_word_bits),
+      .level(col_level)
+  );
+
+  assign col_word = word_t'(col_word_bits);
+
+  ly_harq_col #(
+      .APP_ADDR_W(APP_ADDR_W)
+  ) u_col (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(engines_start),
+      .zc(cb.zc),
+      .fold(cb.fold),
+      .cols(cols),
+      .abort(stop),
+      .stream_end(stream_end),
+      .word_valid(col_word_valid),
+      .word_data(col_word),
+      .word_pop(col_pop),
+      .we(load.we),
+      .addr(load.addr),
+      .data(load.data),
+      .busy(col_busy)
+  );
+
+  // Stream issue
+  logic issue;
+  logic need_sb;
+  logic need_stage;
+  logic [1:0] in_flight;
+  logic valid1;
+  logic valid2;
+  logic [WORDS_W-1:0] word1;
+  logic [WORDS_W-1:0] word2;
+  logic sb1;
+  logic sb2;
+  logic stage2;
+  logic stage1;
+  logic [DATA_W-1:0] sb_data2;
+
+  assign need_sb = cb.reload ? (issue_word < words_new) : (issue_word < words_old);
+  assign need_stage = !cb.reload && (issue_word < words_new);
+  assign in_flight = 2'(valid1) + 2'(valid2);
+  assign issue = (state == STREAM) && !stop && (issue_word < words_app) && (!need_sb || ready_beats != '0)
+      && ((COL_QUEUE - 32'(col_level)) > 32'(in_flight)) && (32'(wr_free) > 32'(in_flight));
+  assign sb_pop = issue && need_sb;
+  assign stream_end = (state == DRAIN) && !valid1 && !valid2;
+
+  assign stage.rd_en = issue && need_stage;
+  assign stage.buffer = buffer;
+  assign stage.addr = STAGE_ADDR_W'(issue_word);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid1 <= 1'b0;
+      valid2 <= 1'b0;
+    end else begin
+      valid1 <= issue;
+      valid2 <= valid1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    word1 <= issue_word;
+    sb1 <= need_sb;
+    stage1 <= need_stage;
+    word2 <= word1;
+    sb2 <= sb1;
+    stage2 <= stage1;
+    sb_data2 <= sb_data;
+  end
+
+  // Combining and the special positions
+  function automatic logic [WORD-1:0] below(input logic [WORDS_W-1:0] word, input logic [NCB_W-1:0] limit);
+    logic [WORD-1:0] mask;
+    for (int unsigned k = 0; k < WORD; k++) begin
+      mask[k] = (word < (limit >> 5)) || ((word == (limit >> 5)) && (5'(k) < limit[4:0]));
+    end
+    return mask;
+  endfunction
+
+  logic [WORD-1:0] old_mask;
+  logic [WORD-1:0] new_mask;
+  logic [WORD-1:0] filler_mask;
+  logic [WORD-1:0][APP_W-1:0] combined;
+  logic [WORD-1:0][APP_W-1:0] app_word;
+
+  assign old_mask = below(word2, fill_old);
+  assign new_mask = below(word2, fill_new);
+  assign filler_mask = below(word2, filler_hi) & ~below(word2, filler_lo);
+
+  always_comb begin
+    for (int unsigned k = 0; k < WORD; k++) begin
+      logic [APP_W-1:0] stored;
+      logic [APP_W-1:0] staged;
+      logic signed [APP_W:0] sum;
+      stored = (sb2 && (cb.reload ? new_mask[k] : old_mask[k])) ? sb_data2[APP_W*k+:APP_W] : '0;
+      staged = stage2 ? stage.data[k] : '0;
+      sum = $signed({stored[APP_W-1], stored}) + $signed({staged[APP_W-1], staged});
+      if (sum > (APP_W + 1)'(APP_MAX)) combined[k] = VALUE_MAX;
+      else if (sum < -(APP_W + 1)'(APP_MAX)) combined[k] = VALUE_MIN;
+      else combined[k] = sum[APP_W-1:0];
+      if (filler_mask[k]) app_word[k] = VALUE_MAX;
+      else if (new_mask[k]) app_word[k] = combined[k];
+      else app_word[k] = '0;
+    end
+  end
+
+  assign col_push = valid2;
+  assign col_push_data = app_word;
+  assign wr_push = valid2 && stage2;
+  assign wr_push_data = DATA_W'(combined);
+  assign wr_push_strb = new_mask;
+
+  // Block control
+  err_e abort_err;
+
+  always_comb begin
+    abort_err = ERR_NONE;
+    if (ctl.abort_stage[buffer]) abort_err = ERR_DEADLINE;
+    else if (rd_err_read) abort_err = ERR_SB_READ;
+    else if (rd_err_window || wr_err_window) abort_err = ERR_SB_WINDOW;
+  end
+
+  logic drained;
+  assign drained = !valid1 && !valid2 && !col_busy && rd_idle && (stop ? wr_idle : wr_decided);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= IDLE;
+      err   <= ERR_NONE;
+      for (int unsigned t = 0; t < JOBS; t++) begin
+        job_ok[t]   <= 1'b0;
+        job_open[t] <= 1'b0;
+      end
+    end else begin
+      case (state)
+        IDLE: begin
+          if (phase2.valid) begin
+            state <= LOOKUP;
+            err   <= phase2.err;
+          end
+        end
+
+        LOOKUP: state <= LOOKUP_DATA;
+
+        LOOKUP_DATA: begin
+          if (first) begin
+            job_ok[cb.tag] <= !gap;
+            job_old[cb.tag] <= lookup_old;
+            job_new[cb.tag] <= lookup_new;
+            job_combined[cb.tag] <= (lookup_old != '0);
+            job_flush[cb.tag] <= shape_flush;
+          end else if (gap) begin
+            job_ok[cb.tag] <= 1'b0;
+          end
+          if (!cb.reload) begin
+            job_open[cb.tag] <= !cb.last;
+            job_next[cb.tag] <= cb.cb + 1'b1;
+          end
+          state <= (err != ERR_NONE) ? DONE : SIZE;
+        end
+
+        SIZE: begin
+          if (bit_index == '0) state <= LAYERS;
+        end
+
+        LAYERS: state <= EXTENT;
+
+        EXTENT: state <= START;
+
+        START: begin
+          if (ctl.abort_stage[buffer]) begin
+            err   <= ERR_DEADLINE;
+            state <= DONE;
+          end else if (engines_start) begin
+            state <= STREAM;
+          end
+        end
+
+        STREAM: begin
+          if (err == ERR_NONE && abort_err != ERR_NONE) err <= abort_err;
+          if (stop || (issue && issue_word == words_app - 1'b1)) state <= DRAIN;
+        end
+
+        DRAIN: begin
+          if (err == ERR_NONE && abort_err != ERR_NONE) err <= abort_err;
+          else if (drained) state <= DONE;
+        end
+
+        DONE: state <= REPORT;
+
+        REPORT: begin
+          if (loaded.ready) state <= (cb.reload ? IDLE : MARK);
+        end
+
+        MARK: begin
+          if (mark) state <= IDLE;
+        end
+
+        default: state <= IDLE;
+      endcase
+
+      // Job end: the table takes the block's entry only if every block of the job came back clean
+      if (done_valid && done_ready) begin
+        if (!done_data.ok || done_write_err) job_ok[done_data.tag] <= 1'b0;
+      end
+    end
+  end
+
+  assign phase2.ready = rst_n && (state == IDLE);
+
+  // A block starts a new job unless it follows the latest block of an open job
+  // on its tag. Blocks of a job arrive in index order, and those that failed
+  // in phase 1 never arrive, so a skipped index means the job can't be stored.
+  logic arrive_first;
+
+  assign arrive_first = !job_open[phase2.cb.tag] || (phase2.cb.cb < job_next[phase2.cb.tag]);
+
+  always_ff @(posedge clk) begin
+    if (state == IDLE && phase2.valid) begin
+      cb <= phase2.cb;
+      buffer <= phase2.buffer;
+      ctx <= phase2.ctx;
+      first <= arrive_first && !phase2.cb.reload;
+      gap <= !phase2.cb.reload && (phase2.cb.cb != (arrive_first ? '0 : job_next[phase2.cb.tag]));
+      phase1_err <= (phase2.err != ERR_NONE);
+    end
+  end
+
+  // Job flags for the status records
+  always_ff @(posedge clk) begin
+    if (state == LOOKUP_DATA) begin
+      combined_flag <= first ? (lookup_old != '0) : job_combined[cb.tag];
+      flush_flag <= first ? shape_flush : job_flush[cb.tag];
+    end
+  end
+
+  cb_t cb_out;
+
+  always_comb begin
+    cb_out = cb;
+    cb_out.combined = combined_flag;
+    cb_out.flush_warn = flush_flag;
+  end
+
+  // Sizes: fill lengths, then ceil(L_new / Zc) by restoring division
+  always_ff @(posedge clk) begin
+    if (state == LOOKUP_DATA) begin
+      fill_old  <= first ? lookup_old : job_old[cb.tag];
+      fill_new  <= lookup_new;
+      remainder <= 16'(lookup_new) + 16'(cb.zc) - 16'd1;
+      bit_index <= 3'(QUOTIENT_BITS - 1);
+      quotient  <= '0;
+    end
+
+    if (state == SIZE) begin
+      if (17'(remainder) >= (17'(cb.zc) << bit_index)) begin
+        remainder <= remainder - 16'((17'(cb.zc) << bit_index));
+        quotient[bit_index] <= 1'b1;
+      end
+      bit_index <= bit_index - 1'b1;
+    end
+
+    // Columns past the information part, clipped to the graph's rows
+    if (state == LAYERS) begin
+      logic [8:0] wanted;
+      wanted = 9'(quotient) + 9'd2;
+      if (wanted < 9'(info_cols) + 9'(LAYERS_MIN)) layers <= ROW_W'(LAYERS_MIN);
+      else if (wanted - 9'(info_cols) > 9'(graph_rows)) layers <= graph_rows;
+      else layers <= ROW_W'(wanted - 9'(info_cols));
+    end
+
+    if (state == EXTENT) begin
+      cols <= info_cols + COL_W'(layers);
+      app_positions <= NCB_W'((32'(info_cols) + 32'(layers) - 2) * 32'(cb.zc));
+      filler_lo <= NCB_W'(cb.kp) - NCB_W'(2 * 32'(cb.zc));
+      filler_hi <= NCB_W'((32'(info_cols) - 2) * 32'(cb.zc));
+      words_old <= WORDS_W'((32'(fill_old) + WORD - 1) >> 5);
+      words_new <= WORDS_W'((32'(fill_new) + WORD - 1) >> 5);
+    end
+    if (state == START) words_app <= WORDS_W'((32'(app_positions) + WORD - 1) >> 5);
+    if (engines_start) issue_word <= '0;
+    else if (issue) issue_word <= issue_word + 1'b1;
+  end
+
+  // Load done and the handoff back to the scheduler
+  assign load.ctx = ctx;
+  assign load.done = rst_n && (state == DONE) && (err == ERR_NONE);
+  assign load.cfg = '{bg2: cb.bg2, zc: cb.zc, fold: cb.fold, layers: layers, iter_cap: cb.iter_cap};
+  assign load.cb = cb_out;
+
+  assign loaded.valid = rst_n && (state == REPORT);
+  assign loaded.cb = cb_out;
+  assign loaded.buffer = buffer;
+  assign loaded.ctx = ctx;
+  assign loaded.err = err;
+
+  // End mark, after the block's last AW
+  assign mark = (state == MARK) && wr_idle && mark_room;
+  assign mark_data = '{
+          report: !phase1_err,
+          last: cb.last,
+          ok: (err == ERR_NONE),
+          tag: cb.tag,
+          cb: cb.cb,
+          index: cb_index,
+          entry: '{ndi: cb.ndi, bg2: cb.bg2, zc: cb.zc, c: cb.c, ncb: cb.ncb, sb_offset: cb.sb_offset, fill: fill_new}
+      };
+
+  // Soft-buffer done reports and table updates, in block order
+  assign sbdone.valid = rst_n && done_valid && done_data.report;
+  assign sbdone.tag = done_data.tag;
+  assign sbdone.cb = done_data.cb;
+  assign sbdone.err = done_write_err ? ERR_SB_WRITE : ERR_NONE;
+  assign done_ready = !done_data.report || sbdone.ready;
+
+  assign table_wr = done_valid && done_ready && done_data.last && done_data.ok && !done_write_err && job_ok[done_data.tag];
+  assign table_wr_index = done_data.index;
+  assign table_wr_entry = done_data.entry;
+
+endmodule

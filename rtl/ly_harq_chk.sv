@@ -1,0 +1,256 @@
+// Assertions for ly_harq, bound to every instance
+module ly_harq_chk
+  import ly_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Block handoff
+    input logic phase2_valid,
+    input logic phase2_ready,
+    input cb_t phase2_cb,
+    input logic phase2_buffer,
+    input logic [CTX_W-1:0] phase2_ctx,
+    input err_e phase2_err,
+    input logic loaded_valid,
+    input logic loaded_ready,
+    input cb_t loaded_cb,
+    input logic loaded_buffer,
+    input logic [CTX_W-1:0] loaded_ctx,
+    input err_e loaded_err,
+    input logic sbdone_valid,
+    input logic sbdone_ready,
+    input logic [TAG_W-1:0] sbdone_tag,
+    input logic [C_W-1:0] sbdone_cb,
+    input err_e sbdone_err,
+    input logic load_we,
+    input logic load_done,
+
+    // Soft-buffer traffic
+    input logic ar_valid,
+    input logic ar_ready,
+    input logic [ADDR_W-1:0] ar_addr,
+    input logic [LEN_W-1:0] ar_len,
+    input logic r_valid,
+    input logic aw_valid,
+    input logic aw_ready,
+    input logic [ADDR_W-1:0] aw_addr,
+    input logic [LEN_W-1:0] aw_len,
+    input logic w_valid,
+    input logic w_ready,
+    input logic [DATA_W-1:0] w_data,
+    input logic [STRB_W-1:0] w_strb,
+    input logic w_last,
+    input logic b_valid,
+
+    // Block in phase 2 and its window
+    input logic [TAG_W-1:0] block_tag,
+    input logic [C_W-1:0] block_cb,
+    input logic [ADDR_W-1:0] window_lo,
+    input logic [ADDR_W-1:0] window_hi,
+    input logic engines_start,
+    input logic sb_pop,
+    input logic col_push,
+    input logic col_room,
+    input logic wr_push,
+    input logic [5:0] wr_free,
+
+    // Pointer table update
+    input logic table_wr,
+    input logic [TAG_W-1:0] table_tag,
+    input logic table_write_err
+);
+
+  localparam int unsigned PAGE_BYTES = 4096;
+  localparam int unsigned OPEN_MAX = 16;
+  localparam int unsigned OPEN_W = $clog2(OPEN_MAX);
+  localparam int unsigned RETURN_BEATS = QUOTA_RD_SB * BURST_MAX;
+  localparam int unsigned BEAT_ADDR_W = ADDR_W - 5;
+
+  // A burst stays inside one 4 KB page and one 16-beat limit
+  function automatic logic burst_legal(input logic [11:5] page_beat, input logic [LEN_W-1:0] len);
+    logic [12:0] first;
+    logic [12:0] last;
+    first = {1'b0, page_beat, 5'd0};
+    last  = first + ((13'(len) + 13'd1) << 5) - 13'd1;
+    return (len < LEN_W'(BURST_MAX)) && (last < 13'(PAGE_BYTES));
+  endfunction
+
+  function automatic logic in_window(input logic [ADDR_W-1:0] addr, input logic [LEN_W-1:0] len);
+    logic [ADDR_W:0] burst_end;
+    burst_end = (ADDR_W + 1)'(addr) + (((ADDR_W + 1)'(len) + 1'b1) << 5);
+    return (addr >= window_lo) && (burst_end <= (ADDR_W + 1)'(window_hi));
+  endfunction
+
+  // Reset: nothing offered or accepted
+  reset_quiet :
+  assert property (@(posedge clk)
+      !rst_n |-> !(phase2_ready || loaded_valid || sbdone_valid || load_we || load_done || ar_valid || aw_valid || w_valid));
+
+  // Handshakes hold until taken
+  phase2_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) (phase2_valid && !phase2_ready) |=> (phase2_valid && $stable(
+      {phase2_cb, phase2_buffer, phase2_ctx, phase2_err}
+  )));
+  loaded_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) (loaded_valid && !loaded_ready) |=> (loaded_valid && $stable(
+      {loaded_cb, loaded_buffer, loaded_ctx, loaded_err}
+  )));
+  sbdone_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) (sbdone_valid && !sbdone_ready) |=> (sbdone_valid && $stable(
+      {sbdone_tag, sbdone_cb, sbdone_err}
+  )));
+  ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) (ar_valid && !ar_ready) |=> (ar_valid && $stable({ar_addr, ar_len})));
+  aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) (aw_valid && !aw_ready) |=> (aw_valid && $stable({aw_addr, aw_len})));
+  w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) (w_valid && !w_ready) |=> (w_valid && $stable({w_data, w_strb, w_last})));
+  sbdone_error_code :
+  assert property (@(posedge clk) disable iff (!rst_n) sbdone_valid |-> (sbdone_err == ERR_NONE || sbdone_err == ERR_SB_WRITE));
+
+  // Bursts stay in their page and in the block's window
+  ar_page :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_valid |-> burst_legal(ar_addr[11:5], ar_len));
+  aw_page :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_valid |-> burst_legal(aw_addr[11:5], aw_len));
+  ar_window :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_valid |-> in_window(ar_addr, ar_len));
+  aw_window :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_valid |-> in_window(aw_addr, aw_len));
+
+  // Writes waiting for B, in order, with the block that wrote them
+  logic open_valid[OPEN_MAX];
+  logic [BEAT_ADDR_W-1:0] open_lo[OPEN_MAX];
+  logic [BEAT_ADDR_W-1:0] open_hi[OPEN_MAX];
+  logic [TAG_W-1:0] open_tag[OPEN_MAX];
+  logic [C_W-1:0] open_cb[OPEN_MAX];
+  logic [OPEN_W-1:0] open_head;
+  logic [OPEN_W-1:0] open_tail;
+  logic [OPEN_W:0] open_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_head  <= '0;
+      open_tail  <= '0;
+      open_count <= '0;
+      for (int unsigned i = 0; i < OPEN_MAX; i++) open_valid[i] <= 1'b0;
+    end else begin
+      if (aw_valid && aw_ready) begin
+        open_valid[open_tail] <= 1'b1;
+        open_lo[open_tail] <= aw_addr[ADDR_W-1:5];
+        open_hi[open_tail] <= aw_addr[ADDR_W-1:5] + BEAT_ADDR_W'(aw_len);
+        open_tag[open_tail] <= block_tag;
+        open_cb[open_tail] <= block_cb;
+        open_tail <= open_tail + 1'b1;
+      end
+      if (b_valid) begin
+        open_valid[open_head] <= 1'b0;
+        open_head <= open_head + 1'b1;
+      end
+      open_count <= open_count + (OPEN_W + 1)'(aw_valid && aw_ready) - (OPEN_W + 1)'(b_valid);
+    end
+  end
+
+  logic read_overlaps;
+  logic block_open;
+  logic job_open;
+
+  always_comb begin
+    read_overlaps = 1'b0;
+    block_open = 1'b0;
+    job_open = 1'b0;
+    for (int unsigned i = 0; i < OPEN_MAX; i++) begin
+      if (open_valid[i] && open_lo[i] <= ar_addr[ADDR_W-1:5] + BEAT_ADDR_W'(ar_len) && ar_addr[ADDR_W-1:5] <= open_hi[i]) read_overlaps = 1'b1;
+      if (open_valid[i] && open_tag[i] == sbdone_tag && open_cb[i] == sbdone_cb) block_open = 1'b1;
+      if (open_valid[i] && open_tag[i] == table_tag) job_open = 1'b1;
+    end
+  end
+
+  b_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) b_valid |-> open_count != '0);
+  open_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) open_count < (OPEN_W + 1)'(OPEN_MAX));
+
+  // A read never passes a write to the same beats
+  no_read_over_open_write :
+  assert property (@(posedge clk) disable iff (!rst_n) (ar_valid && ar_ready) |-> !read_overlaps);
+
+  // Reports and the table wait for every write response
+  sbdone_after_responses :
+  assert property (@(posedge clk) disable iff (!rst_n) sbdone_valid |-> !block_open);
+  table_after_responses :
+  assert property (@(posedge clk) disable iff (!rst_n) table_wr |-> (!job_open && !table_write_err));
+
+  // Read data is always taken: the return buffer never holds more than it reserved
+  logic [$clog2(RETURN_BEATS+1)-1:0] held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || engines_start) held <= '0;
+    else held <= held + ($bits(held))'(r_valid) - ($bits(held))'(sb_pop);
+  end
+
+  return_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) held <= ($bits(held))'(RETURN_BEATS));
+  return_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) sb_pop |-> (held != '0 || r_valid));
+
+  // The stream issues only what the column and write queues can take
+  column_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) col_push |-> col_room);
+  write_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_push |-> wr_free != '0);
+
+endmodule
+
+bind ly_harq ly_harq_chk u_ly_harq_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .phase2_valid(phase2.valid),
+    .phase2_ready(phase2.ready),
+    .phase2_cb(phase2.cb),
+    .phase2_buffer(phase2.buffer),
+    .phase2_ctx(phase2.ctx),
+    .phase2_err(phase2.err),
+    .loaded_valid(loaded.valid),
+    .loaded_ready(loaded.ready),
+    .loaded_cb(loaded.cb),
+    .loaded_buffer(loaded.buffer),
+    .loaded_ctx(loaded.ctx),
+    .loaded_err(loaded.err),
+    .sbdone_valid(sbdone.valid),
+    .sbdone_ready(sbdone.ready),
+    .sbdone_tag(sbdone.tag),
+    .sbdone_cb(sbdone.cb),
+    .sbdone_err(sbdone.err),
+    .load_we(load.we),
+    .load_done(load.done),
+    .ar_valid(rd.ar_valid),
+    .ar_ready(rd.ar_ready),
+    .ar_addr(rd.ar_addr),
+    .ar_len(rd.ar_len),
+    .r_valid(rd.r_valid),
+    .aw_valid(wr.aw_valid),
+    .aw_ready(wr.aw_ready),
+    .aw_addr(wr.aw_addr),
+    .aw_len(wr.aw_len),
+    .w_valid(wr.w_valid),
+    .w_ready(wr.w_ready),
+    .w_data(wr.w_data),
+    .w_strb(wr.w_strb),
+    .w_last(wr.w_last),
+    .b_valid(wr.b_valid),
+    .block_tag(cb.tag),
+    .block_cb(cb.cb),
+    .window_lo(window_lo),
+    .window_hi(window_hi),
+    .engines_start(engines_start),
+    .sb_pop(sb_pop),
+    .col_push(col_push),
+    .col_room(col_room_unused),
+    .wr_push(wr_push),
+    .wr_free(wr_free),
+    .table_wr(table_wr),
+    .table_tag(done_data.tag),
+    .table_write_err(done_write_err)
+);

@@ -1,0 +1,55 @@
+// HARQ pointer table, one entry per UE and process. Entries live in a RAM
+// and their valid bits in flops, so reset empties the table.
+module ly_harq_table
+  import ly_pkg::*;
+#(
+    parameter int unsigned ENTRY_W = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic rd_en,
+    input logic [UE_W+HARQ_W-1:0] rd_index,
+    output logic rd_valid,
+    output logic [ENTRY_W-1:0] rd_entry,
+
+    input logic clear,
+    input logic [UE_W+HARQ_W-1:0] clear_index,
+
+    input logic wr_en,
+    input logic [UE_W+HARQ_W-1:0] wr_index,
+    input logic [ENTRY_W-1:0] wr_entry
+);
+
+  localparam int unsigned ENTRIES = UES * HARQ_PROCS;
+
+  logic [ENTRIES-1:0] valid;
+  logic valid_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid   <= '0;
+      valid_q <= 1'b0;
+    end else begin
+      if (wr_en) valid[wr_index] <= 1'b1;
+      if (clear) valid[clear_index] <= 1'b0;
+      if (rd_en) valid_q <= valid[rd_index];
+    end
+  end
+
+  ly_ram_1r1w #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(ENTRIES)
+  ) u_entries (
+      .clk(clk),
+      .rd_en(rd_en),
+      .rd_addr(rd_index),
+      .rd_data(rd_entry),
+      .wr_en(wr_en),
+      .wr_addr(wr_index),
+      .wr_data(wr_entry)
+  );
+
+  assign rd_valid = valid_q;
+
+endmodule

@@ -1,0 +1,290 @@
+// Soft-buffer write-back of phase 2. Combined words queue here, and an AW is
+// raised only once its whole burst is queued. The end of each code block
+// leaves a mark that comes out once every write of that block has its
+// response. The bursts in flight also answer whether a read would overlap.
+module ly_harq_wr
+  import ly_pkg::*;
+#(
+    parameter int unsigned MARK_W = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic start,
+    // Soft-buffer start and window in 32-byte beats
+    input logic [ADDR_W-6:0] base,
+    input logic [NCB_W-1:0] words,
+    input logic [ADDR_W-6:0] window_lo,
+    input logic [ADDR_W-6:0] window_hi,
+    input logic stop,
+
+    input logic push,
+    input logic [DATA_W-1:0] push_data,
+    input logic [STRB_W-1:0] push_strb,
+    output logic [5:0] free,
+
+    input logic [ADDR_W-6:0] check_lo,
+    input logic [ADDR_W-6:0] check_hi,
+    output logic overlap,
+
+    ly_wr_if.req wr,
+
+    input logic mark,
+    input logic [MARK_W-1:0] mark_data,
+    output logic mark_room,
+
+    output logic done_valid,
+    output logic [MARK_W-1:0] done_data,
+    output logic done_write_err,
+    input logic done_ready,
+
+    output logic err_window,
+    output logic decided,
+    output logic idle
+);
+
+  localparam int unsigned QUEUE = 32;
+  localparam int unsigned LIST = 16;
+  localparam int unsigned LIST_W = $clog2(LIST);
+  localparam int unsigned MARKS = 16;
+  localparam int unsigned BEAT_ADDR_W = ADDR_W - 5;
+
+  typedef struct packed {
+    logic [DATA_W-1:0] data;
+    logic [STRB_W-1:0] strb;
+  } beat_t;
+
+  // Data queue
+  logic queue_room_unused;
+  logic queue_valid;
+  beat_t queue_head;
+  logic queue_pop;
+  logic [$clog2(QUEUE+1)-1:0] queue_level;
+
+  ly_fifo #(
+      .WIDTH($bits(beat_t)),
+      .DEPTH(QUEUE)
+  ) u_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(push),
+      .in_ready(queue_room_unused),
+      .in_data({push_data, push_strb}),
+      .out_valid(queue_valid),
+      .out_ready(queue_pop),
+      .out_data(queue_head),
+      .level(queue_level)
+  );
+
+  assign free = 6'(QUEUE) - queue_level;
+
+  // Burst cutting
+  logic [NCB_W-1:0] left;
+  logic [6:0] unassigned;
+  logic [BEAT_ADDR_W-1:0] next_beat;
+  logic [BEAT_ADDR_W-1:0] window_lo_beat;
+  logic [BEAT_ADDR_W-1:0] window_hi_beat;
+  logic [BEAT_ADDR_W:0] last_beat;
+  logic [4:0] to_boundary;
+  logic to_boundary_only;
+  logic [4:0] burst_beats;
+  logic [BEAT_ADDR_W:0] burst_last;
+  logic in_window;
+  logic want;
+  logic issue;
+  logic list_full;
+  logic sends_full;
+  logic aw_pending;
+
+  assign to_boundary = 5'd16 - {1'b0, next_beat[3:0]};
+  assign to_boundary_only = NCB_W'(to_boundary) < left;
+  assign burst_beats = to_boundary_only ? to_boundary : 5'(left);
+  assign burst_last = to_boundary_only ? {1'b0, next_beat[BEAT_ADDR_W-1:4], 4'hf} : last_beat;
+  assign in_window = (next_beat >= window_lo_beat) && (burst_last < {1'b0, window_hi_beat});
+  assign want = !aw_pending && !start && (left != '0) && !stop && !err_window && (unassigned >= 7'(burst_beats)) && !list_full && !sends_full;
+  assign issue = want && in_window;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_pending <= 1'b0;
+      left <= '0;
+      err_window <= 1'b0;
+    end else begin
+      if (start) begin
+        left <= words;
+        err_window <= 1'b0;
+      end else if (wr.aw_valid && wr.aw_ready) begin
+        aw_pending <= 1'b0;
+      end else if (want && !in_window) begin
+        err_window <= 1'b1;
+      end else if (issue) begin
+        aw_pending <= 1'b1;
+        left <= left - NCB_W'(burst_beats);
+      end
+    end
+  end
+
+  assign wr.aw_valid = rst_n && aw_pending;
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      next_beat <= base;
+      last_beat <= {1'b0, base} + (BEAT_ADDR_W + 1)'(words) - 1'b1;
+      window_lo_beat <= window_lo;
+      window_hi_beat <= window_hi;
+    end else if (issue) begin
+      wr.aw_addr <= {next_beat, 5'd0};
+      wr.aw_len  <= LEN_W'(burst_beats - 1'b1);
+      next_beat  <= next_beat + BEAT_ADDR_W'(burst_beats);
+    end
+  end
+
+  // Bursts granted and not yet sent, in order
+  logic aw_take;
+  logic send_valid;
+  logic [LEN_W-1:0] send_len;
+  logic send_pop;
+  logic [LEN_W-1:0] beat;
+  logic [2:0] sends_level;
+  logic sends_room_unused;
+  logic discard;
+
+  assign aw_take = wr.aw_valid && wr.aw_ready;
+  assign sends_full = (sends_level >= 3'd3);
+
+  ly_fifo #(
+      .WIDTH(LEN_W),
+      .DEPTH(4)
+  ) u_sends (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(aw_take),
+      .in_ready(sends_room_unused),
+      .in_data(wr.aw_len),
+      .out_valid(send_valid),
+      .out_ready(send_pop),
+      .out_data(send_len),
+      .level(sends_level)
+  );
+
+  assign wr.w_valid = rst_n && send_valid && queue_valid;
+  assign wr.w_data = queue_head.data;
+  assign wr.w_strb = queue_head.strb;
+  assign wr.w_last = (beat == send_len);
+  assign send_pop = wr.w_valid && wr.w_ready && wr.w_last;
+
+  // After a stop, words that no burst took are dropped
+  assign discard = stop && !aw_pending && !send_valid && queue_valid && (unassigned != '0);
+  assign queue_pop = (wr.w_valid && wr.w_ready) || discard;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat <= '0;
+      unassigned <= '0;
+    end else begin
+      if (wr.w_valid && wr.w_ready) beat <= wr.w_last ? '0 : beat + 1'b1;
+      unassigned <= unassigned + (push ? 7'd1 : 7'd0) - (issue ? 7'(burst_beats) : 7'd0) - (discard ? 7'd1 : 7'd0);
+    end
+  end
+
+  // Bursts awaiting B, in order. Each carries the group of its code block,
+  // and a group's mark is done once no burst of that group is left. Groups in
+  // use never exceed the marks plus the open one, so 32 names are enough.
+  localparam int unsigned GROUP_W = 5;
+
+  typedef struct packed {
+    logic [MARK_W-1:0]  data;
+    logic [GROUP_W-1:0] group;
+  } mark_t;
+
+  logic list_valid[LIST];
+  logic [GROUP_W-1:0] list_group[LIST];
+  logic [BEAT_ADDR_W-1:0] list_lo[LIST];
+  logic [BEAT_ADDR_W-1:0] list_hi[LIST];
+  logic [LIST_W-1:0] head;
+  logic [LIST_W-1:0] tail;
+  logic [LIST_W:0] count;
+  logic [GROUP_W-1:0] group;
+  logic [(1<<GROUP_W)-1:0] group_err;
+
+  assign list_full = (count >= (LIST_W + 1)'(LIST - 1));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head <= '0;
+      tail <= '0;
+      count <= '0;
+      group <= '0;
+      group_err <= '0;
+      for (int unsigned i = 0; i < LIST; i++) list_valid[i] <= 1'b0;
+    end else begin
+      if (aw_take) begin
+        list_valid[tail] <= 1'b1;
+        list_group[tail] <= group;
+        list_lo[tail] <= wr.aw_addr[ADDR_W-1:5];
+        list_hi[tail] <= wr.aw_addr[ADDR_W-1:5] + BEAT_ADDR_W'(wr.aw_len);
+        tail <= tail + 1'b1;
+      end
+      if (wr.b_valid) begin
+        list_valid[head] <= 1'b0;
+        head <= head + 1'b1;
+        if (wr.b_err) group_err[list_group[head]] <= 1'b1;
+      end
+      count <= count + ((LIST_W + 1)'(aw_take)) - ((LIST_W + 1)'(wr.b_valid));
+
+      // The next group starts with a clean error bit; no burst of it exists yet
+      if (mark) begin
+        group <= group + 1'b1;
+        group_err[group+1'b1] <= 1'b0;
+      end
+    end
+  end
+
+  // A read must not pass a write to the same beats
+  always_comb begin
+    overlap = 1'b0;
+    for (int unsigned i = 0; i < LIST; i++) begin
+      if (list_valid[i] && list_lo[i] <= check_hi && check_lo <= list_hi[i]) overlap = 1'b1;
+    end
+  end
+
+  // Marks
+  logic marks_in_ready;
+  logic marks_valid;
+  mark_t marks_head;
+  logic [$clog2(MARKS+1)-1:0] marks_level_unused;
+
+  ly_fifo #(
+      .WIDTH($bits(mark_t)),
+      .DEPTH(MARKS)
+  ) u_marks (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(mark),
+      .in_ready(marks_in_ready),
+      .in_data({mark_data, group}),
+      .out_valid(marks_valid),
+      .out_ready(done_valid && done_ready),
+      .out_data(marks_head),
+      .level(marks_level_unused)
+  );
+
+  assign mark_room = marks_in_ready;
+
+  // The head mark waits while a burst of its group has no response
+  logic head_waits;
+
+  always_comb begin
+    head_waits = 1'b0;
+    for (int unsigned i = 0; i < LIST; i++) begin
+      if (list_valid[i] && list_group[i] == marks_head.group) head_waits = 1'b1;
+    end
+  end
+
+  assign done_valid = rst_n && marks_valid && !head_waits;
+  assign done_data = marks_head.data;
+  assign done_write_err = group_err[marks_head.group];
+  assign decided = (left == '0) && !aw_pending;
+  assign idle = !aw_pending && !send_valid && (unassigned == '0) && !queue_valid;
+
+endmodule
