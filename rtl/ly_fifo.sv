@@ -33,7 +33,7 @@ module ly_fifo #(
     if (!rst_n) begin
       wr_ptr <= '0;
       rd_ptr <= '0;
-      level <= '0;
+      level  <= '0;
     end else begin
       if (push) wr_ptr <= (wr_ptr == PTR_W'(DEPTH - 1)) ? '0 : wr_ptr + 1'b1;
       if (pop) rd_ptr <= (rd_ptr == PTR_W'(DEPTH - 1)) ? '0 : rd_ptr + 1'b1;

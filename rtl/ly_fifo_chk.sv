@@ -13,10 +13,14 @@ module ly_fifo_chk #(
     input logic [$clog2(DEPTH+1)-1:0] level
 );
 
-  no_overflow: assert property (@(posedge clk) disable iff (!rst_n) level <= ($clog2(DEPTH + 1))'(DEPTH));
-  no_push_when_full: assert property (@(posedge clk) disable iff (!rst_n) (level == ($clog2(DEPTH + 1))'(DEPTH)) |-> !in_ready);
-  no_valid_when_empty: assert property (@(posedge clk) disable iff (!rst_n) (level == '0) |-> !out_valid);
-  empty_after_reset: assert property (@(posedge clk) $rose(rst_n) |-> (level == '0));
+  no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) level <= ($clog2(DEPTH + 1))'(DEPTH));
+  no_push_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n) (level == ($clog2(DEPTH + 1))'(DEPTH)) |-> !in_ready);
+  no_valid_when_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) (level == '0) |-> !out_valid);
+  empty_after_reset :
+  assert property (@(posedge clk) $rose(rst_n) |-> (level == '0));
 
 endmodule
 

@@ -155,10 +155,10 @@ package ly_pkg;
 
   // Per-UE settings snapshot taken at descriptor fetch
   typedef struct packed {
-    logic [ADDR_W-1:0] sb_base;
-    logic [ADDR_W-1:0] sb_limit;
-    logic [ADDR_W-1:0] res_base;
-    logic [ADDR_W-1:0] res_limit;
+    logic [ADDR_W-1:0]  sb_base;
+    logic [ADDR_W-1:0]  sb_limit;
+    logic [ADDR_W-1:0]  res_base;
+    logic [ADDR_W-1:0]  res_limit;
     logic [SCALE_W-1:0] scale;
   } ue_snap_t;
 

@@ -31,8 +31,39 @@ interface ly_stat_if;
   logic ev_engine_multi_issue;
 
   modport jobq(output desc_cons, output tags_held, output ev_job_accepted, output ev_job_rejected);
-  modport wr(output cpl_idx, output ev_cpl_write_err, output cpl_err_ue, output cpl_err_slot, output ev_result_write_err, output ev_cb_pass, output ev_cb_fail, output ev_tb_pass, output ev_tb_fail);
+  modport wr(
+      output cpl_idx,
+      output ev_cpl_write_err,
+      output cpl_err_ue,
+      output cpl_err_slot,
+      output ev_result_write_err,
+      output ev_cb_pass,
+      output ev_cb_fail,
+      output ev_tb_pass,
+      output ev_tb_fail
+  );
   modport sched(output ev_deadline_abort, output ev_eviction, output ev_mem_err);
   modport engine(output ev_engine_busy, output ev_engine_issue, output ev_engine_multi, output ev_engine_multi_issue);
-  modport reg_side(input desc_cons, input tags_held, input ev_job_accepted, input ev_job_rejected, input cpl_idx, input ev_cpl_write_err, input cpl_err_ue, input cpl_err_slot, input ev_result_write_err, input ev_cb_pass, input ev_cb_fail, input ev_tb_pass, input ev_tb_fail, input ev_deadline_abort, input ev_eviction, input ev_mem_err, input ev_engine_busy, input ev_engine_issue, input ev_engine_multi, input ev_engine_multi_issue);
+  modport reg_side(
+      input desc_cons,
+      input tags_held,
+      input ev_job_accepted,
+      input ev_job_rejected,
+      input cpl_idx,
+      input ev_cpl_write_err,
+      input cpl_err_ue,
+      input cpl_err_slot,
+      input ev_result_write_err,
+      input ev_cb_pass,
+      input ev_cb_fail,
+      input ev_tb_pass,
+      input ev_tb_fail,
+      input ev_deadline_abort,
+      input ev_eviction,
+      input ev_mem_err,
+      input ev_engine_busy,
+      input ev_engine_issue,
+      input ev_engine_multi,
+      input ev_engine_multi_issue
+  );
 endinterface

@@ -17,7 +17,43 @@ interface ly_wr_if;
   logic b_valid;
   logic b_err;
 
-  modport req(output aw_valid, output aw_addr, output aw_len, input aw_ready, output w_valid, output w_data, output w_strb, output w_last, input w_ready, input b_valid, input b_err);
-  modport mem(input aw_valid, input aw_addr, input aw_len, output aw_ready, input w_valid, input w_data, input w_strb, input w_last, output w_ready, output b_valid, output b_err);
-  modport mon(input aw_valid, input aw_addr, input aw_len, input aw_ready, input w_valid, input w_data, input w_strb, input w_last, input w_ready, input b_valid, input b_err);
+  modport req(
+      output aw_valid,
+      output aw_addr,
+      output aw_len,
+      input aw_ready,
+      output w_valid,
+      output w_data,
+      output w_strb,
+      output w_last,
+      input w_ready,
+      input b_valid,
+      input b_err
+  );
+  modport mem(
+      input aw_valid,
+      input aw_addr,
+      input aw_len,
+      output aw_ready,
+      input w_valid,
+      input w_data,
+      input w_strb,
+      input w_last,
+      output w_ready,
+      output b_valid,
+      output b_err
+  );
+  modport mon(
+      input aw_valid,
+      input aw_addr,
+      input aw_len,
+      input aw_ready,
+      input w_valid,
+      input w_data,
+      input w_strb,
+      input w_last,
+      input w_ready,
+      input b_valid,
+      input b_err
+  );
 endinterface
