@@ -1,0 +1,862 @@
+// Register block testbench with a register model written from the register map
+module tb_reg;
+  import ly_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 400000;
+  localparam int unsigned COUNTERS = 14;
+  localparam logic [15:0] UE_BASE = 16'h1000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = !clk;
+
+  logic awvalid;
+  logic awready;
+  logic [15:0] awaddr;
+  logic wvalid;
+  logic wready;
+  logic [31:0] wdata;
+  logic [3:0] wstrb;
+  logic bvalid;
+  logic bready;
+  logic [1:0] bresp;
+  logic arvalid;
+  logic arready;
+  logic [15:0] araddr;
+  logic rvalid;
+  logic rready;
+  logic [31:0] rdata;
+  logic [1:0] rresp;
+  logic irq;
+
+  ly_cfg_if cfg_bus ();
+  ly_stat_if stat_bus ();
+
+  ly_reg dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axil_awvalid(awvalid),
+      .s_axil_awready(awready),
+      .s_axil_awaddr(awaddr),
+      .s_axil_wvalid(wvalid),
+      .s_axil_wready(wready),
+      .s_axil_wdata(wdata),
+      .s_axil_wstrb(wstrb),
+      .s_axil_bvalid(bvalid),
+      .s_axil_bready(bready),
+      .s_axil_bresp(bresp),
+      .s_axil_arvalid(arvalid),
+      .s_axil_arready(arready),
+      .s_axil_araddr(araddr),
+      .s_axil_rvalid(rvalid),
+      .s_axil_rready(rready),
+      .s_axil_rdata(rdata),
+      .s_axil_rresp(rresp),
+      .cfg(cfg_bus.reg_side),
+      .stat(stat_bus.reg_side),
+      .irq(irq)
+  );
+
+  // Watchdog and error count
+  int unsigned cycles = 0;
+  int unsigned errors = 0;
+  int unsigned checks = 0;
+  int unsigned reset_end_cycle = 0;
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > WATCHDOG_CYCLES) begin
+      $display("FAIL: watchdog after %0d cycles", cycles);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("mismatch: %s", what);
+    end
+  endtask
+
+  // Ports stay quiet in reset
+  always @(posedge clk) begin
+    if (!rst_n && (awready || wready || arready || bvalid || rvalid)) begin
+      errors++;
+      $error("a ready or valid output is high in reset");
+    end
+  end
+
+  // Register model
+  logic m_enable;
+  logic [31:0] m_horizon;
+  logic [4:0] m_irq_enable;
+  logic [4:1] m_irq_sticky;
+  logic m_cpl_err_valid;
+  logic [UE_W-1:0] m_cpl_err_ue;
+  logic [15:0] m_cpl_err_slot;
+  logic [31:0] m_counter[COUNTERS];
+  logic m_ue_enable[UES];
+  logic [2:0] m_scale[UES];
+  logic [7:0] m_weight[UES];
+  logic [39:0] m_desc_base[UES];
+  logic [15:0] m_desc_size[UES];
+  logic [15:0] m_desc_prod[UES];
+  logic [39:0] m_cpl_base[UES];
+  logic [15:0] m_cpl_size[UES];
+  logic [15:0] m_cpl_read[UES];
+  logic [39:0] m_window[UES][4];
+
+  function automatic void model_reset();
+    m_enable = 0;
+    m_horizon = 32'h4000_0000;
+    m_irq_enable = 0;
+    m_irq_sticky = 0;
+    m_cpl_err_valid = 0;
+    m_cpl_err_ue = 0;
+    m_cpl_err_slot = 0;
+    for (int i = 0; i < COUNTERS; i++) m_counter[i] = 0;
+    for (int u = 0; u < UES; u++) begin
+      m_ue_enable[u] = 0;
+      m_scale[u] = 0;
+      m_weight[u] = 0;
+      m_desc_base[u] = 0;
+      m_desc_size[u] = 0;
+      m_desc_prod[u] = 0;
+      m_cpl_base[u] = 0;
+      m_cpl_size[u] = 0;
+      m_cpl_read[u] = 0;
+      for (int w = 0; w < 4; w++) m_window[u][w] = 0;
+    end
+  endfunction
+
+  function automatic logic [31:0] pending_word(input int word);
+    logic [31:0] value = 0;
+    for (int b = 0; b < 32; b++) begin
+      int u = 32 * word + b;
+      if (u < UES) value[b] = m_ue_enable[u] && (stat_bus.cpl_idx[u] != m_cpl_read[u]);
+    end
+    return value;
+  endfunction
+
+  function automatic logic cpl_cause();
+    for (int u = 0; u < UES; u++) if (m_ue_enable[u] && stat_bus.cpl_idx[u] != m_cpl_read[u]) return 1;
+    return 0;
+  endfunction
+
+  function automatic logic [31:0] model_read(input logic [15:0] addr);
+    logic [15:0] word = {addr[15:2], 2'b00};
+    if (word >= UE_BASE && (word - UE_BASE) < 16'(UES * 128)) begin
+      int u = int'((word - UE_BASE) >> 7);
+      logic [6:0] offset = 7'(word - UE_BASE);
+      case (offset)
+        7'h00: return 32'(m_ue_enable[u]);
+        7'h04: return {16'b0, m_weight[u], 5'b0, m_scale[u]};
+        7'h08: return {m_desc_base[u][31:6], 6'b0};
+        7'h0C: return {24'b0, m_desc_base[u][39:32]};
+        7'h10: return {16'b0, m_desc_size[u]};
+        7'h14: return {16'b0, m_desc_prod[u]};
+        7'h18: return {16'b0, stat_bus.desc_cons[u]};
+        7'h1C: return {23'b0, stat_bus.tags_held[u] != 0, 5'b0, stat_bus.tags_held[u]};
+        7'h20: return {m_cpl_base[u][31:5], 5'b0};
+        7'h24: return {24'b0, m_cpl_base[u][39:32]};
+        7'h28: return {16'b0, m_cpl_size[u]};
+        7'h2C: return {16'b0, stat_bus.cpl_idx[u]};
+        7'h30: return {16'b0, m_cpl_read[u]};
+        7'h38, 7'h40, 7'h48, 7'h50: return {m_window[u][(offset-7'h38)>>3][31:5], 5'b0};
+        7'h3C, 7'h44, 7'h4C, 7'h54: return {24'b0, m_window[u][(offset-7'h3C)>>3][39:32]};
+        default: return 0;
+      endcase
+    end
+    if (word >= 16'h40 && word < 16'h40 + 16'(4 * COUNTERS)) return m_counter[(word-16'h40)>>2];
+    case (word)
+      16'h0000: return 32'h4C59_0100;
+      16'h0004: return {8'(UES), 4'b0, 4'(CONTEXTS), 16'(LANES)};
+      16'h0008: return 32'(m_enable);
+      16'h000C: begin
+        for (int u = 0; u < UES; u++) if (stat_bus.tags_held[u] != 0) return 0;
+        return 1;
+      end
+      16'h0018: return m_horizon;
+      16'h0020: return {27'b0, m_irq_sticky, cpl_cause()};
+      16'h0024: return {27'b0, m_irq_enable};
+      16'h0028: return {m_cpl_err_slot, 2'b0, 6'(m_cpl_err_ue), 7'b0, m_cpl_err_valid};
+      16'h0030: return pending_word(0);
+      16'h0034: return pending_word(1);
+      default:  return 0;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] merge(input logic [31:0] old_value, input logic [31:0] value, input logic [3:0] strb);
+    logic [31:0] result = old_value;
+    for (int b = 0; b < 4; b++) if (strb[b]) result[8*b+:8] = value[8*b+:8];
+    return result;
+  endfunction
+
+  function automatic void model_write(input logic [15:0] addr, input logic [31:0] data, input logic [3:0] strb);
+    logic [15:0] word = {addr[15:2], 2'b00};
+    logic [31:0] merged = merge(model_read(addr), data, strb);
+    if (word >= UE_BASE && (word - UE_BASE) < 16'(UES * 128)) begin
+      int u = int'((word - UE_BASE) >> 7);
+      logic [6:0] offset = 7'(word - UE_BASE);
+      bit locked = m_ue_enable[u] || (stat_bus.tags_held[u] != 0);
+      case (offset)
+        7'h00: m_ue_enable[u] = merged[0];
+        7'h04: begin
+          m_scale[u]  = merged[2:0];
+          m_weight[u] = merged[15:8];
+        end
+        7'h08: if (!locked) m_desc_base[u][31:0] = {merged[31:6], 6'b0};
+        7'h0C: if (!locked) m_desc_base[u][39:32] = merged[7:0];
+        7'h10: if (!locked) m_desc_size[u] = merged[15:0];
+        7'h14: if (merged[15:0] < m_desc_size[u]) m_desc_prod[u] = merged[15:0];
+        7'h20: if (!locked) m_cpl_base[u][31:0] = {merged[31:5], 5'b0};
+        7'h24: if (!locked) m_cpl_base[u][39:32] = merged[7:0];
+        7'h28: if (!locked) m_cpl_size[u] = merged[15:0];
+        7'h30: if (merged[15:0] < m_cpl_size[u]) m_cpl_read[u] = merged[15:0];
+        7'h38, 7'h40, 7'h48, 7'h50: m_window[u][(offset-7'h38)>>3][31:0] = {merged[31:5], 5'b0};
+        7'h3C, 7'h44, 7'h4C, 7'h54: m_window[u][(offset-7'h3C)>>3][39:32] = merged[7:0];
+        default: ;
+      endcase
+      return;
+    end
+    if (word >= 16'h40 && word < 16'h40 + 16'(4 * COUNTERS)) begin
+      if (strb != 0) m_counter[(word-16'h40)>>2] = 0;
+      return;
+    end
+    case (word)
+      16'h0008: m_enable = merged[0];
+      16'h0018: m_horizon = merged;
+      16'h0020: begin
+        if (strb[0]) begin
+          m_irq_sticky = m_irq_sticky & ~data[4:1];
+          if (data[1]) begin
+            m_cpl_err_valid = 0;
+            m_cpl_err_ue = 0;
+            m_cpl_err_slot = 0;
+          end
+        end
+      end
+      16'h0024: m_irq_enable = merged[4:0];
+      default:  ;
+    endcase
+  endfunction
+
+  // Settings seen by the units must follow the model
+  task automatic check_cfg();
+    check(cfg_bus.enable == m_enable, "cfg.enable");
+    check(cfg_bus.deadline_horizon == m_horizon, "cfg.deadline_horizon");
+    for (int u = 0; u < UES; u++) begin
+      check(cfg_bus.ue_enable[u] == m_ue_enable[u], $sformatf("cfg.ue_enable[%0d]", u));
+      check(cfg_bus.scale[u] == m_scale[u] && cfg_bus.weight[u] == m_weight[u], $sformatf("cfg.scale/weight[%0d]", u));
+      check(cfg_bus.desc_base[u] == m_desc_base[u] && cfg_bus.desc_size[u] == m_desc_size[u], $sformatf("cfg desc ring[%0d]", u));
+      check(cfg_bus.desc_prod[u] == m_desc_prod[u], $sformatf("cfg.desc_prod[%0d]", u));
+      check(cfg_bus.cpl_base[u] == m_cpl_base[u] && cfg_bus.cpl_size[u] == m_cpl_size[u], $sformatf("cfg cpl ring[%0d]", u));
+      check(cfg_bus.cpl_read[u] == m_cpl_read[u], $sformatf("cfg.cpl_read[%0d]", u));
+      check(cfg_bus.sb_base[u] == m_window[u][0] && cfg_bus.sb_limit[u] == m_window[u][1], $sformatf("cfg sb window[%0d]", u));
+      check(cfg_bus.res_base[u] == m_window[u][2] && cfg_bus.res_limit[u] == m_window[u][3], $sformatf("cfg res window[%0d]", u));
+    end
+  endtask
+
+  // Manager side of the port
+  int unsigned b_stall_max = 3;
+  int unsigned r_stall_max = 3;
+
+  task automatic idle_port();
+    awvalid = 0;
+    wvalid  = 0;
+    arvalid = 0;
+    bready  = 0;
+    rready  = 0;
+    awaddr  = 0;
+    wdata   = 0;
+    wstrb   = 0;
+    araddr  = 0;
+  endtask
+
+  task automatic send_aw(input logic [15:0] addr, input int delay);
+    repeat (delay) @(posedge clk);
+    awvalid <= 1;
+    awaddr  <= addr;
+    do @(posedge clk); while (!awready);
+    awvalid <= 0;
+    awaddr  <= $urandom;
+  endtask
+
+  task automatic send_w(input logic [31:0] data, input logic [3:0] strb, input int delay);
+    repeat (delay) @(posedge clk);
+    wvalid <= 1;
+    wdata  <= data;
+    wstrb  <= strb;
+    do @(posedge clk); while (!wready);
+    wvalid <= 0;
+    wdata  <= $urandom;
+  endtask
+
+  task automatic take_b();
+    int stall = $urandom_range(0, b_stall_max);
+    do @(posedge clk); while (!bvalid);
+    repeat (stall) begin
+      @(posedge clk);
+      check(bvalid, "bvalid dropped before bready");
+    end
+    check(bresp == 2'b00, "bresp");
+    bready <= 1;
+    @(posedge clk);
+    bready <= 0;
+  endtask
+
+  // order: 0 together, 1 address first, 2 data first
+  task automatic axi_write(input logic [15:0] addr, input logic [31:0] data, input logic [3:0] strb, input int order);
+    int gap = $urandom_range(1, 6);
+    fork
+      send_aw(addr, order == 2 ? gap : 0);
+      send_w(data, strb, order == 1 ? gap : 0);
+      take_b();
+    join
+    model_write(addr, data, strb);
+  endtask
+
+  task automatic axi_read(input logic [15:0] addr, output logic [31:0] data);
+    int stall = $urandom_range(0, r_stall_max);
+    arvalid <= 1;
+    araddr  <= addr;
+    do @(posedge clk); while (!arready);
+    arvalid <= 0;
+    do @(posedge clk); while (!rvalid);
+    repeat (stall) begin
+      @(posedge clk);
+      check(rvalid, "rvalid dropped before rready");
+    end
+    data = rdata;
+    check(rresp == 2'b00, "rresp");
+    rready <= 1;
+    @(posedge clk);
+    rready <= 0;
+  endtask
+
+  task automatic read_check(input logic [15:0] addr, input string what);
+    logic [31:0] value;
+    logic [31:0] expected;
+    axi_read(addr, value);
+    expected = model_read(addr);
+    check(value == expected, $sformatf("%s at 0x%04h: read 0x%08h, expected 0x%08h", what, addr, value, expected));
+  endtask
+
+  // Address lists
+  logic [15:0] global_addrs[$];
+  logic [ 6:0] ue_offsets  [$];
+
+  function automatic void build_lists();
+    global_addrs = {16'h0000, 16'h0004, 16'h0008, 16'h000C, 16'h0018, 16'h0020, 16'h0024, 16'h0028, 16'h0030, 16'h0034};
+    for (int i = 0; i < COUNTERS; i++) global_addrs.push_back(16'h40 + 16'(4 * i));
+    global_addrs.push_back(16'h001C);
+    global_addrs.push_back(16'h002C);
+    global_addrs.push_back(16'h0078);
+    global_addrs.push_back(16'h0800);
+    for (int o = 0; o < 'h58; o += 4) ue_offsets.push_back(7'(o));
+    ue_offsets.push_back(7'h58);
+    ue_offsets.push_back(7'h7C);
+  endfunction
+
+  function automatic logic [15:0] ue_addr(input int u, input logic [6:0] offset);
+    return UE_BASE + 16'(u * 128) + 16'(offset);
+  endfunction
+
+  // Stat drive
+  // Event lines, changed only on the falling edge so that every simulator sees one rising edge per pulse
+  logic [COUNTERS-1:0] ev_drive;
+  logic ev_result_write_err_drive;
+  logic [UE_W-1:0] cpl_err_ue_drive;
+  logic [15:0] cpl_err_slot_drive;
+
+  assign stat_bus.ev_job_accepted = ev_drive[0];
+  assign stat_bus.ev_job_rejected = ev_drive[1];
+  assign stat_bus.ev_tb_pass = ev_drive[2];
+  assign stat_bus.ev_tb_fail = ev_drive[3];
+  assign stat_bus.ev_cb_pass = ev_drive[4];
+  assign stat_bus.ev_cb_fail = ev_drive[5];
+  assign stat_bus.ev_deadline_abort = ev_drive[6];
+  assign stat_bus.ev_eviction = ev_drive[7];
+  assign stat_bus.ev_mem_err = ev_drive[8];
+  assign stat_bus.ev_cpl_write_err = ev_drive[9];
+  assign stat_bus.ev_engine_busy = ev_drive[10];
+  assign stat_bus.ev_engine_issue = ev_drive[11];
+  assign stat_bus.ev_engine_multi = ev_drive[12];
+  assign stat_bus.ev_engine_multi_issue = ev_drive[13];
+  assign stat_bus.ev_result_write_err = ev_result_write_err_drive;
+  assign stat_bus.cpl_err_ue = cpl_err_ue_drive;
+  assign stat_bus.cpl_err_slot = cpl_err_slot_drive;
+
+  task automatic stat_quiet();
+    ev_drive = '0;
+    ev_result_write_err_drive = 0;
+    cpl_err_ue_drive = 0;
+    cpl_err_slot_drive = 0;
+  endtask
+
+  task automatic stat_clear_tables();
+    for (int u = 0; u < UES; u++) begin
+      stat_bus.desc_cons[u] = 0;
+      stat_bus.tags_held[u] = 0;
+      stat_bus.cpl_idx[u]   = 0;
+    end
+  endtask
+
+  // Drive one event line for a cycle by counter index
+  task automatic pulse_event(input int index, input logic [UE_W-1:0] ue, input logic [15:0] slot);
+    @(negedge clk);
+    ev_drive[index] = 1;
+    cpl_err_ue_drive = ue;
+    cpl_err_slot_drive = slot;
+    @(negedge clk);
+    ev_drive[index]  = 0;
+    m_counter[index] = m_counter[index] + 1;
+    case (index)
+      1: m_irq_sticky[3] = 1;
+      8: m_irq_sticky[4] = 1;
+      9: begin
+        m_irq_sticky[1] = 1;
+        m_cpl_err_valid = 1;
+        m_cpl_err_ue = ue;
+        m_cpl_err_slot = slot;
+      end
+      default: ;
+    endcase
+  endtask
+
+  // Cases
+  task automatic case_reset_values();
+    for (int i = 0; i < global_addrs.size(); i++) read_check(global_addrs[i], "reset value");
+    for (int u = 0; u < UES; u++) begin
+      foreach (ue_offsets[i]) read_check(ue_addr(u, ue_offsets[i]), $sformatf("UE %0d reset value", u));
+    end
+    read_check(ue_addr(UES, 7'h00), "first UE block beyond the build");
+    read_check(ue_addr(UES, 7'h10), "UE block beyond the build");
+    read_check(16'hFFFC, "top of the map");
+    check_cfg();
+  endtask
+
+  task automatic case_random_access(input int count);
+    logic [15:0] addr;
+    for (int n = 0; n < count; n++) begin
+      int kind = $urandom_range(0, 9);
+      int u = $urandom_range(0, UES + 1);
+      logic [3:0] strb = 4'($urandom);
+      if ($urandom_range(0, 3) == 0) strb = 4'hF;
+      if (kind < 6) addr = ue_addr(u, ue_offsets[$urandom_range(0, ue_offsets.size()-1)]);
+      else addr = global_addrs[$urandom_range(0, global_addrs.size()-1)];
+      addr[1:0] = 2'($urandom);
+      if ($urandom_range(0, 2) == 0) begin
+        logic [31:0] value = $urandom;
+        if (addr[6:0] == 7'h14 || addr[6:0] == 7'h30) value = $urandom_range(0, 12);
+        if (addr[6:0] == 7'h10 || addr[6:0] == 7'h28) value = $urandom_range(0, 16);
+        if (addr[6:0] == 7'h00 && kind < 6) value = $urandom_range(0, 1);
+        axi_write(addr, value, strb, $urandom_range(0, 2));
+      end else begin
+        read_check(addr, "random access");
+      end
+      if (n % 64 == 0) begin
+        for (int v = 0; v < UES; v++) begin
+          stat_bus.tags_held[v] = ($urandom_range(0, 3) == 0) ? 3'($urandom_range(1, 4)) : 3'd0;
+          stat_bus.desc_cons[v] = 16'($urandom);
+          stat_bus.cpl_idx[v]   = 16'($urandom_range(0, 3));
+        end
+        repeat (3) @(posedge clk);
+      end
+    end
+    repeat (3) @(posedge clk);
+    check_cfg();
+  endtask
+
+  // Write protection and range rules on one UE
+  task automatic case_ring_protection();
+    int u = $urandom_range(0, UES - 1);
+    logic [31:0] value;
+    stat_clear_tables();
+    axi_write(ue_addr(u, 7'h00), 0, 4'hF, 0);
+    axi_write(ue_addr(u, 7'h10), 8, 4'hF, 1);
+    axi_write(ue_addr(u, 7'h28), 4, 4'hF, 2);
+    axi_write(ue_addr(u, 7'h08), 32'h1234_5678, 4'hF, 0);
+    axi_write(ue_addr(u, 7'h20), 32'h8765_4321, 4'hF, 0);
+    read_check(ue_addr(u, 7'h08), "desc base low bits read 0");
+    read_check(ue_addr(u, 7'h20), "cpl base low bits read 0");
+    axi_write(ue_addr(u, 7'h14), 8, 4'hF, 0);
+    read_check(ue_addr(u, 7'h14), "DESC_PROD at the ring size is ignored");
+    axi_write(ue_addr(u, 7'h14), 7, 4'hF, 0);
+    read_check(ue_addr(u, 7'h14), "DESC_PROD inside the ring");
+    axi_write(ue_addr(u, 7'h30), 5, 4'hF, 0);
+    read_check(ue_addr(u, 7'h30), "CPL_READ beyond the ring is ignored");
+    axi_write(ue_addr(u, 7'h30), 3, 4'hF, 0);
+    read_check(ue_addr(u, 7'h30), "CPL_READ inside the ring");
+    axi_write(ue_addr(u, 7'h00), 1, 4'hF, 0);
+    axi_write(ue_addr(u, 7'h10), 32, 4'hF, 0);
+    axi_write(ue_addr(u, 7'h28), 32, 4'hF, 0);
+    axi_write(ue_addr(u, 7'h08), 32'hFFFF_FFC0, 4'hF, 0);
+    axi_write(ue_addr(u, 7'h24), 32'hFF, 4'hF, 0);
+    axi_read(ue_addr(u, 7'h10), value);
+    check(value == 8, "DESC_SIZE locked while enabled");
+    read_check(ue_addr(u, 7'h28), "CPL_SIZE locked while enabled");
+    read_check(ue_addr(u, 7'h08), "DESC_BASE locked while enabled");
+    read_check(ue_addr(u, 7'h24), "CPL_BASE locked while enabled");
+    axi_write(ue_addr(u, 7'h00), 0, 4'hF, 0);
+    stat_bus.tags_held[u] = 2;
+    @(posedge clk);
+    axi_write(ue_addr(u, 7'h10), 32, 4'hF, 0);
+    axi_read(ue_addr(u, 7'h10), value);
+    check(value == 8, "DESC_SIZE locked while busy");
+    read_check(ue_addr(u, 7'h1C), "UE_STATUS busy");
+    stat_bus.tags_held[u] = 0;
+    @(posedge clk);
+    axi_write(ue_addr(u, 7'h10), 32, 4'hF, 0);
+    axi_read(ue_addr(u, 7'h10), value);
+    check(value == 32, "DESC_SIZE writable when idle and disabled");
+    axi_write(ue_addr(u, 7'h00), 1, 4'hF, 0);
+    check_cfg();
+  endtask
+
+  // Strobes on a full 32-bit register
+  task automatic case_strobes();
+    logic [31:0] value;
+    axi_write(16'h0018, 32'h0000_0000, 4'hF, 0);
+    for (int s = 0; s < 16; s++) begin
+      axi_write(16'h0018, {4{8'(s + 8'h11)}}, 4'(s), $urandom_range(0, 2));
+      read_check(16'h0018, $sformatf("DEADLINE_HORIZON after strobe %b", 4'(s)));
+    end
+    axi_read(16'h0018, value);
+    check(value == m_horizon, "strobe sequence");
+    axi_write(16'h0008, 1, 4'h0, 0);
+    read_check(16'h0008, "CTRL with no strobe");
+    axi_write(16'h0008, 1, 4'h1, 0);
+    read_check(16'h0008, "CTRL enable");
+  endtask
+
+  // Order of address and data, with the response and read data held back
+  task automatic case_ordering();
+    for (int n = 0; n < 30; n++) begin
+      int order = n % 3;
+      int u = $urandom_range(0, UES - 1);
+      logic [31:0] value = $urandom;
+      b_stall_max = (n < 15) ? 0 : 12;
+      r_stall_max = (n < 15) ? 0 : 12;
+      axi_write(ue_addr(u, 7'h48), value, 4'hF, order);
+      read_check(ue_addr(u, 7'h48), $sformatf("RES_BASE_LO after order %0d", order));
+    end
+    b_stall_max = 3;
+    r_stall_max = 3;
+  endtask
+
+  // A read and a write in flight together
+  task automatic case_concurrent();
+    for (int n = 0; n < 20; n++) begin
+      int u = $urandom_range(0, UES - 1);
+      logic [31:0] value = $urandom;
+      logic [31:0] expected = model_read(ue_addr(u, 7'h50));
+      logic [31:0] got;
+      fork
+        begin
+          int gap = $urandom_range(0, 3);
+          fork
+            send_aw(ue_addr(u, 7'h40), gap);
+            send_w(value, 4'hF, 3 - gap);
+            take_b();
+          join
+        end
+        axi_read(ue_addr(u, 7'h50), got);
+      join
+      model_write(ue_addr(u, 7'h40), value, 4'hF);
+      check(got == expected, "read beside a write");
+      read_check(ue_addr(u, 7'h40), "write beside a read");
+    end
+  endtask
+
+  // Counters count events and clear on a write
+  task automatic case_counters();
+    int repeats[COUNTERS];
+    for (int i = 0; i < COUNTERS; i++) begin
+      axi_write(16'h40 + 16'(4 * i), 32'hFFFF_FFFF, 4'(1 << $urandom_range(0, 3)), 0);
+      repeats[i] = $urandom_range(1, 40);
+    end
+    for (int i = 0; i < COUNTERS; i++) begin
+      for (int k = 0; k < repeats[i]; k++) begin
+        pulse_event(i, UE_W'($urandom), 16'($urandom));
+        if ($urandom_range(0, 3) == 0) @(posedge clk);
+      end
+    end
+    repeat (2) @(posedge clk);
+    for (int i = 0; i < COUNTERS; i++) read_check(16'h40 + 16'(4 * i), $sformatf("counter %0d", i));
+    for (int i = 0; i < COUNTERS; i++) begin
+      axi_write(16'h40 + 16'(4 * i), 0, 4'h2, $urandom_range(0, 2));
+      read_check(16'h40 + 16'(4 * i), $sformatf("counter %0d cleared", i));
+    end
+
+    // Several events on one cycle
+    for (int k = 0; k < 5; k++) begin
+      @(negedge clk);
+      ev_drive[13:10] = 4'hF;
+      @(negedge clk);
+      ev_drive[13:10] = 4'h0;
+      for (int i = 10; i < 14; i++) m_counter[i]++;
+    end
+    @(posedge clk);
+    for (int i = 10; i < 14; i++) read_check(16'h40 + 16'(4 * i), $sformatf("counter %0d with simultaneous events", i));
+  endtask
+
+  // Interrupt causes, enables and the level output
+  task automatic case_irq();
+    int u = $urandom_range(0, UES - 1);
+    int other = (u + 1) % UES;
+    stat_clear_tables();
+    for (int v = 0; v < UES; v++) begin
+      if (m_ue_enable[v]) axi_write(ue_addr(v, 7'h00), 0, 4'hF, 0);
+      if (m_cpl_read[v] != 0) begin
+        stat_bus.cpl_idx[v] = m_cpl_read[v];
+      end
+    end
+    axi_write(16'h0020, 32'h1E, 4'hF, 0);
+    axi_write(16'h0024, 32'h1F, 4'hF, 0);
+    repeat (3) @(posedge clk);
+    check(!irq, "irq with no cause");
+    read_check(16'h0020, "IRQ_STATUS quiet");
+
+    // Error causes, one at a time
+    for (int i = 0; i < 4; i++) begin
+      int index = (i == 0) ? 9 : (i == 1) ? 1 : (i == 2) ? 8 : -1;
+      if (index >= 0) pulse_event(index, UE_W'(u), 16'(i + 3));
+      else begin
+        @(negedge clk);
+        ev_result_write_err_drive = 1;
+        @(negedge clk);
+        ev_result_write_err_drive = 0;
+        m_irq_sticky[2] = 1;
+      end
+      repeat (2) @(posedge clk);
+      check(irq, $sformatf("irq after cause %0d", i));
+      read_check(16'h0020, "IRQ_STATUS with a cause");
+      read_check(16'h0028, "CPL_ERR");
+      axi_write(16'h0024, 32'h0, 4'hF, 0);
+      repeat (2) @(posedge clk);
+      check(!irq, "irq masked");
+      axi_write(16'h0024, 32'h1F, 4'hF, 0);
+      repeat (2) @(posedge clk);
+      check(irq, "irq unmasked");
+      axi_write(16'h0020, 32'h1F, 4'h1, 0);
+      read_check(16'h0020, "IRQ_STATUS cleared");
+      read_check(16'h0028, "CPL_ERR after clear");
+      repeat (2) @(posedge clk);
+      check(!irq, $sformatf("irq after clearing cause %0d", i));
+    end
+
+    // A cause that arrives with its clear stays set
+    awvalid <= 1;
+    awaddr  <= 16'h0020;
+    wvalid  <= 1;
+    wdata   <= 32'h10;
+    wstrb   <= 4'hF;
+    @(posedge clk);
+    awvalid <= 0;
+    wvalid  <= 0;
+    @(negedge clk);
+    ev_drive[8] = 1;
+    @(negedge clk);
+    ev_drive[8] = 0;
+    do @(posedge clk); while (!bvalid);
+    bready <= 1;
+    @(posedge clk);
+    bready <= 0;
+    m_counter[8] += 1;
+    m_irq_sticky[4] = 1;
+    read_check(16'h0020, "MEM_ERR set in the cycle of its clear");
+    axi_write(16'h0020, 32'h10, 4'hF, 0);
+
+    // Completion cause follows enabled UEs with unread entries
+    stat_bus.cpl_idx[u] = m_cpl_read[u] + 16'd1;
+    repeat (3) @(posedge clk);
+    check(!irq, "irq for a disabled UE");
+    read_check(16'h0030, "CPL_PENDING_0 with a disabled UE");
+    read_check(16'h0034, "CPL_PENDING_1 with a disabled UE");
+    read_check(16'h0020, "IRQ_STATUS with a disabled UE");
+    axi_write(ue_addr(u, 7'h00), 1, 4'hF, 0);
+    repeat (3) @(posedge clk);
+    check(irq, "irq for an enabled UE");
+    read_check(16'h0020, "IRQ_STATUS CPL");
+    axi_write(16'h0020, 32'h1, 4'hF, 0);
+    read_check(16'h0020, "IRQ_STATUS CPL is not W1C");
+    axi_write(ue_addr(u, 7'h28), 8, 4'hF, 0);
+    axi_write(ue_addr(u, 7'h00), 0, 4'hF, 0);
+    axi_write(ue_addr(u, 7'h28), 8, 4'hF, 0);
+    axi_write(ue_addr(u, 7'h00), 1, 4'hF, 0);
+    stat_bus.cpl_idx[u] = 5;
+    stat_bus.cpl_idx[other] = 3;
+    repeat (3) @(posedge clk);
+    read_check(16'h0030, "CPL_PENDING_0 with two UEs");
+    read_check(16'h0034, "CPL_PENDING_1 with two UEs");
+    axi_write(ue_addr(u, 7'h30), 5, 4'hF, 0);
+    repeat (3) @(posedge clk);
+    check(!irq, "irq after the ring is read");
+    read_check(16'h0030, "CPL_PENDING_0 after read");
+    read_check(16'h0034, "CPL_PENDING_1 after read");
+    read_check(16'h0020, "IRQ_STATUS after read");
+    stat_bus.cpl_idx[other] = m_cpl_read[other];
+    axi_write(16'h0024, 32'h0, 4'hF, 0);
+  endtask
+
+  // Cycle counter; the high word is the one latched by the last low-word read
+  task automatic case_cycle();
+    logic [31:0] low;
+    logic [31:0] high;
+    logic [63:0] start;
+    start = cfg_bus.cycle;
+    check(start + 2 >= 64'(cycles - reset_end_cycle) && start <= 64'(cycles - reset_end_cycle) + 2, $sformatf(
+          "cycle counter %0d against %0d cycles since reset", start, cycles - reset_end_cycle));
+    axi_read(16'h0010, low);
+    check(low > start[31:0] && low < start[31:0] + 10, "CYCLE_LO runs");
+    force dut.cycle = 64'h0000_0001_FFFF_FFF0;
+    @(posedge clk);
+    release dut.cycle;
+    axi_read(16'h0010, low);
+    axi_read(16'h0014, high);
+    check(high == 1 && low >= 32'hFFFF_FFF0, $sformatf("CYCLE_HI latched before the carry: %h %h", high, low));
+    repeat (20) @(posedge clk);
+    axi_read(16'h0014, high);
+    check(high == 1, "CYCLE_HI holds without a CYCLE_LO read");
+    check(cfg_bus.cycle[63:32] == 2, "counter carried into the high word");
+    axi_read(16'h0010, low);
+    axi_read(16'h0014, high);
+    check(high == 2 && low < 64, $sformatf("CYCLE_HI after the carry: %h %h", high, low));
+  endtask
+
+  // Reset in the middle of accesses, then an access in the first cycle after reset
+  task automatic case_reset_mid_access();
+    logic [31:0] value;
+    int u = $urandom_range(0, UES - 1);
+
+    // Address taken, data still missing
+    awvalid <= 1;
+    awaddr  <= ue_addr(u, 7'h48);
+    @(posedge clk);
+    while (!awready) @(posedge clk);
+    awvalid <= 0;
+    rst_n   <= 0;
+    wvalid  <= 1;
+    wdata   <= 32'hDEAD_BEE0;
+    wstrb   <= 4'hF;
+    repeat (3) @(posedge clk);
+    wvalid <= 0;
+    rst_n  <= 1;
+    @(posedge clk);
+    model_reset();
+    stat_clear_tables();
+    repeat (2) @(posedge clk);
+    check(!bvalid, "no response for a write cut by reset");
+    read_check(ue_addr(u, 7'h48), "write cut by reset has no effect");
+
+    // Response held back when reset comes
+    fork
+      send_aw(16'h0018, 0);
+      send_w(32'h0123_4567, 4'hF, 0);
+    join
+    while (!bvalid) @(posedge clk);
+    rst_n <= 0;
+    @(posedge clk);
+    check(!bvalid, "bvalid dropped in reset");
+    rst_n <= 1;
+    @(posedge clk);
+    model_reset();
+    repeat (3) @(posedge clk);
+    check(!bvalid, "no stale response after reset");
+    read_check(16'h0018, "register after reset in the response phase");
+
+    // Read data held back when reset comes
+    arvalid <= 1;
+    araddr  <= 16'h0000;
+    do @(posedge clk); while (!arready);
+    arvalid <= 0;
+    while (!rvalid) @(posedge clk);
+    rst_n <= 0;
+    @(posedge clk);
+    check(!rvalid, "rvalid dropped in reset");
+    rst_n <= 1;
+    @(posedge clk);
+    repeat (3) @(posedge clk);
+    check(!rvalid, "no stale read data after reset");
+
+    // Requests waiting through reset are taken in the first cycle after it
+    rst_n   <= 0;
+    awvalid <= 1;
+    awaddr  <= ue_addr(u, 7'h50);
+    wvalid  <= 1;
+    wdata   <= 32'hCAFE_F00D;
+    wstrb   <= 4'hF;
+    arvalid <= 1;
+    araddr  <= 16'h0018;
+    repeat (4) @(posedge clk);
+    check(!awready && !wready && !arready, "ready in reset");
+    rst_n <= 1;
+    #1;
+    check(awready && wready && arready, "ready in the first cycle after reset");
+    @(posedge clk);
+    model_reset();
+    stat_clear_tables();
+    reset_end_cycle = cycles;
+    awvalid <= 0;
+    wvalid  <= 0;
+    arvalid <= 0;
+    bready  <= 1;
+    rready  <= 1;
+    while (!(bvalid && rvalid)) @(posedge clk);
+    check(rdata == 32'h4000_0000, "read in the first cycle after reset");
+    @(posedge clk);
+    bready <= 0;
+    rready <= 0;
+    model_write(ue_addr(u, 7'h50), 32'hCAFE_F00D, 4'hF);
+    read_check(ue_addr(u, 7'h50), "write in the first cycle after reset");
+    check_cfg();
+  endtask
+
+  initial begin
+    int seed;
+    idle_port();
+    stat_quiet();
+    stat_clear_tables();
+    build_lists();
+    model_reset();
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    repeat (5) @(posedge clk);
+    rst_n <= 1;
+    @(posedge clk);
+    reset_end_cycle = cycles;
+
+    $display("case reset values");
+    case_reset_values();
+    $display("case cycle counter");
+    case_cycle();
+    $display("case strobes");
+    case_strobes();
+    $display("case ordering and back-pressure");
+    case_ordering();
+    $display("case concurrent read and write");
+    case_concurrent();
+    $display("case ring protection");
+    case_ring_protection();
+    $display("case random access");
+    case_random_access(1500);
+    $display("case counters");
+    case_counters();
+    $display("case interrupt");
+    case_irq();
+    $display("case reset in mid-access");
+    case_reset_mid_access();
+    $display("case random access after reset");
+    case_random_access(300);
+
+    if (errors != 0) begin
+      $display("FAIL: %0d of %0d checks failed", errors, checks);
+      $fatal(1, "register test failed");
+    end
+    $display("PASS: %0d checks, UES %0d", checks, UES);
+    $finish;
+  end
+
+endmodule
