@@ -264,7 +264,14 @@ strobes are honoured. Fields not listed read as zero.
 IRQ_STATUS bit 0 is set while any enabled UE has ``CPL_IDX`` different from
 ``CPL_READ``. Bits 1 to 4 are set by their events and cleared by writing 1.
 Clearing bit 1 also clears CPL_ERR. ``irq`` is high while any bit of
-IRQ_STATUS and IRQ_ENABLE is set in both.
+IRQ_STATUS and IRQ_ENABLE is set in both, and follows a change of a cause by
+two cycles.
+
+A write whose strobes are all clear changes nothing, counters and W1C bits
+included. A read in the same cycle as a write to the same register returns the
+old value. An event in the cycle its bit or counter is cleared wins, so the bit
+stays set or the counter reads 1. The TB counters count when a completion entry
+is built and the CB counters when a status record is formed.
 
 .. list-table:: Counters (32 bits, wrapping; writing any value clears one)
    :header-rows: 1
