@@ -244,17 +244,14 @@ package ly_pkg;
 
   // Lifting size a * 2^j split; zero when Zc is not a legal size
   function automatic logic [2:0] zc_set(input logic [ZC_W-1:0] zc);
+    localparam int unsigned SET_BASE[8] = '{2, 3, 5, 7, 9, 11, 13, 15};
     logic [2:0] set_index;
     set_index = 3'd0;
+    // Compare at full width, a narrow cast of base << j would wrap
     for (int j = 0; j < 8; j++) begin
-      if (zc == ZC_W'(2 << j)) set_index = 3'd0;
-      if (zc == ZC_W'(3 << j)) set_index = 3'd1;
-      if (zc == ZC_W'(5 << j)) set_index = 3'd2;
-      if (zc == ZC_W'(7 << j)) set_index = 3'd3;
-      if (zc == ZC_W'(9 << j)) set_index = 3'd4;
-      if (zc == ZC_W'(11 << j)) set_index = 3'd5;
-      if (zc == ZC_W'(13 << j)) set_index = 3'd6;
-      if (zc == ZC_W'(15 << j)) set_index = 3'd7;
+      for (int s = 0; s < 8; s++) begin
+        if (int'(zc) == (SET_BASE[s] << j)) set_index = 3'(s);
+      end
     end
     return set_index;
   endfunction
