@@ -162,8 +162,8 @@ module ly_harq
   // Engines
   logic stop;
   logic engines_start;
-  logic [ADDR_W-1:0] window_lo;
-  logic [ADDR_W-1:0] window_hi;
+  logic [ADDR_W-6:0] window_lo;
+  logic [ADDR_W-6:0] window_hi;
   logic [ADDR_W-6:0] check_lo;
   logic [ADDR_W-6:0] check_hi;
   logic overlap;
@@ -189,8 +189,9 @@ module ly_harq
   logic wr_decided;
   logic col_busy;
 
-  assign window_lo = cb.sb_base;
-  assign window_hi = cb.sb_limit;
+  // Windows are 32-byte aligned
+  assign window_lo = cb.sb_base[ADDR_W-1:5];
+  assign window_hi = cb.sb_limit[ADDR_W-1:5];
   assign stop = (err != ERR_NONE);
   assign engines_start = (state == START) && rd_idle && wr_idle && !col_busy;
 
@@ -200,8 +201,8 @@ module ly_harq
       .start(engines_start),
       .base(cb.sb_addr[ADDR_W-1:5]),
       .words(cb.reload ? words_new : words_old),
-      .window_lo(window_lo[ADDR_W-1:5]),
-      .window_hi(window_hi[ADDR_W-1:5]),
+      .window_lo(window_lo),
+      .window_hi(window_hi),
       .stop(stop),
       .check_lo(check_lo),
       .check_hi(check_hi),
@@ -223,8 +224,8 @@ module ly_harq
       .start(engines_start),
       .base(cb.sb_addr[ADDR_W-1:5]),
       .words(cb.reload ? '0 : words_new),
-      .window_lo(window_lo[ADDR_W-1:5]),
-      .window_hi(window_hi[ADDR_W-1:5]),
+      .window_lo(window_lo),
+      .window_hi(window_hi),
       .stop(stop),
       .push(wr_push),
       .push_data(wr_push_data),
