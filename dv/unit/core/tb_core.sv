@@ -1,0 +1,450 @@
+// Decoding-core testbench: ly_ctx, ly_ldpc and ly_term against the model's results
+module tb_core;
+  import ly_pkg::*;
+  import ly_ldpc_pkg::*;
+
+  longint watchdog_cycles = 3_000_000;
+  localparam int unsigned KIND_ABORT = 1;
+  localparam int unsigned KIND_EVICT = 2;
+
+  typedef struct {
+    int id;
+    bit bg2;
+    int zc;
+    int fold;
+    int layers;
+    int cap;
+    int kp;
+    int filler;
+    int c;
+    bit crc24b;
+    bit tbcrc24;
+    int kind;
+    int trigger;
+    int words;
+    int layers_run;
+  } case_t;
+
+  typedef struct {
+    bit busy;
+    case_t cb;
+    int tag;
+    bit stop_sent;
+    int stop_at;
+    bit result_seen;
+    cb_result_t result;
+    bit pcrc_seen;
+    logic [23:0] crc;
+    int payload_bits;
+    bit hd_done;
+    byte unsigned data[$];
+  } slot_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  ly_load_if load ();
+  ly_ctl_if ctl ();
+  ly_result_if result ();
+  ly_hd_if hd ();
+  ly_pcrc_if pcrc ();
+  ly_stat_if stat ();
+  ly_core_bank_if bank ();
+  ly_core_unload_if unload ();
+  ly_core_synd_if synd ();
+
+  ly_ctx u_ctx (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load(load),
+      .ctl(ctl),
+      .engine(bank),
+      .unload(unload)
+  );
+
+  ly_ldpc u_ldpc (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .bank (bank),
+      .synd (synd),
+      .stat (stat)
+  );
+
+  ly_term u_term (
+      .clk(clk),
+      .rst_n(rst_n),
+      .synd(synd),
+      .unload(unload),
+      .result(result),
+      .hd(hd),
+      .pcrc(pcrc)
+  );
+
+  string dir;
+  case_t pending[$];
+  slot_t slots[CONTEXTS];
+  int decisions[CONTEXTS];
+  int errors = 0;
+  int finished = 0;
+  int expected_total = 0;
+  int tag_next = 0;
+  int residents_max = CONTEXTS;
+  bit loading_busy = 1'b0;
+  longint cycle = 0;
+  longint multi_cycles = 0;
+  longint multi_issue_cycles = 0;
+  int early_switches = 0;
+  bit trace_on = $test$plusargs("trace");
+
+  task automatic fail(input string message);
+    $display("FAIL %s", message);
+    errors++;
+  endtask
+
+  // Case lists
+  task automatic read_cases(input string name, output case_t list[$]);
+    int handle;
+    int count;
+    handle = $fopen({dir, "/", name}, "r");
+    if (handle == 0) begin
+      $display("FAIL cannot open %s", name);
+      $fatal(1);
+    end
+    void'($fscanf(handle, "%d", count));
+    for (int n = 0; n < count; n++) begin
+      case_t item;
+      int bg2;
+      int crc24b;
+      int tbcrc24;
+      void'($fscanf(
+          handle,
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          item.id,
+          bg2,
+          item.zc,
+          item.fold,
+          item.layers,
+          item.cap,
+          item.kp,
+          item.filler,
+          item.c,
+          crc24b,
+          tbcrc24,
+          item.kind,
+          item.trigger,
+          item.words,
+          item.layers_run
+      ));
+      item.bg2 = bit'(bg2);
+      item.crc24b = bit'(crc24b);
+      item.tbcrc24 = bit'(tbcrc24);
+      list.push_back(item);
+    end
+    $fclose(handle);
+  endtask
+
+  // Load one code block into a context
+  task automatic load_block(input case_t item, input int ctx, input bit gaps);
+    logic [LANES*APP_W-1:0] image[COLS_MAX*FOLD_MAX];
+    $readmemh($sformatf("%s/app_%0d.hex", dir, item.id), image, 0, item.words - 1);
+    // Inputs change on the falling edge, away from the sampling edge
+    for (int n = 0; n < item.words; n++) begin
+      @(negedge clk);
+      if (gaps) begin
+        while ($urandom_range(
+            3
+        ) == 0) begin
+          load.we = 1'b0;
+          @(negedge clk);
+        end
+      end
+      load.we   = 1'b1;
+      load.ctx  = CTX_W'(ctx);
+      load.addr = APP_ADDR_W'((n / (item.fold + 1)) * FOLD_MAX + n % (item.fold + 1));
+      load.data = image[n];
+    end
+    @(negedge clk);
+    load.we = 1'b0;
+    if (trace_on) $display("%0d loaded case %0d into context %0d", cycle, item.id, ctx);
+    slots[ctx].busy = 1'b1;
+    slots[ctx].cb = item;
+    slots[ctx].tag = tag_next;
+    slots[ctx].stop_sent = 1'b0;
+    slots[ctx].result_seen = 1'b0;
+    slots[ctx].pcrc_seen = 1'b0;
+    slots[ctx].hd_done = 1'b0;
+    slots[ctx].data.delete();
+    load.done = 1'b1;
+    load.ctx = CTX_W'(ctx);
+    load.cfg = '{bg2: item.bg2, zc: ZC_W'(item.zc), fold: FOLD_W'(item.fold), layers: ROW_W'(item.layers), iter_cap: ITER_W'(item.cap)};
+    load.cb = '0;
+    load.cb.tag = TAG_W'(tag_next);
+    load.cb.ue = UE_W'(item.id);
+    load.cb.cb = C_W'(item.id);
+    load.cb.bg2 = item.bg2;
+    load.cb.zc = ZC_W'(item.zc);
+    load.cb.fold = FOLD_W'(item.fold);
+    load.cb.kp = K_W'(item.kp);
+    load.cb.filler = K_W'(item.filler);
+    load.cb.c = C_W'(item.c);
+    load.cb.iter_cap = ITER_W'(item.cap);
+    load.cb.crc24b = item.crc24b;
+    load.cb.tbcrc24 = item.tbcrc24;
+    decisions[ctx] = 0;
+    tag_next = (tag_next + 1) % JOBS;
+    @(negedge clk);
+    load.done = 1'b0;
+    if (item.kind == KIND_ABORT || item.kind == KIND_EVICT) begin
+      fork
+        stop_block(ctx, item);
+      join_none
+    end
+  endtask
+
+  // Deadline abort or eviction once the context has taken its trigger layer
+  task automatic stop_block(input int ctx, input case_t item);
+    int tag;
+    tag = slots[ctx].tag;
+    while (slots[ctx].busy && slots[ctx].tag == tag && decisions[ctx] < item.trigger) @(posedge clk);
+    repeat ($urandom_range(6)) @(posedge clk);
+    if (!slots[ctx].busy || slots[ctx].tag != tag || !ctl.resident[ctx]) return;
+    @(negedge clk);
+    if (!slots[ctx].busy || slots[ctx].tag != tag || !ctl.resident[ctx]) return;
+    slots[ctx].stop_sent = 1'b1;
+    slots[ctx].stop_at   = decisions[ctx];
+    if (item.kind == KIND_ABORT) ctl.abort[ctx] = 1'b1;
+    else ctl.evict[ctx] = 1'b1;
+    @(negedge clk);
+    ctl.abort[ctx] = 1'b0;
+    ctl.evict[ctx] = 1'b0;
+  endtask
+
+  // Loader: one block at a time into a free context, at most residents_max in use
+  task automatic run_phase(input case_t list[$], input bit gaps);
+    int in_use;
+    foreach (list[n]) pending.push_back(list[n]);
+    expected_total += list.size();
+    while (finished < expected_total) begin
+      in_use = 0;
+      for (int c = 0; c < CONTEXTS; c++) in_use += int'(slots[c].busy);
+      if (pending.size() != 0 && in_use < residents_max) begin
+        int choice;
+        int free_list[$];
+        for (int c = 0; c < CONTEXTS; c++) if (!slots[c].busy) free_list.push_back(c);
+        choice = free_list[$urandom_range(free_list.size()-1)];
+        load_block(pending.pop_front(), choice, gaps);
+        if (gaps) repeat ($urandom_range(40)) @(posedge clk);
+      end else begin
+        @(posedge clk);
+      end
+    end
+  endtask
+
+  // Layer decisions per context, as the model counts layer boundaries
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n && u_ldpc.decide) decisions[int'(u_ldpc.pick)]++;
+    if (rst_n && stat.ev_engine_multi) multi_cycles++;
+    if (rst_n && stat.ev_engine_multi_issue) multi_issue_cycles++;
+    if (rst_n && synd.layer_valid && u_ldpc.decide && u_ldpc.pick != synd.layer_ctx) early_switches++;
+    if (cycle > watchdog_cycles) begin
+      $display("FAIL watchdog after %0d cycles, %0d of %0d blocks finished", cycle, finished, expected_total);
+      $fatal(1);
+    end
+  end
+
+  // Event trace for debugging, +trace
+  always @(posedge clk) begin
+    if (trace_on && rst_n) begin
+      if (u_ldpc.decide) $display("%0d decide ctx %0d layer %0d ro %0d", cycle, u_ldpc.pick, u_ldpc.layer[u_ldpc.pick], u_ldpc.readonly[u_ldpc.pick]);
+      if (synd.layer_valid) $display("%0d layer done ctx %0d changed %0d", cycle, synd.layer_ctx, synd.layer_changed);
+      if (synd.pass_valid)
+        $display("%0d pass ctx %0d ro %0d last %0d unsat %0d", cycle, synd.pass_ctx, synd.pass_readonly, synd.pass_last, $countones(synd.pass_unsat));
+      if (synd.end_valid) $display("%0d end ctx %0d reason %0d iter %0d", cycle, synd.end_ctx, synd.end_reason, synd.end_iterations);
+      if (synd.early) $display("%0d early ctx %0d", cycle, synd.early_ctx);
+      if (ctl.release_valid) $display("%0d release ctx %0d", cycle, ctl.release_ctx);
+    end
+  end
+
+  // Random backpressure
+  always @(negedge clk) begin
+    result.ready = $urandom_range(3) != 0;
+    hd.ready = $urandom_range(4) != 0;
+    pcrc.ready = $urandom_range(2) != 0;
+  end
+
+  function automatic int slot_of_tag(input int tag);
+    for (int c = 0; c < CONTEXTS; c++) if (slots[c].busy && slots[c].tag == tag) return c;
+    return -1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && result.valid && result.ready) begin
+      int c;
+      c = slot_of_tag(int'(result.tag));
+      if (c < 0 || slots[c].result_seen) fail($sformatf("unexpected result for tag %0d", result.tag));
+      else begin
+        slots[c].result_seen = 1'b1;
+        slots[c].result = result.result;
+        if (!result.loaded) fail("result without loaded");
+      end
+    end
+    if (rst_n && pcrc.valid && pcrc.ready) begin
+      int c;
+      c = slot_of_tag(int'(pcrc.tag));
+      if (c < 0 || slots[c].pcrc_seen) fail($sformatf("unexpected partial CRC for tag %0d", pcrc.tag));
+      else begin
+        slots[c].pcrc_seen = 1'b1;
+        slots[c].crc = pcrc.crc;
+        slots[c].payload_bits = int'(pcrc.payload_bits);
+      end
+    end
+    if (rst_n && hd.valid && hd.ready) begin
+      int c;
+      c = slot_of_tag(int'(hd.tag));
+      if (c < 0 || slots[c].hd_done) fail($sformatf("unexpected payload beat for tag %0d", hd.tag));
+      else begin
+        for (int b = 0; b < int'(hd.bytes); b++) slots[c].data.push_back(hd.data[b]);
+        if (hd.last) slots[c].hd_done = 1'b1;
+      end
+    end
+  end
+
+  // Release: compare everything the block produced
+  always @(posedge clk) begin
+    if (rst_n && ctl.release_valid) begin
+      int c;
+      c = int'(ctl.release_ctx);
+      if (!slots[c].busy) fail($sformatf("release of idle context %0d", c));
+      else if (ctl.release_evicted) begin
+        if (slots[c].cb.kind != KIND_EVICT || !slots[c].stop_sent) fail($sformatf("context %0d evicted unasked", c));
+        if (slots[c].result_seen || slots[c].pcrc_seen || slots[c].data.size() != 0) fail("evicted block produced output");
+        slots[c].cb.kind = 0;
+        pending.push_back(slots[c].cb);
+        slots[c].busy = 1'b0;
+      end else begin
+        check_block(c);
+        slots[c].busy = 1'b0;
+        finished++;
+      end
+    end
+  end
+
+  task automatic check_block(input int c);
+    string name;
+    int handle;
+    int pass_bit;
+    int crc_ok;
+    int iterations;
+    int weight;
+    int error;
+    int partial;
+    int bytes;
+    int value;
+    case_t item;
+    item = slots[c].cb;
+    if (slots[c].stop_sent && item.kind == KIND_ABORT) begin
+      if (decisions[c] > slots[c].stop_at + 1)
+        fail($sformatf("case %0d ran %0d layers after an abort at %0d", item.id, decisions[c], slots[c].stop_at));
+      name = $sformatf("%s/exp_%0d_%0d.txt", dir, item.id, decisions[c]);
+    end else begin
+      name = $sformatf("%s/exp_%0d.txt", dir, item.id);
+      if (decisions[c] != item.layers_run) fail($sformatf("case %0d ran %0d layers, model %0d", item.id, decisions[c], item.layers_run));
+    end
+    handle = $fopen(name, "r");
+    if (handle == 0) begin
+      fail($sformatf("case %0d: no expected results in %s", item.id, name));
+      return;
+    end
+    void'($fscanf(handle, "%d %d %d %d %d %d %d", pass_bit, crc_ok, iterations, weight, error, partial, bytes));
+    if (!slots[c].result_seen || !slots[c].pcrc_seen || !slots[c].hd_done) fail($sformatf("case %0d released before all output", item.id));
+    if (slots[c].result.pass != pass_bit[0] || slots[c].result.crc24b_ok != crc_ok[0]
+        || int'(slots[c].result.iterations) != iterations || int'(slots[c].result.syndrome) != weight
+        || int'(slots[c].result.error) != error || slots[c].result.combined) begin
+      fail($sformatf(
+           "case %0d result pass %0d crc %0d iter %0d weight %0d err %0h, model %0d %0d %0d %0d %0h",
+           item.id,
+           slots[c].result.pass,
+           slots[c].result.crc24b_ok,
+           slots[c].result.iterations,
+           slots[c].result.syndrome,
+           slots[c].result.error,
+           pass_bit,
+           crc_ok,
+           iterations,
+           weight,
+           error
+           ));
+    end
+    if (int'(slots[c].crc) != partial) fail($sformatf("case %0d partial CRC %06h, model %06h", item.id, slots[c].crc, partial));
+    if (slots[c].payload_bits != item.kp - (item.crc24b ? 24 : 0)) fail($sformatf("case %0d payload bits %0d", item.id, slots[c].payload_bits));
+    if (slots[c].data.size() != bytes) fail($sformatf("case %0d gave %0d payload bytes, model %0d", item.id, slots[c].data.size(), bytes));
+    else begin
+      int wrong;
+      wrong = 0;
+      for (int b = 0; b < bytes; b++) begin
+        void'($fscanf(handle, "%h", value));
+        if (slots[c].data[b] != byte'(value)) wrong++;
+      end
+      if (wrong != 0) fail($sformatf("case %0d: %0d payload bytes differ", item.id, wrong));
+    end
+    $fclose(handle);
+  endtask
+
+  initial begin
+    case_t functional[$];
+    case_t utilization[$];
+    real ratio;
+    int only;
+    void'($value$plusargs("watchdog=%d", watchdog_cycles));
+    if (!$value$plusargs("cases=%s", dir)) begin
+      $display("FAIL no +cases directory");
+      $fatal(1);
+    end
+    read_cases("cases.txt", functional);
+    read_cases("util.txt", utilization);
+    if ($value$plusargs("only=%d", only)) begin
+      case_t picked[$];
+      foreach (functional[n]) if (functional[n].id == only) picked.push_back(functional[n]);
+      functional = picked;
+      utilization.delete();
+    end
+    load.we   = 1'b0;
+    load.done = 1'b0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      ctl.abort[c] = 1'b0;
+      ctl.evict[c] = 1'b0;
+    end
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    // Mixed blocks arriving and leaving at random
+    run_phase(functional, 1'b1);
+    $display("functional blocks %0d done, errors %0d, cycle %0d", functional.size(), errors, cycle);
+
+    // Utilization with two, then with every context resident
+    for (int target = 2; target <= CONTEXTS && utilization.size() != 0; target += 2) begin
+      case_t part[$];
+      residents_max = target;
+      for (int n = 0; n < utilization.size(); n++) if (n % (CONTEXTS / 2) == target / 2 - 1) part.push_back(utilization[n]);
+      multi_cycles = 0;
+      multi_issue_cycles = 0;
+      run_phase(part, 1'b0);
+      ratio = (multi_cycles == 0) ? 0.0 : 100.0 * real'(multi_issue_cycles) / real'(multi_cycles);
+      $display("utilization with %0d resident: %0.1f%% (%0d of %0d cycles with two or more resident), target 85%%", target, ratio,
+               multi_issue_cycles, multi_cycles);
+      if (multi_cycles == 0) fail("no cycles with two resident contexts");
+    end
+
+    $display("layer boundaries that switched context as a layer finished: %0d", early_switches);
+    if (errors == 0) $display("PASS tb_core: %0d blocks, %0d cycles", finished, cycle);
+    else begin
+      $display("FAIL tb_core: %0d errors", errors);
+      $fatal(1);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,597 @@
+// Layered offset min-sum engine. At every layer boundary it picks the next ready
+// resident context round-robin and issues that layer, all passes back to back, one
+// circulant per cycle. A scoreboard per context holds back any read of an APP word
+// whose write-back is still in the pipeline, and a context issues nothing while one
+// of its layers in flight could complete its early-termination run.
+module ly_ldpc
+  import ly_pkg::*;
+  import ly_ldpc_pkg::*;
+  import ly_bg_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    ly_core_bank_if.engine bank,
+    ly_core_synd_if.engine synd,
+    ly_stat_if.engine stat
+);
+
+  localparam int unsigned APP_DEPTH = COLS_MAX * FOLD_MAX;
+
+  // Context state
+  logic active[CONTEXTS];
+  logic bg2[CONTEXTS];
+  logic [FOLD_W-1:0] fold[CONTEXTS];
+  logic [ZC_W-1:0] lanes_used[CONTEXTS];
+  logic [LANES-1:0] lane_mask[CONTEXTS];
+  logic [3:0] pow2[CONTEXTS];
+  logic [3:0] odd_part[CONTEXTS];
+  logic [2:0] set_index[CONTEXTS];
+  logic [ROW_W-1:0] layers[CONTEXTS];
+  logic [ITER_W-1:0] iter_cap[CONTEXTS];
+  logic [ROW_W-1:0] layer[CONTEXTS];
+  logic [ITER_W-1:0] iteration[CONTEXTS];
+  logic readonly[CONTEXTS];
+  logic issued_all[CONTEXTS];
+  logic early_seen[CONTEXTS];
+  logic [INFLIGHT_W-1:0] inflight_wb[CONTEXTS];
+  logic [INFLIGHT_W-1:0] inflight_ro[CONTEXTS];
+  logic [BG_EDGE_W-1:0] row_start[CONTEXTS];
+  logic [BG_EDGE_W-1:0] row_end[CONTEXTS];
+  logic [COL_W-1:0] first_col[CONTEXTS];
+  logic [APP_DEPTH-1:0] pending[CONTEXTS];
+  logic [1:0] settle[CONTEXTS];
+
+  // Start of a context
+  logic [ZC_W-1:0] start_zc;
+  logic [3:0] start_pow2;
+  logic [3:0] start_odd;
+  logic [ZC_W-1:0] start_lanes;
+
+  always_comb begin
+    start_zc   = bank.start_cfg.zc;
+    start_pow2 = 4'd0;
+    for (int j = 0; j < ZC_W; j++) begin
+      if ((start_zc & ((ZC_W'(1) << j) - 1'b1)) == '0) start_pow2 = 4'(j);
+    end
+    start_odd = 4'(start_zc >> start_pow2);
+    unique case (bank.start_cfg.fold)
+      2'd0: start_lanes = start_zc;
+      2'd1: start_lanes = start_zc >> 1;
+      2'd2: start_lanes = ZC_W'((20'(start_zc) * 20'd683) >> 11);
+      default: start_lanes = start_zc >> 2;
+    endcase
+  end
+
+  // Layer decision
+  logic [CONTEXTS-1:0] can_issue;
+  logic [CONTEXTS-1:0] ready;
+  logic [CTX_W-1:0] rr_last;
+  logic pick_valid;
+  logic [CTX_W-1:0] pick;
+  logic decide;
+
+  // Generator state
+  logic gen_busy;
+  edge_tag_t gen_tag;
+  logic [BG_EDGE_W-1:0] gen_edge;
+  logic [BG_EDGE_W-1:0] gen_row_start;
+  logic [BG_EDGE_W-1:0] gen_row_end;
+  logic [FOLD_W-1:0] gen_fold;
+  logic gen_bg2;
+  logic gen_emit_last;
+
+  // Front-end stages
+  logic advance;
+  logic a_valid;
+  edge_tag_t a_tag;
+  logic [COL_W-1:0] a_col;
+  logic [ZC_W-1:0] a_shift_value;
+  logic b_valid;
+  edge_tag_t b_tag;
+  logic [COL_W-1:0] b_col;
+  logic [ZC_W-1:0] b_shift;
+  logic c_valid;
+  edge_tag_t c_tag;
+  logic [APP_ADDR_W-1:0] c_addr;
+  logic [ZC_W-1:0] c_down;
+  logic [ZC_W-1:0] c_up;
+  logic d_valid;
+  edge_tag_t d_tag;
+  logic [APP_ADDR_W-1:0] d_addr;
+  logic [ZC_W-1:0] d_down;
+  logic [ZC_W-1:0] d_up;
+
+  // Issue
+  logic d_pending;
+  logic d_credit_block;
+  logic issue;
+  logic [V2C_PTR_W:0] edges_outstanding;
+  logic [PASS_PTR_W:0] passes_outstanding;
+  logic [V2C_PTR_W-1:0] v2c_wptr;
+
+  // Returns from the datapath
+  logic ro_layer_done;
+  logic [CTX_W-1:0] ro_layer_ctx;
+  logic wb_edge_read;
+  logic wb_pass_read;
+  logic wb_write;
+  logic [CTX_W-1:0] wb_write_ctx;
+  logic [APP_ADDR_W-1:0] wb_write_addr;
+  logic wb_layer_done;
+  logic [CTX_W-1:0] wb_layer_ctx;
+
+  // End of decoding
+  logic end_found;
+  logic [CTX_W-1:0] end_ctx;
+  end_e end_reason;
+
+  // Readiness. The run test keeps a context quiet while a layer in flight could
+  // complete its run, so the processed layers match the model exactly.
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      can_issue[c] = active[c] && settle[c] == '0 && !bank.stop[c] && !issued_all[c] && !early_seen[c]
+          && (ROW_W + 1)'(synd.run[c]) + (ROW_W + 1)'(inflight_wb[c]) < (ROW_W + 1)'(layers[c])
+          && inflight_wb[c] + inflight_ro[c] < INFLIGHT_W'(INFLIGHT_MAX);
+      ready[c] = can_issue[c] && pending[c][first_col[c]*FOLD_MAX+:FOLD_MAX] == '0;
+    end
+  end
+
+  // Round-robin pick
+  always_comb begin
+    pick_valid = 1'b0;
+    pick = '0;
+    for (int step = 1; step <= CONTEXTS; step++) begin
+      logic [CTX_W-1:0] candidate;
+      candidate = CTX_W'((int'(rr_last) + step) % CONTEXTS);
+      if (!pick_valid && ready[candidate]) begin
+        pick_valid = 1'b1;
+        pick = candidate;
+      end
+    end
+  end
+
+  assign gen_emit_last = gen_busy && gen_edge + 1'b1 == gen_row_end && gen_tag.pass == gen_fold;
+  assign decide = advance && pick_valid && (!gen_busy || gen_emit_last);
+
+  // Context state updates
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        active[c] <= 1'b0;
+        layer[c] <= '0;
+        iteration[c] <= '0;
+        readonly[c] <= 1'b0;
+        issued_all[c] <= 1'b0;
+        early_seen[c] <= 1'b0;
+        inflight_wb[c] <= '0;
+        inflight_ro[c] <= '0;
+        pending[c] <= '0;
+        settle[c] <= '0;
+      end
+      rr_last <= '0;
+    end else begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        logic [INFLIGHT_W-1:0] wb_count;
+        logic [INFLIGHT_W-1:0] ro_count;
+        logic [APP_DEPTH-1:0] marks;
+        logic [ITER_W-1:0] current;
+
+        wb_count = inflight_wb[c];
+        ro_count = inflight_ro[c];
+        marks = pending[c];
+        current = (layer[c] == '0) ? iteration[c] + 1'b1 : iteration[c];
+
+        if (decide && pick == CTX_W'(c)) begin
+          if (readonly[c]) begin
+            ro_count = ro_count + 1'b1;
+            if (layer[c] == layers[c] - 1'b1) begin
+              issued_all[c] <= 1'b1;
+              layer[c] <= '0;
+            end else begin
+              layer[c] <= layer[c] + 1'b1;
+            end
+          end else begin
+            wb_count = wb_count + 1'b1;
+            iteration[c] <= current;
+            if (layer[c] == layers[c] - 1'b1) begin
+              layer[c] <= '0;
+              if (current == iter_cap[c]) readonly[c] <= 1'b1;
+            end else begin
+              layer[c] <= layer[c] + 1'b1;
+            end
+          end
+        end
+        if (ro_layer_done && ro_layer_ctx == CTX_W'(c)) ro_count = ro_count - 1'b1;
+        if (wb_layer_done && wb_layer_ctx == CTX_W'(c)) wb_count = wb_count - 1'b1;
+        if (issue && !d_tag.readonly && d_tag.ctx == CTX_W'(c)) marks[d_addr] = 1'b1;
+        if (wb_write && wb_write_ctx == CTX_W'(c)) marks[wb_write_addr] = 1'b0;
+        inflight_wb[c] <= wb_count;
+        inflight_ro[c] <= ro_count;
+        pending[c] <= marks;
+
+        if (synd.early && synd.early_ctx == CTX_W'(c)) early_seen[c] <= 1'b1;
+        if (end_found && end_ctx == CTX_W'(c)) active[c] <= 1'b0;
+        if (settle[c] != '0) settle[c] <= settle[c] - 1'b1;
+
+        if (bank.start && bank.start_ctx == CTX_W'(c)) begin
+          active[c] <= 1'b1;
+          layer[c] <= '0;
+          iteration[c] <= '0;
+          readonly[c] <= 1'b0;
+          issued_all[c] <= 1'b0;
+          early_seen[c] <= 1'b0;
+          settle[c] <= 2'd3;
+        end
+      end
+      if (decide) rr_last <= pick;
+    end
+  end
+
+  // Configuration of a started context
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (bank.start && bank.start_ctx == CTX_W'(c)) begin
+        bg2[c] <= bank.start_cfg.bg2;
+        fold[c] <= bank.start_cfg.fold;
+        layers[c] <= bank.start_cfg.layers;
+        iter_cap[c] <= bank.start_cfg.iter_cap;
+        lanes_used[c] <= start_lanes;
+        pow2[c] <= start_pow2;
+        odd_part[c] <= start_odd;
+        // Set index from the odd factor a of Zc = a * 2^j, a = 1 standing for set 0
+        set_index[c] <= 3'((start_odd - 1'b1) >> 1);
+        for (int i = 0; i < LANES; i++) lane_mask[c][i] <= ZC_W'(i) < start_lanes;
+      end
+    end
+  end
+
+  // Row bounds and first column of each context's next layer, one and two cycles
+  // behind the layer index. A context is never picked twice within three cycles,
+  // and a started context waits three cycles before its first pick.
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (bg2[c]) begin
+        row_start[c] <= BG2_ROW_START[layer[c]];
+        row_end[c]   <= BG2_ROW_START[layer[c]+1];
+        first_col[c] <= BG2_COL[$clog2(BG2_EDGES)'(row_start[c])];
+      end else begin
+        row_start[c] <= BG1_ROW_START[layer[c]];
+        row_end[c]   <= BG1_ROW_START[layer[c]+1];
+        first_col[c] <= BG1_COL[row_start[c]];
+      end
+    end
+  end
+
+  // Generator: walks the edges of the current layer, pass by pass
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gen_busy <= 1'b0;
+    end else if (advance) begin
+      if (decide) begin
+        gen_busy <= 1'b1;
+      end else if (gen_emit_last) begin
+        gen_busy <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      if (decide) begin
+        gen_edge <= row_start[pick];
+        gen_row_start <= row_start[pick];
+        gen_row_end <= row_end[pick];
+        gen_fold <= fold[pick];
+        gen_bg2 <= bg2[pick];
+        gen_tag.ctx <= pick;
+        gen_tag.layer <= layer[pick];
+        gen_tag.pass <= '0;
+        gen_tag.pos <= '0;
+        gen_tag.degree <= EDGE_W'(row_end[pick] - row_start[pick]);
+        gen_tag.edge_first <= 1'b1;
+        gen_tag.edge_last <= 1'b0;
+        gen_tag.pass_first <= 1'b1;
+        gen_tag.pass_last <= fold[pick] == '0;
+        gen_tag.readonly <= readonly[pick];
+        gen_tag.first_iter <= !readonly[pick] && (iteration[pick] == '0 || (iteration[pick] == ITER_W'(1) && layer[pick] != '0));
+        gen_tag.iter_first <= layer[pick] == '0;
+        gen_tag.iter_last <= layer[pick] == layers[pick] - 1'b1;
+      end else if (gen_busy) begin
+        if (gen_edge + 1'b1 == gen_row_end) begin
+          gen_edge <= gen_row_start;
+          gen_tag.pass <= gen_tag.pass + 1'b1;
+          gen_tag.pos <= '0;
+          gen_tag.edge_first <= 1'b1;
+          gen_tag.pass_first <= 1'b0;
+          gen_tag.pass_last <= gen_tag.pass + 1'b1 == gen_fold;
+        end else begin
+          gen_edge <= gen_edge + 1'b1;
+          gen_tag.pos <= gen_tag.pos + 1'b1;
+          gen_tag.edge_first <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // The edge in the generator is last of its pass when the next index ends the row
+  edge_tag_t gen_out;
+  always_comb begin
+    gen_out = gen_tag;
+    gen_out.edge_last = gen_edge + 1'b1 == gen_row_end;
+  end
+
+  // Stage A: base-graph lookup
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      a_valid <= 1'b0;
+    end else if (advance) begin
+      a_valid <= gen_busy;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      a_tag <= gen_out;
+      if (gen_bg2) begin
+        a_col <= BG2_COL[$clog2(BG2_EDGES)'(gen_edge)];
+        a_shift_value <= BG2_SHIFT[set_index[gen_tag.ctx]][$clog2(BG2_EDGES)'(gen_edge)];
+      end else begin
+        a_col <= BG1_COL[gen_edge];
+        a_shift_value <= BG1_SHIFT[set_index[gen_tag.ctx]][gen_edge];
+      end
+    end
+  end
+
+  // Stage B: shift for this lifting size, ((V >> j) mod a) << j plus the low j bits of V
+  localparam logic [14:0] RECIPROCAL[16] = '{
+      15'd0,
+      15'd16384,
+      15'd0,
+      15'd5462,
+      15'd0,
+      15'd3277,
+      15'd0,
+      15'd2341,
+      15'd0,
+      15'd1821,
+      15'd0,
+      15'd1490,
+      15'd0,
+      15'd1261,
+      15'd0,
+      15'd1093
+  };
+
+  logic [ZC_W-1:0] a_high;
+  logic [ZC_W-1:0] a_low;
+  logic [ZC_W-1:0] a_quotient;
+  logic [ZC_W-1:0] a_remainder;
+  logic [ZC_W-1:0] a_shift;
+
+  always_comb begin
+    logic [3:0] odd;
+    logic [3:0] j;
+    j = pow2[a_tag.ctx];
+    odd = odd_part[a_tag.ctx];
+    a_high = a_shift_value >> j;
+    a_low = a_shift_value & ((ZC_W'(1) << j) - 1'b1);
+    a_quotient = ZC_W'((24'(a_high) * 24'(RECIPROCAL[odd])) >> 14);
+    a_remainder = a_high - ZC_W'(a_quotient * ZC_W'(odd));
+    a_shift = (a_remainder << j) | a_low;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      b_valid <= 1'b0;
+    end else if (advance) begin
+      b_valid <= a_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      b_tag   <= a_tag;
+      b_col   <= a_col;
+      b_shift <= a_shift;
+    end
+  end
+
+  // Stage C: source pass and lane rotation for this pass
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      c_valid <= 1'b0;
+    end else if (advance) begin
+      c_valid <= b_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      logic [  ZC_W-1:0] quotient;
+      logic [FOLD_W-1:0] remainder;
+      logic [  FOLD_W:0] source;
+      logic [  ZC_W-1:0] rotate;
+      logic [  ZC_W-1:0] size;
+      logic [  FOLD_W:0] passes;
+
+      passes = (FOLD_W + 1)'(fold[b_tag.ctx]) + 1'b1;
+      size   = lanes_used[b_tag.ctx];
+      unique case (fold[b_tag.ctx])
+        2'd0: begin
+          quotient  = b_shift;
+          remainder = '0;
+        end
+        2'd1: begin
+          quotient  = b_shift >> 1;
+          remainder = FOLD_W'(b_shift[0]);
+        end
+        2'd2: begin
+          quotient  = ZC_W'((20'(b_shift) * 20'd683) >> 11);
+          remainder = FOLD_W'(b_shift - ZC_W'(quotient * 2'd3));
+        end
+        default: begin
+          quotient  = b_shift >> 2;
+          remainder = b_shift[1:0];
+        end
+      endcase
+      source = (FOLD_W + 1)'(b_tag.pass) + (FOLD_W + 1)'(remainder);
+      rotate = quotient;
+      if (source >= passes) begin
+        source = source - passes;
+        rotate = rotate + 1'b1;
+      end
+      if (rotate == size) rotate = '0;
+
+      c_tag  <= b_tag;
+      c_addr <= APP_ADDR_W'(b_col) * APP_ADDR_W'(FOLD_MAX) + APP_ADDR_W'(source);
+      c_down <= rotate;
+      c_up   <= size - rotate;
+    end
+  end
+
+  // Stage D: hazard check and APP read
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      d_valid <= 1'b0;
+    end else if (advance) begin
+      d_valid <= c_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      d_tag  <= c_tag;
+      d_addr <= c_addr;
+      d_down <= c_down;
+      d_up   <= c_up;
+    end
+  end
+
+  assign d_pending = pending[d_tag.ctx][d_addr];
+  assign d_credit_block = !d_tag.readonly
+      && (edges_outstanding >= (V2C_PTR_W + 1)'(V2C_DEPTH)
+          || (d_tag.edge_first && passes_outstanding >= (PASS_PTR_W + 1)'(PASS_DEPTH)));
+  assign advance = !(d_valid && (d_pending || d_credit_block));
+  assign issue = d_valid && advance;
+
+  // Write-back address and the inverse rotation, size - t, or zero for t = 0
+  wb_edge_t d_edge;
+  always_comb begin
+    d_edge.ctx = d_tag.ctx;
+    d_edge.addr = d_addr;
+    d_edge.down = (d_down == '0) ? '0 : d_up;
+    d_edge.up = (d_down == '0) ? d_up : d_down;
+    d_edge.pos = d_tag.pos;
+    d_edge.layer_first = d_tag.pass_first && d_tag.edge_first;
+    d_edge.layer_last = d_tag.pass_last && d_tag.edge_last;
+  end
+
+  assign bank.app_rd_en   = issue;
+  assign bank.app_rd_ctx  = d_tag.ctx;
+  assign bank.app_rd_addr = d_addr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      edges_outstanding <= '0;
+      passes_outstanding <= '0;
+      v2c_wptr <= '0;
+    end else begin
+      logic write_slot;
+      logic write_pass;
+      write_slot = issue && !d_tag.readonly;
+      write_pass = write_slot && d_tag.edge_first;
+      edges_outstanding  <= edges_outstanding + (V2C_PTR_W + 1)'(write_slot) - (V2C_PTR_W + 1)'(wb_edge_read);
+      passes_outstanding <= passes_outstanding + (PASS_PTR_W + 1)'(write_pass) - (PASS_PTR_W + 1)'(wb_pass_read);
+      if (write_slot) v2c_wptr <= v2c_wptr + 1'b1;
+    end
+  end
+
+  // Datapath
+  ly_ldpc_cnu u_cnu (
+      .clk(clk),
+      .rst_n(rst_n),
+      .issue(issue),
+      .issue_tag(d_tag),
+      .issue_slot(v2c_wptr),
+      .issue_edge(d_edge),
+      .issue_down(d_down),
+      .issue_up(d_up),
+      .lane_mask(lane_mask),
+      .bank(bank),
+      .synd(synd),
+      .ro_layer_done(ro_layer_done),
+      .ro_layer_ctx(ro_layer_ctx),
+      .wb_edge_read(wb_edge_read),
+      .wb_pass_read(wb_pass_read),
+      .wb_write(wb_write),
+      .wb_write_ctx(wb_write_ctx),
+      .wb_write_addr(wb_write_addr),
+      .wb_layer_done(wb_layer_done),
+      .wb_layer_ctx(wb_layer_ctx)
+  );
+
+  // End of decoding, one context a cycle. Early termination wins over a stop
+  // request, and a finished read-only pass wins over a stop that came too late.
+  always_comb begin
+    end_found = 1'b0;
+    end_ctx = '0;
+    end_reason = END_EARLY;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      logic drained;
+      drained = inflight_wb[c] == '0 && inflight_ro[c] == '0 && !(decide && pick == CTX_W'(c));
+      if (!end_found && active[c]) begin
+        if (early_seen[c]) begin
+          end_found = 1'b1;
+          end_ctx = CTX_W'(c);
+          end_reason = END_EARLY;
+        end else if (issued_all[c] && drained) begin
+          end_found = 1'b1;
+          end_ctx = CTX_W'(c);
+          end_reason = END_CAP;
+        end else if (bank.stop[c] && drained) begin
+          end_found = 1'b1;
+          end_ctx = CTX_W'(c);
+          end_reason = bank.evict[c] ? END_EVICT : END_ABORT;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      synd.end_valid <= 1'b0;
+      bank.done <= 1'b0;
+    end else begin
+      synd.end_valid <= end_found;
+      bank.done <= end_found;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (end_found) begin
+      synd.end_ctx <= end_ctx;
+      synd.end_reason <= end_reason;
+      synd.end_iterations <= iteration[end_ctx];
+      bank.done_ctx <= end_ctx;
+    end
+  end
+
+  // Utilization events
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stat.ev_engine_busy <= 1'b0;
+      stat.ev_engine_issue <= 1'b0;
+      stat.ev_engine_multi <= 1'b0;
+      stat.ev_engine_multi_issue <= 1'b0;
+    end else begin
+      int unsigned resident;
+      resident = 0;
+      for (int c = 0; c < CONTEXTS; c++) resident += int'(active[c]);
+      stat.ev_engine_busy <= resident != 0;
+      stat.ev_engine_issue <= issue;
+      stat.ev_engine_multi <= resident >= 2;
+      stat.ev_engine_multi_issue <= resident >= 2 && issue;
+    end
+  end
+
+endmodule
