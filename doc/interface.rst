@@ -513,7 +513,8 @@ one beat.
      - phase
    * - 1
      - [1], [2], [3]
-     - transport block passed, TB CRC holds, descriptor rejected
+     - transport block passed, TB CRC holds (set only when every code block
+       passed), descriptor rejected
    * - 1
      - [15:8]
      - error code of the job

@@ -327,7 +327,8 @@ module ly_wr_track
       entry <= '0;
       entry[31:0] <= fields.sw_tag;
       entry[32+CPL_TB_PASS] <= (job_code == ERR_NONE);
-      entry[32+CPL_TB_CRC_OK] <= !rejected[picked] && verdict_in[picked] && verdict_ok[picked];
+      // Set only when every block passed, so it never depends on whether the verdict beat a failed block
+      entry[32+CPL_TB_CRC_OK] <= !rejected[picked] && !cb_failed[picked] && verdict_in[picked] && verdict_ok[picked];
       entry[32+CPL_REJECTED] <= rejected[picked];
       entry[47:40] <= job_code;
       entry[63:48] <= fields.slot;
