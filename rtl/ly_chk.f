@@ -1,0 +1,16 @@
+ly_ctx_chk.sv
+ly_fifo_chk.sv
+ly_harq_chk.sv
+ly_jobq_chk.sv
+ly_ldpc_chk.sv
+ly_ldpc_cnu_chk.sv
+ly_ldpc_wb_chk.sv
+ly_llrin_chk.sv
+ly_mem_chk.sv
+ly_ratercv_chk.sv
+ly_reg_chk.sv
+ly_sched_chk.sv
+ly_tbcrc_chk.sv
+ly_term_chk.sv
+ly_term_unload_chk.sv
+ly_wr_chk.sv
