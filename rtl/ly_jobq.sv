@@ -48,10 +48,20 @@ module ly_jobq
   logic eligible[UES];
 
   // Tag state
-  logic tag_busy[JOBS];
   logic tag_accepted[JOBS];
   logic [SHARED_W-1:0] shared_used;
   logic [TAG_W-1:0] free_tag;
+  logic [TAG_W:0] unused_tags;
+  logic free_fifo_valid;
+  logic [TAG_W-1:0] free_fifo_tag;
+  logic free_tag_valid;
+
+  // Busy flags and the free queue's level are only watched by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic tag_busy[JOBS];
+  logic [$clog2(JOBS+1)-1:0] free_fifo_level;
+  logic free_fifo_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Pick and request
   logic [UE_W-1:0] rr_next;
@@ -77,10 +87,14 @@ module ly_jobq
   logic data_valid;
   logic data_push;
   logic pop;
+
+  // Return buffers have room by reservation, so only the checker watches these
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(SLOTS+1)-1:0] info_level;
   logic [$clog2(SLOTS+1)-1:0] data_level;
   logic info_ready;
   logic data_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Validation
   logic advance;
@@ -138,20 +152,33 @@ module ly_jobq
       end
     end
     pick_ue = found_high ? high_ue : low_ue;
-    pick = cfg.enable && (found_high || found_low) && !pick_q && !ar_valid_q && (slots_used < SLOT_W'(SLOTS));
+    pick = cfg.enable && (found_high || found_low) && !pick_q && !ar_valid_q && (slots_used < SLOT_W'(SLOTS)) && free_tag_valid;
   end
 
-  // Lowest free tag, registered
+  // Free tags: every tag once in order after reset, then the released ones
+  // in release order, so no search over the tags is needed
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      free_tag <= '0;
-    end else begin
-      free_tag <= '0;
-      for (int t = JOBS - 1; t >= 0; t--) begin
-        if (!tag_busy[t]) free_tag <= TAG_W'(t);
-      end
-    end
+    if (!rst_n) unused_tags <= '0;
+    else if (pick && unused_tags != (TAG_W + 1)'(JOBS)) unused_tags <= unused_tags + 1'b1;
   end
+
+  assign free_tag_valid = (unused_tags != (TAG_W + 1)'(JOBS)) || free_fifo_valid;
+  assign free_tag = (unused_tags != (TAG_W + 1)'(JOBS)) ? TAG_W'(unused_tags) : free_fifo_tag;
+
+  ly_fifo #(
+      .WIDTH(TAG_W),
+      .DEPTH(JOBS)
+  ) u_free_tags (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(tag_free.valid),
+      .in_ready(free_fifo_ready),
+      .in_data(tag_free.tag),
+      .out_valid(free_fifo_valid),
+      .out_ready(pick && (unused_tags == (TAG_W + 1)'(JOBS))),
+      .out_data(free_fifo_tag),
+      .level(free_fifo_level)
+  );
 
   // Tags, indices and ring shadows
   always_ff @(posedge clk) begin

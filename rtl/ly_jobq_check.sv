@@ -165,7 +165,7 @@ module ly_jobq_check
     qm_ok = (s1.desc.qm == 4'd1) || (s1.desc.qm == 4'd2) || (s1.desc.qm == 4'd4) || (s1.desc.qm == 4'd6) || (s1.desc.qm == 4'd8);
     layers_ok = (s1.desc.layers >= 3'd1) && (s1.desc.layers <= 3'd4);
 
-    graph_bad = !zc_legal(s1.desc.zc) || (k_sum != k_total);
+    graph_bad = !zc_legal(s1.desc.zc) || (k_sum != k_total) || ((K_W + 1)'(s1.desc.kp) < ((K_W + 1)'(s1.desc.zc) << 1));
     size_bad = (s1.desc.c == '0) || (s1.desc.c > C_W'(C_MAX)) || (s1.desc.c_first > s1.desc.c) || (payload_bits <= 0) ||
         (payload_bits[2:0] != 3'd0) || (multi_cb && !s1.desc.tbcrc24);
     rate_bad = !qm_ok || !layers_ok || ((NCB_W + 1)'(s1.desc.ncb) > ncb_max) || ((NCB_W + 1)'(s1.desc.ncb) < ncb_min) ||

@@ -18,6 +18,9 @@ module ly_jobq_chk
     input logic [TAG_W-1:0] free_tag,
     input logic [UE_W-1:0] pick_ue,
     input logic tag_busy[JOBS],
+    input logic [TAG_W:0] unused_tags,
+    input logic [$clog2(JOBS+1)-1:0] free_fifo_level,
+    input logic free_fifo_ready,
     input logic [2:0] tags_held[UES],
     input logic [$clog2(JOBS-UES+1)-1:0] shared_used,
     input logic [$clog2(QUOTA_RD_DESC+1)-1:0] slots_used,
@@ -72,6 +75,19 @@ module ly_jobq_chk
   assert property (@(posedge clk) disable iff (!rst_n) data_level <= slots_used && info_level <= slots_used);
 
   // Tags
+  // Every tag is either busy, never used since reset, or queued as free
+  int busy_tags;
+
+  always_comb begin
+    busy_tags = 0;
+    for (int t = 0; t < JOBS; t++) if (tag_busy[t]) busy_tags++;
+  end
+
+  free_tags_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) !tag_free_valid || free_fifo_ready);
+  free_tags_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_tags + int'(JOBS) - int'(unused_tags) + int'(free_fifo_level) == int'(JOBS));
+
   pick_free_tag :
   assert property (@(posedge clk) disable iff (!rst_n) pick |-> !tag_busy[free_tag]);
   pick_under_cap :
@@ -123,6 +139,9 @@ bind ly_jobq ly_jobq_chk u_ly_jobq_chk (
     .free_tag(free_tag),
     .pick_ue(pick_ue),
     .tag_busy(tag_busy),
+    .unused_tags(unused_tags),
+    .free_fifo_level(free_fifo_level),
+    .free_fifo_ready(free_fifo_ready),
     .tags_held(tags_held),
     .shared_used(shared_used),
     .slots_used(slots_used),

@@ -30,6 +30,13 @@ module ly_sched
   localparam int unsigned FAIL_DEPTH = 4;
   localparam logic [SYND_W-1:0] NO_WEIGHT = '1;
 
+  // A wait this old evicts even with a context free, because the waiting UE
+  // may be held up by a slow first load phase rather than by a context. Two
+  // more evictions at a layer boundary each must still fit the 1,000-cycle
+  // window of the specification.
+  localparam int unsigned EVICT_AGE = 400;
+  localparam int unsigned AGE_W = $clog2(EVICT_AGE + 1);
+
   typedef enum logic [2:0] {
     BUF_FREE,
     BUF_DISPATCH,
@@ -85,6 +92,10 @@ module ly_sched
   logic head_started[UES];
   logic [C_W-1:0] cursor[UES];
   logic [HARQ_PROCS-1:0] harq_busy[UES];
+  logic head_stale[UES];
+  logic head_ready[UES];
+  logic head_expired_ready[UES];
+  logic head_last[UES];
 
   // Staging buffers, contexts and the reload pool
   buf_state_e buf_state[STAGE_BUFFERS];
@@ -102,14 +113,17 @@ module ly_sched
   cb_t pool_rec[RELOADS];
 
   // Registered per-UE view
-  logic [COUNT_W-1:0] holds_q[UES];
   logic [KEY_W-1:0] key_q[UES];
   logic eligible_q[UES];
+  // Only the checker watches the per-UE wait flags
+  /* verilator lint_off UNUSEDSIGNAL */
   logic waiting_q[UES];
+  /* verilator lint_on UNUSEDSIGNAL */
   logic pending_q[UES];
   logic fresh_q[UES];
   logic work_q[UES];
   logic any_waiting_q;
+  logic any_unserved_q;
   logic [UE_W-1:0] victim_ue_q;
   logic [COUNT_W-1:0] victim_count_q;
 
@@ -144,6 +158,21 @@ module ly_sched
     end
   end
 
+  // Head job of each UE: startable, stopped by its deadline, at its last code block
+  logic head_startable[UES];
+
+  always_comb begin
+    for (int u = 0; u < UES; u++) head_startable[u] = (queue_count[u] != '0) && !head_stale[u] && (head_started[u] || !harq_busy[u][head_harq[u]]);
+  end
+
+  always_comb begin
+    for (int u = 0; u < UES; u++) begin
+      head_ready[u] = head_startable[u] && !head_expired[u];
+      head_expired_ready[u] = head_startable[u] && head_expired[u];
+      head_last[u] = (cursor[u] + 1'b1 == head_c[u]);
+    end
+  end
+
   // Contexts held by one UE, from the current state
   function automatic logic [COUNT_W-1:0] held_by(input logic [UE_W-1:0] ue);
     logic [COUNT_W-1:0] count;
@@ -159,7 +188,6 @@ module ly_sched
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int u = 0; u < UES; u++) begin
-        holds_q[u] <= '0;
         key_q[u] <= '0;
         eligible_q[u] <= 1'b0;
         waiting_q[u] <= 1'b0;
@@ -167,12 +195,16 @@ module ly_sched
         fresh_q[u] <= 1'b0;
         work_q[u] <= 1'b0;
       end
-      any_waiting_q <= 1'b0;
+      any_waiting_q  <= 1'b0;
+      any_unserved_q <= 1'b0;
     end else begin
       logic any_waiting;
-      any_waiting = 1'b0;
+      logic any_unserved;
+      any_waiting  = 1'b0;
+      any_unserved = 1'b0;
       for (int u = 0; u < UES; u++) begin
         logic [COUNT_W-1:0] holds;
+        logic [COUNT_W-1:0] loaded_holds;
         logic [COUNT_W-1:0] buffers;
         logic phase2_only;
         logic reserved;
@@ -181,6 +213,7 @@ module ly_sched
         logic fresh;
         logic waiting;
         holds = '0;
+        loaded_holds = '0;
         buffers = '0;
         phase2_only = 1'b1;
         reserved = 1'b0;
@@ -188,6 +221,7 @@ module ly_sched
         staged_here = 1'b0;
         for (int k = 0; k < CONTEXTS; k++) begin
           if (ctx_state[k] != CTX_FREE && ctx_ue[k] == UE_W'(u)) holds = holds + 1'b1;
+          if ((ctx_state[k] == CTX_LOADING || ctx_state[k] == CTX_RESIDENT) && ctx_ue[k] == UE_W'(u)) loaded_holds = loaded_holds + 1'b1;
           if (ctx_state[k] == CTX_RESERVED && ctx_ue[k] == UE_W'(u)) reserved = 1'b1;
         end
         for (int b = 0; b < STAGE_BUFFERS; b++) begin
@@ -198,22 +232,25 @@ module ly_sched
           end
         end
         for (int r = 0; r < RELOADS; r++) if (pool_valid[r] && pool_rec[r].ue == UE_W'(u) && !pool_expired[r]) reload = 1'b1;
-        fresh   = (queue_count[u] != '0) && !head_expired[u] && (head_started[u] || !harq_busy[u][head_harq[u]]) && !reload;
-        waiting = (fresh || reload || staged_here) && (holds == '0);
-        holds_q[u] <= holds;
+        fresh   = head_ready[u] && !reload;
+        // A reservation is not a context yet, so its UE still waits
+        waiting = (fresh || reload || staged_here) && (loaded_holds == '0);
         key_q[u] <= reserved ? '0 : KEY_W'(1) + KEY_W'(holds) + KEY_W'(buffers);
         eligible_q[u] <= fresh && (buffers == '0 || (buffers == COUNT_W'(1) && phase2_only));
         waiting_q[u] <= waiting;
         pending_q[u] <= (fresh || reload || (buffers != '0 && !phase2_only)) && (holds == '0);
         fresh_q[u] <= fresh;
         work_q[u] <= fresh || reload || (buffers != '0 && !phase2_only);
-        any_waiting = any_waiting || waiting;
+        any_waiting  = any_waiting || waiting;
+        any_unserved = any_unserved || (waiting && !reserved);
       end
-      any_waiting_q <= any_waiting;
+      any_waiting_q  <= any_waiting;
+      any_unserved_q <= any_unserved;
     end
   end
 
-  // UE holding the most contexts
+  // UE holding the most contexts. Only owners of contexts can hold any, so we
+  // count per context rather than search the UEs.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       victim_ue_q <= '0;
@@ -223,10 +260,17 @@ module ly_sched
       logic [COUNT_W-1:0] best_count;
       best_ue = '0;
       best_count = '0;
-      for (int u = 0; u < UES; u++) begin
-        if (holds_q[u] > best_count) begin
-          best_count = holds_q[u];
-          best_ue = UE_W'(u);
+      for (int k = 0; k < CONTEXTS; k++) begin
+        logic [COUNT_W-1:0] count;
+        count = '0;
+        if (ctx_state[k] == CTX_LOADING || ctx_state[k] == CTX_RESIDENT) begin
+          for (int j = 0; j < CONTEXTS; j++) begin
+            if ((ctx_state[j] == CTX_LOADING || ctx_state[j] == CTX_RESIDENT) && ctx_ue[j] == ctx_ue[k]) count = count + 1'b1;
+          end
+        end
+        if (count > best_count) begin
+          best_count = count;
+          best_ue = ctx_ue[k];
         end
       end
       victim_ue_q <= best_ue;
@@ -234,41 +278,68 @@ module ly_sched
     end
   end
 
+  // Age of the current wait while some UE holds several contexts
+  logic [AGE_W-1:0] wait_age;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) wait_age <= '0;
+    else if (!any_waiting_q || victim_count_q <= COUNT_W'(1)) wait_age <= '0;
+    else if (wait_age != AGE_W'(EVICT_AGE)) wait_age <= wait_age + 1'b1;
+  end
+
   //--------------------------------------------------------------------------
-  // Dispatch pick: lowest key, then weighted round-robin
+  // Dispatch pick over two cycles: the lowest key present, then a round-robin
+  // scan of the UEs with that key
   //--------------------------------------------------------------------------
   logic [UE_W-1:0] rr_next;
   logic [UE_W-1:0] rr_other;
   logic [WEIGHT_W-1:0] rr_credit;
+  logic [UE_W-1:0] rr_start_q;
+  logic leader_fresh_q;
+  logic [KEY_W-1:0] best_key_q;
   logic pick;
   logic [UE_W-1:0] pick_ue;
   logic dispatch_busy;
+  logic lost_lead_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      best_key_q <= '1;
+      rr_start_q <= '0;
+      leader_fresh_q <= 1'b0;
+    end else begin
+      logic [(1<<KEY_W)-1:0] present;
+      present = '0;
+      for (int u = 0; u < UES; u++) if (eligible_q[u]) present[key_q[u]] = 1'b1;
+      best_key_q <= '1;
+      for (int k = (1 << KEY_W) - 1; k >= 0; k--) if (present[k]) best_key_q <= KEY_W'(k);
+      rr_start_q <= fresh_q[rr_next] ? rr_other : rr_next;
+      leader_fresh_q <= fresh_q[rr_next];
+    end
+  end
 
   always_comb begin
-    logic [KEY_W-1:0] best_key;
-    logic [UE_W-1:0] start;
+    logic [UES-1:0] match;
     logic found_high;
     logic found_low;
     logic [UE_W-1:0] high_ue;
     logic [UE_W-1:0] low_ue;
-    best_key = '1;
-    for (int u = 0; u < UES; u++) if (eligible_q[u] && key_q[u] < best_key) best_key = key_q[u];
-    start = fresh_q[rr_next] ? rr_other : rr_next;
+    for (int u = 0; u < UES; u++) match[u] = eligible_q[u] && (key_q[u] == best_key_q);
     found_high = 1'b0;
     found_low = 1'b0;
     high_ue = '0;
     low_ue = '0;
     for (int u = UES - 1; u >= 0; u--) begin
-      if (eligible_q[u] && key_q[u] == best_key) begin
+      if (match[u]) begin
         found_low = 1'b1;
         low_ue = UE_W'(u);
-        if (UE_W'(u) >= start) begin
+        if (UE_W'(u) >= rr_start_q) begin
           found_high = 1'b1;
           high_ue = UE_W'(u);
         end
       end
     end
-    pick_ue = (eligible_q[rr_next] && key_q[rr_next] == best_key) ? rr_next : (found_high ? high_ue : low_ue);
+    pick_ue = match[rr_next] ? rr_next : (found_high ? high_ue : low_ue);
     pick = (found_high || found_low) && !dispatch_busy && any_free_buf;
   end
 
@@ -305,8 +376,7 @@ module ly_sched
         if (buf_state[b] != BUF_PHASE2) commit_phase2_only = 1'b0;
       end
     end
-    commit = commit_q && (queue_count[commit_ue_q] != '0) && !head_expired[commit_ue_q] &&
-        (head_started[commit_ue_q] || !harq_busy[commit_ue_q][head_harq[commit_ue_q]]) && !commit_reload && any_free_buf &&
+    commit = commit_q && head_ready[commit_ue_q] && !commit_reload && any_free_buf &&
         (commit_buffers == '0 || (commit_buffers == COUNT_W'(1) && commit_phase2_only));
   end
 
@@ -321,6 +391,7 @@ module ly_sched
       rr_next <= '0;
       rr_other <= '0;
       rr_credit <= '0;
+      lost_lead_q <= 1'b0;
     end else begin
       commit_q <= pick;
       read_q <= commit;
@@ -330,22 +401,24 @@ module ly_sched
       if (build_valid) dispatch_valid_q <= 1'b1;
       else if (dispatch.ready) dispatch_valid_q <= 1'b0;
 
-      // Weighted round-robin: the leader keeps the lead for weight grants. A
-      // leader with work that lost to a UE holding less keeps its lead, and the
-      // others rotate behind it, because otherwise the fewest-held rule would
-      // hide every weight.
-      if (pick && pick_ue != rr_next && fresh_q[rr_next]) begin
-        rr_other <= pick_ue + 1'b1;
-      end else if (pick) begin
+      lost_lead_q <= pick && (pick_ue != rr_next) && leader_fresh_q;
+
+      // Weighted round-robin, a cycle after the pick: the leader keeps the lead
+      // for weight grants. A leader with work that lost to a UE holding less
+      // keeps its lead, and the others rotate behind it, because otherwise the
+      // fewest-held rule would hide every weight.
+      if (commit_q && lost_lead_q) begin
+        rr_other <= commit_ue_q + 1'b1;
+      end else if (commit_q) begin
         logic [WEIGHT_W-1:0] weight;
         logic [WEIGHT_W-1:0] used;
-        weight = (cfg.weight[pick_ue] == '0) ? WEIGHT_W'(1) : cfg.weight[pick_ue];
-        used   = ((pick_ue == rr_next) ? rr_credit : '0) + 1'b1;
+        weight = (cfg.weight[commit_ue_q] == '0) ? WEIGHT_W'(1) : cfg.weight[commit_ue_q];
+        used   = ((commit_ue_q == rr_next) ? rr_credit : '0) + 1'b1;
         if (used >= weight) begin
-          rr_next   <= pick_ue + 1'b1;
+          rr_next   <= commit_ue_q + 1'b1;
           rr_credit <= '0;
         end else begin
-          rr_next   <= pick_ue;
+          rr_next   <= commit_ue_q;
           rr_credit <= used;
         end
       end
@@ -405,18 +478,23 @@ module ly_sched
   assign dispatch.err = ERR_NONE;
 
   //--------------------------------------------------------------------------
-  // Deadline fail steps for the head job of one UE, when no commit runs
+  // Deadline fail steps for the head job of one UE, when no commit runs. The
+  // search is registered and the step checks its UE again.
   //--------------------------------------------------------------------------
   logic step_found;
   logic [UE_W-1:0] step_ue;
 
-  always_comb begin
-    step_found = 1'b0;
-    step_ue = '0;
-    for (int u = UES - 1; u >= 0; u--) begin
-      if (queue_count[u] != '0 && head_expired[u] && (head_started[u] || !harq_busy[u][head_harq[u]])) begin
-        step_found = 1'b1;
-        step_ue = UE_W'(u);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      step_found <= 1'b0;
+      step_ue <= '0;
+    end else begin
+      step_found <= 1'b0;
+      for (int u = UES - 1; u >= 0; u--) begin
+        if (head_expired_ready[u]) begin
+          step_found <= 1'b1;
+          step_ue <= UE_W'(u);
+        end
       end
     end
   end
@@ -429,7 +507,9 @@ module ly_sched
   fail_t fail_in;
   fail_t fail_out;
   logic fail_out_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(FAIL_DEPTH+1)-1:0] fail_level;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic loaded_take;
   logic staged_take;
   logic step;
@@ -446,7 +526,7 @@ module ly_sched
   always_comb begin
     logic busy;
     busy = (loaded_take && loaded.err != ERR_NONE) || (staged_take && (staged.err != ERR_NONE || buf_expired[staged.buffer]));
-    step = !busy && fail_in_ready && step_found && !commit;
+    step = !busy && fail_in_ready && step_found && head_expired_ready[step_ue] && !commit;
     busy = busy || step;
     pool_flush = 1'b0;
     flush_index = '0;
@@ -627,28 +707,38 @@ module ly_sched
   // Reservation for a UE that has something to load and no context, round-robin.
   // A UE whose only code block is still in phase 1 gets one too, so that the
   // context does not go back to a UE holding several and get evicted again.
-  always_comb begin
-    logic found_high;
-    logic found_low;
-    logic [UE_W-1:0] high_ue;
-    logic [UE_W-1:0] low_ue;
-    found_high = 1'b0;
-    found_low = 1'b0;
-    high_ue = '0;
-    low_ue = '0;
-    for (int u = UES - 1; u >= 0; u--) begin
-      if (pending_q[u]) begin
-        found_low = 1'b1;
-        low_ue = UE_W'(u);
-        if (UE_W'(u) >= reserve_next) begin
-          found_high = 1'b1;
-          high_ue = UE_W'(u);
+  // The search is registered, and the reservation checks the candidate again.
+  logic reserve_found;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reserve_found <= 1'b0;
+      reserve_ue <= '0;
+    end else begin
+      logic found_high;
+      logic found_low;
+      logic [UE_W-1:0] high_ue;
+      logic [UE_W-1:0] low_ue;
+      found_high = 1'b0;
+      found_low = 1'b0;
+      high_ue = '0;
+      low_ue = '0;
+      for (int u = UES - 1; u >= 0; u--) begin
+        if (pending_q[u]) begin
+          found_low = 1'b1;
+          low_ue = UE_W'(u);
+          if (UE_W'(u) >= reserve_next) begin
+            found_high = 1'b1;
+            high_ue = UE_W'(u);
+          end
         end
       end
+      reserve_found <= (found_high || found_low) && !reserve_go;
+      reserve_ue <= found_high ? high_ue : low_ue;
     end
-    reserve_ue = found_high ? high_ue : low_ue;
-    reserve_go = !assign_go && any_free_ctx && (found_high || found_low) && (held_by(reserve_ue) == '0);
   end
+
+  assign reserve_go = reserve_found && !assign_go && any_free_ctx && pending_q[reserve_ue] && (held_by(reserve_ue) == '0);
 
   // Eviction of the newest resident context of the UE holding the most
   logic victim_ctx  [CONTEXTS];
@@ -672,7 +762,7 @@ module ly_sched
         evict_ctx   = CTX_W'(k);
       end
     end
-    evict_go = (evict_hold == '0) && any_waiting_q && !any_free_ctx && !assign_go && !reserve_go && !evict_pending &&
+    evict_go = (evict_hold == '0) && ((any_unserved_q && !any_free_ctx) || wait_age == AGE_W'(EVICT_AGE)) && !assign_go && !reserve_go && !evict_pending &&
         (pool_count < (POOL_W + 1)'(RELOADS)) && (victim_count_q > COUNT_W'(1)) && (held_by(victim_ue_q) > COUNT_W'(1)) && evict_found;
   end
 
@@ -804,9 +894,11 @@ module ly_sched
   end
 
   // Plain copies of the state for the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [2:0] buf_state_bits[STAGE_BUFFERS];
   logic [UE_W-1:0] buf_ue[STAGE_BUFFERS];
   logic [1:0] ctx_state_bits[CONTEXTS];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     for (int b = 0; b < STAGE_BUFFERS; b++) begin
@@ -833,13 +925,39 @@ module ly_sched
   logic action_pop;
   logic scan_hit;
   logic job_ready_q;
+  logic refill_q;
+  logic [UE_W-1:0] refill_ue_q;
+  logic [TAG_W-1:0] refill_tag_q;
 
   assign job.ready = job_ready_q;
   assign job_take = job.valid && job.ready;
   assign head_action = commit || step;
   assign action_ue = commit ? commit_ue_q : step_ue;
-  assign action_pop = head_action && (cursor[action_ue] + 1'b1 == head_c[action_ue]);
-  assign scan_hit = tag_live[scan_tag] && !tag_expired[scan_tag] && ($signed(tag_deadline[scan_tag] - cfg.cycle[DEADLINE_W-1:0]) < 0);
+  assign action_pop = head_action && head_last[action_ue];
+
+  // Deadline scan, one tag a cycle over two stages. A tag freed or taken while
+  // in the scan is dropped, so an old deadline never marks a new job.
+  logic scan_valid_q;
+  logic [TAG_W-1:0] scan_tag_q;
+  logic [UE_W-1:0] scan_ue_q;
+  logic [DEADLINE_W-1:0] scan_deadline_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scan_valid_q <= 1'b0;
+    end else begin
+      scan_valid_q <= tag_live[scan_tag] && !tag_expired[scan_tag] && !(tag_free.valid && tag_free.tag == scan_tag) &&
+          !(job_take && job.job.tag == scan_tag);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    scan_tag_q <= scan_tag;
+    scan_ue_q <= tag_ue[scan_tag];
+    scan_deadline_q <= tag_deadline[scan_tag];
+  end
+
+  assign scan_hit = scan_valid_q && !(tag_free.valid && tag_free.tag == scan_tag_q) && ($signed(scan_deadline_q - cfg.cycle[DEADLINE_W-1:0]) < 0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -856,8 +974,10 @@ module ly_sched
         cursor[u] <= '0;
         head_expired[u] <= 1'b0;
         head_started[u] <= 1'b0;
+        head_stale[u] <= 1'b0;
         harq_busy[u] <= '0;
       end
+      refill_q <= 1'b0;
     end else begin
       job_ready_q <= 1'b1;
       scan_tag <= (scan_tag == TAG_W'(JOBS - 1)) ? '0 : scan_tag + 1'b1;
@@ -872,8 +992,8 @@ module ly_sched
 
       // Deadline scan
       if (scan_hit) begin
-        tag_expired[scan_tag] <= 1'b1;
-        if (queue_count[tag_ue[scan_tag]] != '0 && head_tag[tag_ue[scan_tag]] == scan_tag) head_expired[tag_ue[scan_tag]] <= 1'b1;
+        tag_expired[scan_tag_q] <= 1'b1;
+        if (queue_count[scan_ue_q] != '0 && head_tag[scan_ue_q] == scan_tag_q) head_expired[scan_ue_q] <= 1'b1;
       end
 
       // Head action: a dispatch or a deadline fail step
@@ -900,14 +1020,21 @@ module ly_sched
           head_expired[u] <= 1'b0;
           head_started[u] <= 1'b0;
         end else if (pop && queue_count[u] > COUNT_W'(1)) begin
-          logic [TAG_W-1:0] next;
-          next = queue_tag[u][queue_rd[u]+1'b1];
-          head_tag[u] <= next;
-          head_c[u] <= tag_c[next];
-          head_harq[u] <= tag_harq[next];
-          head_expired[u] <= tag_expired[next] || (scan_hit && scan_tag == next);
-          head_started[u] <= 1'b0;
+          head_stale[u] <= 1'b1;
         end
+      end
+
+      // Refill of a popped head from the next queued tag, a cycle later
+      refill_q <= action_pop && (queue_count[action_ue] > COUNT_W'(1));
+      refill_ue_q <= action_ue;
+      refill_tag_q <= queue_tag[action_ue][queue_rd[action_ue]+1'b1];
+      if (refill_q) begin
+        head_stale[refill_ue_q] <= 1'b0;
+        head_tag[refill_ue_q] <= refill_tag_q;
+        head_c[refill_ue_q] <= tag_c[refill_tag_q];
+        head_harq[refill_ue_q] <= tag_harq[refill_tag_q];
+        head_expired[refill_ue_q] <= tag_expired[refill_tag_q] || (scan_hit && scan_tag_q == refill_tag_q);
+        head_started[refill_ue_q] <= 1'b0;
       end
 
       if (job_take) begin

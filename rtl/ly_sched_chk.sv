@@ -2,7 +2,10 @@
 module ly_sched_chk
   import ly_pkg::*;
 #(
-    parameter int unsigned EVICT_WINDOW = 1000
+    parameter int unsigned EVICT_WINDOW   = 1000,
+    // Depends on the load path's phase times, so the unit testbench's slowest
+    // phase 1 sets it here. The formal harness proves it for its own bounds.
+    parameter int unsigned DISPATCH_BOUND = 16384
 ) (
     input logic clk,
     input logic rst_n,
@@ -36,6 +39,7 @@ module ly_sched_chk
     input logic reserve_go,
     input logic [CTX_W-1:0] reserve_ctx,
     input logic waiting_q[UES],
+    input logic fresh_q[UES],
     input logic tag_free_valid,
     input logic [TAG_W-1:0] tag_free_tag,
     input logic [UE_W-1:0] tag_free_ue,
@@ -148,13 +152,34 @@ module ly_sched_chk
     for (int u = 0; u < UES; u++) begin
       int held;
       held = 0;
-      for (int k = 0; k < CONTEXTS; k++) if (ctx_state[k] != CTX_FREE && ctx_ue[k] == UE_W'(u)) held++;
+      for (int k = 0; k < CONTEXTS; k++) if ((ctx_state[k] == CTX_LOADING || ctx_state[k] == CTX_RESIDENT) && ctx_ue[k] == UE_W'(u)) held++;
       if (held > 1) multi_holder = 1'b1;
     end
   end
 
   one_context_while_waiting :
   assert property (@(posedge clk) disable iff (!rst_n) long_wait |-> !multi_holder);
+
+  // Every UE with a code block ready for dispatch is dispatched within the bound
+  int dispatch_age[UES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int u = 0; u < UES; u++) dispatch_age[u] <= 0;
+    end else begin
+      for (int u = 0; u < UES; u++) begin
+        if (!fresh_q[u] || (dispatch_valid && dispatch_ready && dispatch_cb.ue == UE_W'(u))) dispatch_age[u] <= 0;
+        else dispatch_age[u] <= dispatch_age[u] + 1;
+      end
+    end
+  end
+
+  generate
+    for (genvar u = 0; u < UES; u++) begin : g_dispatch
+      dispatch_within_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) dispatch_age[u] < int'(DISPATCH_BOUND));
+    end
+  endgenerate
 
 endmodule
 
@@ -191,6 +216,7 @@ bind ly_sched ly_sched_chk u_ly_sched_chk (
     .reserve_go(reserve_go),
     .reserve_ctx(free_ctx),
     .waiting_q(waiting_q),
+    .fresh_q(fresh_q),
     .tag_free_valid(tag_free.valid),
     .tag_free_tag(tag_free.tag),
     .tag_free_ue(tag_free.ue),

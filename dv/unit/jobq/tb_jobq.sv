@@ -183,7 +183,7 @@ module tb_jobq;
     int ahead;
     if (read_err) return ERR_DESC_READ;
     k = d.bg2 ? 10 * d.zc : 22 * d.zc;
-    if (!is_legal_zc(d.zc) || d.kp + d.filler != k) return ERR_GRAPH;
+    if (!is_legal_zc(d.zc) || d.kp + d.filler != k || d.kp < 2 * d.zc) return ERR_GRAPH;
     p = d.kp - (d.c > 1 ? 24 : 0);
     if (d.c == 0 || d.c > 152 || d.c_first > d.c || p <= 0 || p % 8 != 0 || (d.c > 1 && !d.tbcrc24)) return ERR_SIZE;
     n_max = d.bg2 ? 50 * d.zc : 66 * d.zc;
@@ -506,6 +506,36 @@ module tb_jobq;
     d.bg2 = 1;
     d.kp = 3840 + 8;
     d.ncb = 50 * 384;
+    add_case(d);
+
+    // Smallest K' on either graph, and one step below it
+    d = b;
+    d.kp = 2 * 384;
+    d.filler = 22 * 384 - d.kp;
+    add_case(d);
+    d.kp = 2 * 384 - 8;
+    d.filler = 22 * 384 - d.kp;
+    add_case(d);
+    d = b;
+    d.bg2 = 1;
+    d.kp = 2 * 384;
+    d.filler = 10 * 384 - d.kp;
+    d.ncb = 50 * 384;
+    add_case(d);
+    d.kp = 2 * 384 - 8;
+    d.filler = 10 * 384 - d.kp;
+    add_case(d);
+    d = b;
+    d.zc = 4;
+    d.kp = 8;
+    d.filler = 80;
+    d.c = 1;
+    d.c_first = 1;
+    d.ncb = 96;
+    d.e_first = 32;
+    add_case(d);
+    d.kp = 7;
+    d.filler = 81;
     add_case(d);
 
     // Size

@@ -4,6 +4,7 @@ module tb_sched;
 
   localparam int WATCHDOG = 600000;
   localparam int SCAN_SLACK = JOBS + 40;
+  localparam int EVICT_WINDOW = 1000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -101,8 +102,19 @@ module tb_sched;
   int dispatches[UES];
   int phase2_starts[UES];
   int evictions_seen;
+  int last_evict_at;
   int deadline_fails;
   int reloads_seen;
+
+  // Port-side view of contexts, staging buffers and job progress
+  int accounted[JOBS];
+  bit dispatched[JOBS][C_MAX];
+  int ctx_owner[CONTEXTS];
+  bit ctx_loading[CONTEXTS];
+  int ctx_load_id[CONTEXTS];
+  bit buf_staged[2];
+  int buf_staged_tag[2];
+  int buf_staged_cb[2];
 
   // Load-path and core knobs
   int p1_min = 5;
@@ -143,9 +155,11 @@ module tb_sched;
     tag_busy[tag] = 1;
     results[tag] = 0;
     first_dispatch_at[tag] = -1;
+    accounted[tag] = 0;
     for (int k = 0; k < C_MAX; k++) begin
       got_result[tag][k] = 0;
       evicted_pending[tag][k] = 0;
+      dispatched[tag][k] = 0;
     end
     open_tags[ue].push_back(tag);
 
@@ -218,6 +232,8 @@ module tb_sched;
     end
     got_result[tag][cb] = 1;
     results[tag]++;
+    if (!dispatched[tag][cb]) accounted[tag]++;
+    for (int b = 0; b < 2; b++) if (buf_staged[b] && buf_staged_tag[b] == tag && buf_staged_cb[b] == cb) buf_staged[b] = 0;
   endfunction
 
   // Phase 1 stub: two code blocks at most, one per staging buffer
@@ -238,6 +254,8 @@ module tb_sched;
       staged.valid   <= 1'b0;
       p1[0].busy = 0;
       p1[1].busy = 0;
+      buf_staged[0] = 0;
+      buf_staged[1] = 0;
       staged_q.delete();
       staged_buf_q.delete();
       staged_err_q.delete();
@@ -257,6 +275,10 @@ module tb_sched;
         end
         check_cb(dispatch.cb);
         check_order(dispatch.cb);
+        if (!dispatch.cb.reload && !dispatched[dispatch.cb.tag][dispatch.cb.cb]) begin
+          dispatched[dispatch.cb.tag][dispatch.cb.cb] = 1;
+          accounted[dispatch.cb.tag]++;
+        end
         p1[b].busy = 1;
         p1[b].cb = dispatch.cb;
         p1[b].buffer = dispatch.buffer;
@@ -277,6 +299,11 @@ module tb_sched;
         end
       end
       if (staged.valid && staged.ready) begin
+        if (staged.err == ERR_NONE) begin
+          buf_staged[staged.buffer] = 1;
+          buf_staged_tag[staged.buffer] = int'(staged.cb.tag);
+          buf_staged_cb[staged.buffer] = int'(staged.cb.cb);
+        end
         void'(staged_q.pop_front());
         void'(staged_buf_q.pop_front());
         void'(staged_err_q.pop_front());
@@ -305,10 +332,16 @@ module tb_sched;
       phase2.ready <= 1'b0;
       loaded.valid <= 1'b0;
       p2_busy = 0;
+      for (int k = 0; k < CONTEXTS; k++) begin
+        ctx_owner[k]   = -1;
+        ctx_loading[k] = 0;
+      end
     end else begin
       if (loaded.valid && loaded.ready) begin
         loaded.valid <= 1'b0;
+        ctx_loading[p2_ctx] = 0;
         if (loaded.err == ERR_NONE) core_load(p2_cb, int'(p2_ctx));
+        else ctx_owner[p2_ctx] = -1;
         p2_busy = 0;
       end
       phase2.ready <= !p2_busy && ($urandom_range(99) < ready_pct);
@@ -324,6 +357,14 @@ module tb_sched;
           $display("FAIL: phase 2 of tag %0d CB %0d lost the fill end", phase2.cb.tag, phase2.cb.cb);
           errors++;
         end
+        if (!phase2.cb.reload) buf_staged[phase2.buffer] = 0;
+        if (ctx_owner[phase2.ctx] >= 0) begin
+          $display("FAIL: phase 2 of UE %0d into context %0d, which UE %0d holds", phase2.cb.ue, phase2.ctx, ctx_owner[phase2.ctx]);
+          errors++;
+        end
+        ctx_owner[phase2.ctx]   = int'(phase2.cb.ue);
+        ctx_loading[phase2.ctx] = 1;
+        ctx_load_id[phase2.ctx]++;
         p2_busy = 1;
         p2_cb = phase2.cb;
         p2_buffer = phase2.buffer;
@@ -376,9 +417,11 @@ module tb_sched;
           ctl.release_valid <= 1'b1;
           ctl.release_ctx <= CTX_W'(k);
           ctl.release_evicted <= evicted;
+          ctx_owner[k] = -1;
           if (evicted) begin
             evicted_pending[core_cb[k].tag][core_cb[k].cb] = 1;
             evictions_seen++;
+            last_evict_at = cycle_count;
           end else begin
             take_result(int'(core_cb[k].tag), int'(core_cb[k].cb), "core");
           end
@@ -428,6 +471,115 @@ module tb_sched;
     end
   end
 
+  // Waiting monitor, from the ports alone. A UE waits while it has a code
+  // block ready for dispatch, staged or evicted, and holds no context. Once a
+  // wait is older than the eviction window, no other UE may hold two. The
+  // window grows by the rest of one load phase of a UE holding several.
+  int held[UES];
+  bit waiting[UES];
+  int wait_start[UES];
+  int wait_extra[UES];
+  int extra_state[UES];
+  int extra_ctx[UES];
+  int extra_load[UES];
+  int longest_wait;
+  int invariant_fails;
+  bit monitor_on = 1;
+
+  function automatic bit job_expired(int tag);
+    return int'(32'(counter) - jobs[tag].deadline) >= 0;
+  endfunction
+
+  function automatic bit ready_for_dispatch(int u);
+    for (int i = 0; i < open_tags[u].size(); i++) begin
+      int t;
+      t = open_tags[u][i];
+      if (accounted[t] < jobs[t].c) begin
+        if (job_expired(t)) return 0;
+        if (accounted[t] == 0) begin
+          for (int j = 0; j < i; j++) if (jobs[open_tags[u][j]].harq == jobs[t].harq) return 0;
+        end
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic bit has_loadable(int u);
+    for (int i = 0; i < open_tags[u].size(); i++) begin
+      int t;
+      t = open_tags[u][i];
+      if (!job_expired(t)) begin
+        for (int c = 0; c < jobs[t].c; c++) if (evicted_pending[t][c]) return 1;
+      end
+    end
+    for (int b = 0; b < 2; b++) if (buf_staged[b] && jobs[buf_staged_tag[b]].ue == u && !job_expired(buf_staged_tag[b])) return 1;
+    return 0;
+  endfunction
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      for (int u = 0; u < UES; u++) waiting[u] = 0;
+    end else if (monitor_on) begin
+      int most;
+      int second;
+      int most_ue;
+      for (int u = 0; u < UES; u++) held[u] = 0;
+      for (int k = 0; k < CONTEXTS; k++) if (ctx_owner[k] >= 0) held[ctx_owner[k]]++;
+      most = 0;
+      second = 0;
+      most_ue = -1;
+      for (int u = 0; u < UES; u++) begin
+        if (held[u] > most) begin
+          second = most;
+          most = held[u];
+          most_ue = u;
+        end else if (held[u] > second) begin
+          second = held[u];
+        end
+      end
+      for (int u = 0; u < UES; u++) begin
+        bit now_waiting;
+        bit other_multi;
+        now_waiting = (held[u] == 0) && (ready_for_dispatch(u) || has_loadable(u));
+        if (!now_waiting) begin
+          waiting[u] = 0;
+          continue;
+        end
+        if (!waiting[u]) begin
+          waiting[u] = 1;
+          wait_start[u] = cycle_count;
+          wait_extra[u] = 0;
+          extra_state[u] = 0;
+        end
+        // Rest of one load phase of a context that a UE holding several is loading
+        if (extra_state[u] == 0) begin
+          for (int k = 0; k < CONTEXTS; k++) begin
+            if (extra_state[u] == 0 && ctx_loading[k] && ctx_owner[k] != u && held[ctx_owner[k]] >= 2) begin
+              extra_state[u] = 1;
+              extra_ctx[u]   = k;
+              extra_load[u]  = ctx_load_id[k];
+            end
+          end
+        end
+        if (extra_state[u] == 1) begin
+          if (ctx_loading[extra_ctx[u]] && ctx_load_id[extra_ctx[u]] == extra_load[u]) wait_extra[u]++;
+          else extra_state[u] = 2;
+        end
+        if (cycle_count - wait_start[u] > longest_wait) longest_wait = cycle_count - wait_start[u];
+        other_multi = (most >= 2 && most_ue != u) || second >= 2;
+        if (extra_state[u] != 1 && other_multi && cycle_count - wait_start[u] > EVICT_WINDOW + wait_extra[u]) begin
+          $display("FAIL: UE %0d has waited %0d cycles (window %0d) while UE %0d holds %0d contexts", u, cycle_count - wait_start[u],
+                   EVICT_WINDOW + wait_extra[u], most_ue, most);
+          errors++;
+          invariant_fails++;
+          // One report per wait
+          wait_start[u] = cycle_count;
+        end
+      end
+    end
+  end
+
   // Order per UE and same-process serialization
   task automatic check_order(cb_t cb);
     int u;
@@ -471,6 +623,7 @@ module tb_sched;
     evictions_seen = 0;
     deadline_fails = 0;
     reloads_seen   = 0;
+    longest_wait   = 0;
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
@@ -508,36 +661,35 @@ module tb_sched;
     $display("streams: %0d UEs, %0d evictions, %0d reloads", ues, evictions_seen, reloads_seen);
   endtask
 
-  // Test 2: UE A holds every context and both staging buffers when B posts work
+  // Test 2: UE A holds every context and both staging buffers when B posts
+  // work. The eviction and, while A still holds two or more, the start of B's
+  // load both fall inside the eviction window of B's wait.
   task automatic test_eviction();
     int tag_a;
     int tag_b;
     int posted_at;
-    int bound;
+    int window;
     do_reset();
     p1_min = 40;
     p1_max = 60;
     p2_min = 40;
     p2_max = 60;
     send(1, 8, 0, 400000, 20000, tag_a);
-    // Wait for A to hold every context and both buffers
     while (!(phase2_starts[1] >= CONTEXTS && dispatches[1] >= CONTEXTS + 1)) @(posedge clk);
     repeat (20) @(posedge clk);
-    posted_at = cycle_count;
     send(2, 1, 0, 400000, 100, tag_b);
-    while (phase2_starts[2] == 0 && cycle_count - posted_at < 5000) @(posedge clk);
-    // The spec's eviction window plus one phase 2 still running, one phase 1
-    // and one phase 2 of B at the stub's longest, and the core's stop time
-    bound = 1000 + 3 * p2_max + p1_max + core_stop_max;
-    if (phase2_starts[2] == 0 || cycle_count - posted_at > bound) begin
-      $display("FAIL: eviction: UE 2 started its load %0d cycles after posting, bound %0d", cycle_count - posted_at, bound);
+    posted_at = cycle_count;
+    while ((evictions_seen == 0 || phase2_starts[2] == 0) && cycle_count - posted_at < 5000) @(posedge clk);
+    window = EVICT_WINDOW + wait_extra[2];
+    if (evictions_seen == 0 || last_evict_at - posted_at > window) begin
+      $display("FAIL: eviction: %0d evictions, the first %0d cycles into the wait, window %0d", evictions_seen, last_evict_at - posted_at, window);
       errors++;
     end
-    if (evictions_seen == 0 && CONTEXTS > 1) begin
-      $display("FAIL: eviction: no context was evicted");
+    if (phase2_starts[2] == 0 || (CONTEXTS > 2 && cycle_count - posted_at > window)) begin
+      $display("FAIL: eviction: UE 2 started its load %0d cycles into the wait, window %0d", cycle_count - posted_at, window);
       errors++;
     end
-    $display("eviction: UE 2 loading after %0d cycles, %0d evictions", cycle_count - posted_at, evictions_seen);
+    $display("eviction: evicted after %0d cycles, UE 2 loading after %0d, window %0d", last_evict_at - posted_at, cycle_count - posted_at, window);
     // Shorten A's decodes so the test ends
     jobs[tag_a].decode = 200;
     for (int k = 0; k < CONTEXTS; k++) if (core_busy[k] && core_due[k] > cycle_count + 200) core_due[k] = cycle_count + 200;
@@ -546,8 +698,85 @@ module tb_sched;
       $display("FAIL: eviction: %0d evictions but %0d reloads", evictions_seen, reloads_seen);
       errors++;
     end
+    if (longest_wait == 0) begin
+      $display("FAIL: eviction: the waiting monitor saw no wait");
+      errors++;
+    end
     p1_min = 5;
     p1_max = 30;
+    p2_min = 5;
+    p2_max = 30;
+  endtask
+
+  // Test 2b: slow first load phases. UE 2 waits for most of a phase 1 with a
+  // context free, and UE 1, which already decodes, gets a second code block
+  // staged meanwhile. That block must not take a second context before UE 2
+  // holds one, or UE 1 holds two for longer than the window.
+  task automatic test_slow_load();
+    int tag_a;
+    int tag_b;
+    int posted_at;
+    do_reset();
+    p1_min = 2 * EVICT_WINDOW;
+    p1_max = 2 * EVICT_WINDOW;
+    p2_min = 20;
+    p2_max = 40;
+    send(1, 3, 0, 400000, 20000, tag_a);
+    // UE 1 decodes its first code block and has its second in phase 1
+    while (!(phase2_starts[1] >= 1 && dispatches[1] >= 2 && !p2_busy)) @(posedge clk);
+    send(2, 3, 1, 400000, 100, tag_b);
+    posted_at = cycle_count;
+    while (phase2_starts[2] == 0 && cycle_count - posted_at < 4 * EVICT_WINDOW) @(posedge clk);
+    $display("slow load: UE 2 loading after %0d cycles, longest wait %0d, %0d evictions", cycle_count - posted_at, longest_wait, evictions_seen);
+    if (longest_wait < EVICT_WINDOW) begin
+      $display("FAIL: slow load: UE 2 never waited a whole window, so the case tests nothing");
+      errors++;
+    end
+    jobs[tag_a].decode = 200;
+    for (int k = 0; k < CONTEXTS; k++) if (core_busy[k] && core_due[k] > cycle_count + 200) core_due[k] = cycle_count + 200;
+    p1_min = 5;
+    p1_max = 30;
+    wait_done("slow load");
+    p2_min = 5;
+    p2_max = 30;
+  endtask
+
+  // Test 2c: UE 1 already holds two contexts and has its third code block in
+  // a slow phase 1, UE 2 has the other staging buffer, and UE 3 starts a wait
+  // for a staging buffer that lasts longer than the window. In the large build
+  // UE 3 gets the last free context reserved, so no context is free and no UE
+  // is left without one, yet UE 1 must still drop to one context.
+  task automatic test_held_before_wait();
+    int tag_a;
+    int tag_b;
+    int tag_c;
+    int posted_at;
+    do_reset();
+    p1_min = 20;
+    p1_max = 30;
+    p2_min = 20;
+    p2_max = 30;
+    send(1, 3, 0, 400000, 20000, tag_a);
+    while (dispatches[1] < 2) @(posedge clk);
+    p1_min = 3 * EVICT_WINDOW;
+    p1_max = 3 * EVICT_WINDOW;
+    while (phase2_starts[1] < 2 || p2_busy || dispatches[1] < 3) @(posedge clk);
+    send(2, 1, 0, 400000, 100, tag_b);
+    while (dispatches[2] == 0) @(posedge clk);
+    send(3, 1, 0, 400000, 100, tag_c);
+    posted_at = cycle_count;
+    while (phase2_starts[3] == 0 && cycle_count - posted_at < 8 * EVICT_WINDOW) @(posedge clk);
+    $display("held before wait: UE 3 loading after %0d cycles, longest wait %0d, %0d evictions", cycle_count - posted_at, longest_wait,
+             evictions_seen);
+    if (longest_wait < EVICT_WINDOW || evictions_seen == 0) begin
+      $display("FAIL: held before wait: the case did not come about (longest wait %0d, %0d evictions)", longest_wait, evictions_seen);
+      errors++;
+    end
+    jobs[tag_a].decode = 200;
+    for (int k = 0; k < CONTEXTS; k++) if (core_busy[k] && core_due[k] > cycle_count + 200) core_due[k] = cycle_count + 200;
+    p1_min = 5;
+    p1_max = 30;
+    wait_done("held before wait");
     p2_min = 5;
     p2_max = 30;
   endtask
@@ -646,6 +875,8 @@ module tb_sched;
     test_streams(2, 6);
     test_streams(UES, 3);
     test_eviction();
+    test_slow_load();
+    test_held_before_wait();
     test_deadlines();
     test_weights();
     test_reset();

@@ -1,0 +1,34 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode bmc
+prove: depth 48
+cover: mode cover
+cover: depth 48
+
+[engines]
+prove: abc bmc3
+cover: smtbmc bitwuzla
+
+[script]
+read_slang -DLY_SMALL ly_pkg.sv ly_cfg_if.sv ly_stat_if.sv ly_job_if.sv ly_tag_if.sv ly_cb_if.sv ly_ctl_if.sv ly_result_if.sv ly_fifo.sv ly_ram_1r1w.sv ly_sched_build.sv ly_sched.sv sched_formal.sv --top sched_formal
+prep -flatten -top sched_formal
+memory_map
+opt -fast
+
+[files]
+../../../rtl/ly_pkg.sv
+../../../rtl/ly_cfg_if.sv
+../../../rtl/ly_stat_if.sv
+../../../rtl/ly_job_if.sv
+../../../rtl/ly_tag_if.sv
+../../../rtl/ly_cb_if.sv
+../../../rtl/ly_ctl_if.sv
+../../../rtl/ly_result_if.sv
+../../../rtl/ly_fifo.sv
+../../../rtl/ly_ram_1r1w.sv
+../../../rtl/ly_sched_build.sv
+../../../rtl/ly_sched.sv
+sched_formal.sv

@@ -1,0 +1,386 @@
+// Proof harness: every UE with a code block ready for dispatch is dispatched within BOUND cycles
+module sched_formal
+  import ly_pkg::*;
+#(
+    parameter int unsigned ACTIVE_UES = 2,
+    parameter int unsigned STAGE_MAX = 3,
+    parameter int unsigned LOAD_MAX = 3,
+    parameter int unsigned DECODE_MAX = 6,
+    parameter int unsigned STOP_MAX = 2,
+    parameter int unsigned BOUND = 32
+) (
+    input logic clk,
+
+    // Free choices of the environment, new in every cycle
+    input logic job_offer,
+    input logic [UE_W-1:0] job_ue,
+    input logic job_two,
+    input logic job_harq,
+    input logic dispatch_ready,
+    input logic [STAGE_BUFFERS-1:0] stage_finish,
+    input logic phase2_ready,
+    input logic load_finish,
+    input logic [CONTEXTS-1:0] decode_finish,
+    input logic [CONTEXTS-1:0] stop_finish,
+    input logic fail_ready,
+    input logic [ACTIVE_UES-1:0] free_go
+);
+
+  localparam int unsigned SLOTS = 2;
+  localparam int unsigned TAGS = ACTIVE_UES * SLOTS;
+  localparam int unsigned AGE_W = $clog2(BOUND + 2);
+  localparam logic [DEADLINE_W-1:0] FAR = 32'h4000_0000;
+
+  ly_cfg_if cfg ();
+  ly_stat_if stat ();
+  ly_job_if job ();
+  ly_tag_if tag_free ();
+  ly_cb_if dispatch ();
+  ly_cb_if staged ();
+  ly_cb_if phase2 ();
+  ly_cb_if loaded ();
+  ly_ctl_if ctl ();
+  ly_result_if fail ();
+
+  logic rst_n;
+
+  ly_sched dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .stat(stat),
+      .job(job),
+      .tag_free(tag_free),
+      .dispatch(dispatch),
+      .staged(staged),
+      .phase2(phase2),
+      .loaded(loaded),
+      .ctl(ctl),
+      .fail(fail)
+  );
+
+  // Reset in the first cycle only
+  logic [1:0] start = '0;
+  assign rst_n = start != '0;
+
+  always_ff @(posedge clk) begin
+    if (start != '1) start <= start + 1'b1;
+  end
+
+  // Scheduling weights 1 to 3, picked once by the solver
+  logic [1:0] weight[ACTIVE_UES];
+
+  always_comb begin
+    cfg.enable = 1'b1;
+    cfg.cycle = '0;
+    cfg.deadline_horizon = FAR;
+    for (int u = 0; u < UES; u++) begin
+      cfg.ue_enable[u] = 1'b1;
+      cfg.weight[u] = (u < ACTIVE_UES) ? WEIGHT_W'(weight[u]) : WEIGHT_W'(1);
+      cfg.desc_base[u] = '0;
+      cfg.desc_size[u] = '0;
+      cfg.desc_prod[u] = '0;
+      cfg.cpl_base[u] = '0;
+      cfg.cpl_size[u] = '0;
+      cfg.cpl_read[u] = '0;
+      cfg.scale[u] = '0;
+      cfg.sb_base[u] = '0;
+      cfg.sb_limit[u] = '0;
+      cfg.res_base[u] = '0;
+      cfg.res_limit[u] = '0;
+    end
+  end
+
+  // Jobs: two tags per UE used in turn, one or two code blocks, HARQ process 0 or 1
+  logic [C_W-1:0] tag_c[TAGS];
+  logic tag_harq[TAGS];
+  logic [C_W-1:0] tag_sent[TAGS];
+  logic [C_W-1:0] tag_done[TAGS];
+  logic [1:0] open_jobs[ACTIVE_UES];
+  logic next_slot[ACTIVE_UES];
+  logic head_slot[ACTIVE_UES];
+  logic [$clog2(CONTEXTS+1)-1:0] reloads[ACTIVE_UES];
+  logic [TAG_W-1:0] offer_tag;
+
+  assign offer_tag = TAG_W'(SLOTS * job_ue + next_slot[job_ue]);
+
+  always_comb begin
+    job.valid = rst_n && job_offer && (job_ue < UE_W'(ACTIVE_UES)) && (open_jobs[job_ue] < 2'(SLOTS));
+    job.err = ERR_NONE;
+    job.job = '0;
+    job.job.tag = offer_tag;
+    job.job.ue = job_ue;
+    job.job.desc.c = job_two ? C_W'(2) : C_W'(1);
+    job.job.desc.c_first = job.job.desc.c;
+    job.job.desc.harq = HARQ_W'(job_harq);
+    job.job.desc.deadline = FAR;
+  end
+
+  // Phase 1: each staging buffer finishes within STAGE_MAX cycles, buffer 0 reports first
+  logic stage_busy[STAGE_BUFFERS];
+  logic stage_done[STAGE_BUFFERS];
+  logic [3:0] stage_age[STAGE_BUFFERS];
+  cb_t stage_cb[STAGE_BUFFERS];
+  logic stage_pick;
+
+  assign stage_pick = !stage_done[0];
+
+  always_comb begin
+    staged.valid = rst_n && (stage_done[0] || stage_done[1]);
+    staged.buffer = stage_pick;
+    staged.cb = stage_cb[stage_pick];
+    staged.ctx = '0;
+    staged.err = ERR_NONE;
+    dispatch.ready = rst_n && dispatch_ready;
+  end
+
+  // Phase 2: one code block at a time, done within LOAD_MAX cycles
+  logic load_busy;
+  logic load_done;
+  logic [3:0] load_age;
+  cb_t load_cb;
+  logic [CTX_W-1:0] load_ctx;
+  logic load_buffer;
+
+  always_comb begin
+    phase2.ready = rst_n && phase2_ready && !load_busy;
+    loaded.valid = rst_n && load_done;
+    loaded.cb = load_cb;
+    loaded.ctx = load_ctx;
+    loaded.buffer = load_buffer;
+    loaded.err = ERR_NONE;
+  end
+
+  // Core: decodes within DECODE_MAX cycles, stops within STOP_MAX cycles of an eviction
+  logic core_busy[CONTEXTS];
+  logic core_done[CONTEXTS];
+  logic core_stopped[CONTEXTS];
+  logic [3:0] core_age[CONTEXTS];
+  logic [3:0] stop_age[CONTEXTS];
+  logic [TAG_W-1:0] core_tag[CONTEXTS];
+  logic [UE_W-1:0] core_ue[CONTEXTS];
+  logic release_go;
+  logic [CTX_W-1:0] release_ctx;
+
+  logic release_evicted;
+
+  always_comb begin
+    release_go = 1'b0;
+    release_ctx = '0;
+    release_evicted = 1'b0;
+    for (int k = CONTEXTS - 1; k >= 0; k--) begin
+      if (core_busy[k] && (core_done[k] || core_stopped[k])) begin
+        release_go = 1'b1;
+        release_ctx = CTX_W'(k);
+        release_evicted = !core_done[k] && core_stopped[k] && ctl.evict[k];
+      end
+    end
+  end
+
+  assign ctl.release_valid = rst_n && release_go;
+  assign ctl.release_ctx = release_ctx;
+  assign ctl.release_evicted = release_evicted;
+  assign fail.ready = rst_n && fail_ready;
+
+  always_comb begin
+    for (int k = 0; k < CONTEXTS; k++) ctl.resident[k] = core_busy[k];
+  end
+
+  // Completions in order per UE, UE 0 first when both are due
+  logic free_go_ue[ACTIVE_UES];
+  logic free_any;
+  logic [UE_W-1:0] free_ue;
+  logic [3:0] free_age[ACTIVE_UES];
+
+  always_comb begin
+    free_any = 1'b0;
+    free_ue  = '0;
+    for (int u = ACTIVE_UES - 1; u >= 0; u--) begin
+      logic [TAG_W-1:0] head;
+      head = TAG_W'(SLOTS * u + head_slot[u]);
+      free_go_ue[u] = (open_jobs[u] != '0) && (tag_done[head] == tag_c[head]) && (free_go[u] || free_age[u] >= 4'd3);
+      if (free_go_ue[u]) begin
+        free_any = 1'b1;
+        free_ue  = UE_W'(u);
+      end
+    end
+    tag_free.valid = rst_n && free_any;
+    tag_free.ue = free_ue;
+    tag_free.tag = TAG_W'(SLOTS * free_ue + head_slot[free_ue]);
+  end
+
+  // Environment state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int u = 0; u < ACTIVE_UES; u++) begin
+        open_jobs[u] <= '0;
+        next_slot[u] <= 1'b0;
+        head_slot[u] <= 1'b0;
+        reloads[u]   <= '0;
+        free_age[u]  <= '0;
+      end
+      for (int b = 0; b < STAGE_BUFFERS; b++) begin
+        stage_busy[b] <= 1'b0;
+        stage_done[b] <= 1'b0;
+      end
+      load_busy <= 1'b0;
+      load_done <= 1'b0;
+      for (int k = 0; k < CONTEXTS; k++) begin
+        core_busy[k] <= 1'b0;
+        core_done[k] <= 1'b0;
+        core_stopped[k] <= 1'b0;
+      end
+    end else begin
+      // New job
+      if (job.valid && job.ready) begin
+        tag_c[offer_tag] <= job.job.desc.c;
+        tag_harq[offer_tag] <= job_harq;
+        tag_sent[offer_tag] <= '0;
+        tag_done[offer_tag] <= '0;
+        next_slot[job_ue] <= !next_slot[job_ue];
+      end
+
+      // Phase 1
+      if (dispatch.valid && dispatch.ready) begin
+        stage_busy[dispatch.buffer] <= 1'b1;
+        stage_age[dispatch.buffer]  <= '0;
+        stage_cb[dispatch.buffer]   <= dispatch.cb;
+        if (!dispatch.cb.reload) tag_sent[dispatch.cb.tag] <= tag_sent[dispatch.cb.tag] + 1'b1;
+      end
+      for (int b = 0; b < STAGE_BUFFERS; b++) begin
+        if (stage_busy[b] && !stage_done[b]) begin
+          stage_age[b] <= stage_age[b] + 1'b1;
+          if (stage_finish[b] || stage_age[b] >= 4'(STAGE_MAX - 1)) stage_done[b] <= 1'b1;
+        end
+      end
+      if (staged.valid && staged.ready) begin
+        stage_busy[stage_pick] <= 1'b0;
+        stage_done[stage_pick] <= 1'b0;
+      end
+
+      // Phase 2
+      if (phase2.valid && phase2.ready) begin
+        load_busy <= 1'b1;
+        load_age <= '0;
+        load_cb <= phase2.cb;
+        load_ctx <= phase2.ctx;
+        load_buffer <= phase2.buffer;
+      end
+      if (load_busy && !load_done) begin
+        load_age <= load_age + 1'b1;
+        if (load_finish || load_age >= 4'(LOAD_MAX - 1)) load_done <= 1'b1;
+      end
+      if (loaded.valid && loaded.ready) begin
+        load_busy <= 1'b0;
+        load_done <= 1'b0;
+        core_busy[load_ctx] <= 1'b1;
+        core_done[load_ctx] <= 1'b0;
+        core_stopped[load_ctx] <= 1'b0;
+        core_age[load_ctx] <= '0;
+        stop_age[load_ctx] <= '0;
+        core_tag[load_ctx] <= load_cb.tag;
+        core_ue[load_ctx] <= load_cb.ue;
+      end
+
+      // Core
+      for (int k = 0; k < CONTEXTS; k++) begin
+        if (core_busy[k] && !core_done[k]) begin
+          core_age[k] <= core_age[k] + 1'b1;
+          if (decode_finish[k] || core_age[k] >= 4'(DECODE_MAX - 1)) core_done[k] <= 1'b1;
+        end
+        if (core_busy[k] && !core_stopped[k] && (ctl.evict[k] || ctl.abort[k])) begin
+          stop_age[k] <= stop_age[k] + 1'b1;
+          if (stop_finish[k] || stop_age[k] >= 4'(STOP_MAX - 1)) core_stopped[k] <= 1'b1;
+        end
+      end
+      if (release_go) begin
+        core_busy[release_ctx] <= 1'b0;
+        core_done[release_ctx] <= 1'b0;
+        core_stopped[release_ctx] <= 1'b0;
+        if (release_evicted) begin
+          reloads[core_ue[release_ctx]] <= reloads[core_ue[release_ctx]] + 1'b1;
+        end else begin
+          tag_done[core_tag[release_ctx]] <= tag_done[core_tag[release_ctx]] + 1'b1;
+        end
+      end
+      if (phase2.valid && phase2.ready && phase2.cb.reload) reloads[phase2.cb.ue] <= reloads[phase2.cb.ue] - 1'b1;
+
+      // Completions
+      for (int u = 0; u < ACTIVE_UES; u++) begin
+        logic take;
+        logic give;
+        take = job.valid && job.ready && job_ue == UE_W'(u);
+        give = tag_free.valid && free_ue == UE_W'(u);
+        open_jobs[u] <= open_jobs[u] + (take ? 2'd1 : 2'd0) - (give ? 2'd1 : 2'd0);
+        if (give) head_slot[u] <= !head_slot[u];
+        free_age[u] <= (open_jobs[u] != '0 && !give) ? free_age[u] + ((free_age[u] != '1) ? 4'd1 : 4'd0) : '0;
+      end
+    end
+  end
+
+  // Ready for dispatch, as seen at the ports: the oldest job with code blocks
+  // not yet dispatched, not behind an open job on the same HARQ process, and
+  // no evicted code block of the UE waiting for its reload
+  logic ready_ue[ACTIVE_UES];
+  logic [AGE_W-1:0] wait_age[ACTIVE_UES];
+
+  always_comb begin
+    for (int u = 0; u < ACTIVE_UES; u++) begin
+      logic [TAG_W-1:0] first;
+      logic [TAG_W-1:0] second;
+      first = TAG_W'(SLOTS * u + head_slot[u]);
+      second = TAG_W'(SLOTS * u + !head_slot[u]);
+      ready_ue[u] = 1'b0;
+      if (open_jobs[u] != '0 && tag_sent[first] < tag_c[first]) ready_ue[u] = 1'b1;
+      else if (open_jobs[u] == 2'd2 && tag_sent[second] < tag_c[second])
+        ready_ue[u] = (tag_sent[second] != '0) || (tag_harq[second] != tag_harq[first]);
+      ready_ue[u] = ready_ue[u] && (reloads[u] == '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int u = 0; u < ACTIVE_UES; u++) wait_age[u] <= '0;
+    end else begin
+      for (int u = 0; u < ACTIVE_UES; u++) begin
+        if (!ready_ue[u] || (dispatch.valid && dispatch.ready && dispatch.cb.ue == UE_W'(u))) wait_age[u] <= '0;
+        else if (wait_age[u] != '1) wait_age[u] <= wait_age[u] + 1'b1;
+      end
+    end
+  end
+
+  // Environment rules: handshakes are never refused two cycles running, and
+  // the weights are 1 to 3
+  logic dispatch_ready_last;
+  logic phase2_ready_last;
+  logic fail_ready_last;
+
+  always_ff @(posedge clk) begin
+    dispatch_ready_last <= dispatch_ready;
+    phase2_ready_last <= phase2_ready;
+    fail_ready_last <= fail_ready;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assume (dispatch_ready || dispatch_ready_last);
+      assume (phase2_ready || phase2_ready_last);
+      assume (fail_ready || fail_ready_last);
+    end
+    for (int u = 0; u < ACTIVE_UES; u++) assume (weight[u] != '0);
+  end
+
+  always_ff @(posedge clk) begin
+    for (int u = 0; u < ACTIVE_UES; u++) weight[u] <= weight[u];
+  end
+
+  // The property, and covers that show the cases come about
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int u = 0; u < ACTIVE_UES; u++) assert (wait_age[u] < AGE_W'(BOUND));
+      cover (stat.ev_eviction);
+      cover (wait_age[1] == AGE_W'(BOUND / 2));
+    end
+  end
+
+endmodule
