@@ -239,7 +239,7 @@ module ly_jobq_check
       s2_iter_bad <= (s1.desc.iter_cap == '0);
       s2_sb_align_bad <= (s1.desc.sb_offset[4:0] != 5'd0);
       s2_status_align_bad <= (s1.desc.status_addr[2:0] != 3'd0);
-      s2_stride_units <= (NCB_W - 3)'((NCB_W + 1)'(s1.desc.ncb) + (NCB_W + 1)'(31) >> 5);
+      s2_stride_units <= (NCB_W - 3)'(((NCB_W + 1)'(s1.desc.ncb) + (NCB_W + 1)'(31)) >> 5);
       s2_payload_bytes <= (K_W - 3)'(payload_bits >>> 3);
       s2_sb_start <= {1'b0, s1.snap.sb_base} + WIDE_W'(s1.desc.sb_offset);
 

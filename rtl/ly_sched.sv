@@ -749,8 +749,9 @@ module ly_sched
     for (int k = 0; k < CONTEXTS; k++) if (ctx_evict[k]) evict_pending = 1'b1;
     pool_count = '0;
     for (int r = 0; r < RELOADS; r++) if (pool_valid[r]) pool_count = pool_count + 1'b1;
-    for (int k = 0; k < CONTEXTS; k++)
-    victim_ctx[k] = (ctx_state[k] == CTX_RESIDENT) && (ctx_ue[k] == victim_ue_q) && !ctx_abort[k] && !ctx_expired[k];
+    for (int k = 0; k < CONTEXTS; k++) begin
+      victim_ctx[k] = (ctx_state[k] == CTX_RESIDENT) && (ctx_ue[k] == victim_ue_q) && !ctx_abort[k] && !ctx_expired[k];
+    end
     evict_found = 1'b0;
     evict_ctx   = '0;
     for (int k = 0; k < CONTEXTS; k++) begin
@@ -875,8 +876,9 @@ module ly_sched
       end
 
       // Stop requests to the core
-      for (int k = 0; k < CONTEXTS; k++)
-      ctx_abort[k] <= (ctx_state[k] == CTX_RESIDENT) && ctx_expired[k] && !(ctl.release_valid && ctl.release_ctx == CTX_W'(k));
+      for (int k = 0; k < CONTEXTS; k++) begin
+        ctx_abort[k] <= (ctx_state[k] == CTX_RESIDENT) && ctx_expired[k] && !(ctl.release_valid && ctl.release_ctx == CTX_W'(k));
+      end
       if (evict_go) ctx_evict[evict_ctx] <= 1'b1;
 
       // Release by the core
@@ -1067,9 +1069,10 @@ module ly_sched
     end else begin
       logic [3:0] added;
       added = (fail_push && fail_in_ready && fail_in.err == ERR_DEADLINE) ? 4'd1 : 4'd0;
-      for (int k = 0; k < CONTEXTS; k++)
-      if (!ctx_abort[k] && (ctx_state[k] == CTX_RESIDENT) && ctx_expired[k] && !(ctl.release_valid && ctl.release_ctx == CTX_W'(k)))
-        added = added + 1'b1;
+      for (int k = 0; k < CONTEXTS; k++) begin
+        if (!ctx_abort[k] && (ctx_state[k] == CTX_RESIDENT) && ctx_expired[k] && !(ctl.release_valid && ctl.release_ctx == CTX_W'(k)))
+          added = added + 1'b1;
+      end
       deadline_events  <= deadline_events + added - ((deadline_events != '0) ? 4'd1 : 4'd0);
       stat.ev_eviction <= evict_go;
       stat.ev_mem_err  <= (loaded_take && memory_error(loaded.err)) || (staged_take && memory_error(staged.err));
