@@ -895,10 +895,13 @@ Waiting and eviction. A UE is waiting while it has a code block ready for
 dispatch or loaded into a staging buffer and holds no context. When a UE
 starts waiting, no context is free and another UE holds more than one, the
 block evicts the most recently loaded resident context of the UE that holds
-the most. The eviction takes place within 1,000 cycles of the start of the
-wait, plus the rest of a second load phase when the context being evicted is
-still loading. Outside that window, a UE holds at most one context while
-another UE waits.
+the most. A wait that has lasted 400 cycles while another UE holds more than
+one context also causes an eviction, even when a context is free, because the
+waiting UE may be held up in its own first load phase. The eviction takes place
+within 1,000 cycles of the start of the wait, plus the rest of a second load
+phase when the context being evicted is still loading. Outside that window, a
+UE holds at most one context while another UE waits. An evicted code block is
+loaded again straight from its soft buffer, without a staging buffer.
 
 Deadlines. A job is past its deadline when ``deadline - CYCLE_LO``, taken as a
 signed 32-bit number, is negative. From then on its code blocks that were
