@@ -695,7 +695,8 @@ added. The staging sum saturates to -127 to 127 after every addition.
 
 Because saturation makes the sum depend on the order of the additions once a
 position collects five or more values of mixed sign, the order is part of the
-specification. The block takes the LLRs in beats of 32 in stream order, and
+specification. The block takes the LLRs in beats of 32 in stream order,
+counted from the code block's first LLR whatever its memory alignment, and
 LLR ``n`` belongs to sub-stream ``r = n mod Qm``. Sub-stream ``r`` starts at the
 position of bit ``e_k`` with ``k = r * E / Qm`` and keeps a window of two
 32-position words, starting with the word that holds its pointer. The
@@ -805,7 +806,11 @@ read-only pass at the cap reports the weight of the last complete iteration. A c
 by its deadline reports the syndrome weight summed over the layers of its last
 complete iteration, or 0xFFFF when it completed none. A code block that was
 never decoded (a load error, or a deadline before decoding began) reports zero
-iterations and syndrome weight 0xFFFF. An evicted code block is
+iterations and syndrome weight 0xFFFF, and its combined flag is 0. A code block
+stopped while decoding still has the hard decisions it held at the stop written
+to the output, and its CRC24B bit is computed from them. When a code block has
+both an error of its own (such as DEADLINE) and a soft-buffer write error, its
+record carries its own error. An evicted code block is
 loaded again later and decodes from the start, so its results are those it
 would have had without eviction.
 
