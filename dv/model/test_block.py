@@ -11,7 +11,7 @@ import numpy as np
 
 HERE = pathlib.Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
-from lymodel import basegraph, block, crc, load, transmit  # noqa: E402
+from lymodel import basegraph, block, crc, decoder, load, transmit  # noqa: E402
 
 UE = 3
 DESC_BASE = 0x10000
@@ -179,6 +179,14 @@ class JobTest(unittest.TestCase):
         record = record_fields(self.model.memory.read(STATUS + 0x300, 8))
         self.assertEqual((record["combined"], record["flush"]), (0, 1))
 
+        # Another shape together with a toggled NDI is plain new data
+        toggled_reshaped = dataclasses.replace(reshaped, ndi=0, ncb=800, status_addr=STATUS + 0x400, sw_tag=5)
+        post(self.model, toggled_reshaped, llrs2)
+        self.model.run(cycle=500)
+        record = record_fields(self.model.memory.read(STATUS + 0x400, 8))
+        self.assertEqual((record["combined"], record["flush"]), (0, 0))
+        self.assertEqual(self.model.ues[UE].harq[0].shape, (1, 16, 1, 800, 0))
+
     def test_soft_buffer_write_error_empties_process(self):
         d = descriptor(harq=5)
         _, llrs = transmit_job(self.rng, d)
@@ -192,6 +200,18 @@ class JobTest(unittest.TestCase):
         post(self.model, dataclasses.replace(d, rv=1, status_addr=STATUS + 0x40), llrs)
         self.model.run(cycle=200)
         self.assertEqual(record_fields(self.model.memory.read(STATUS + 0x40, 8))["combined"], 0)
+
+    def test_smallest_code_block_decodes(self):
+        # K' = 2 Zc leaves no channel position before the filler
+        d = descriptor(bg2=0, zc=16, kp=32, filler=320, ncb=66 * 16, e_rest=400)
+        tb, llrs = transmit_job(self.rng, d, sigma=3.0)
+        post(self.model, d, llrs)
+        done = self.model.run(cycle=100)
+        self.assertEqual((done[0].rejected, done[0].error, done[0].tb_pass), (False, block.ERR_NONE, True))
+        self.assertEqual(self.model.memory.read(OUT, 4), np.packbits(tb.payloads[0]).tobytes())
+        shape = load.CodeShape(1, 16, 32, 66 * 16)
+        self.assertEqual(shape.filler_range, (0, 320))
+        self.assertEqual(self.model.ues[UE].harq[0].length, 320 + 400)
 
     def test_all_zero_llrs_fail_at_cap(self):
         d = descriptor(iter_cap=4)
@@ -220,6 +240,54 @@ class JobTest(unittest.TestCase):
         self.assertEqual(done[0].error, block.ERR_DEADLINE)
         self.assertFalse(self.model.ues[UE].harq[2].valid)
         self.assertEqual(self.model.read_reg(0x58)[0], 3)
+
+    def test_records_of_load_and_write_errors(self):
+        d = descriptor(bg2=0, zc=8, kp=168, filler=8, c=3, c_first=0, e_rest=216, tbcrc24=1, ncb=528, harq=4)
+        _, llrs = transmit_job(self.rng, d, sigma=3.0)
+        clean = block.Block("small")
+        configure(clean)
+        post(clean, d, llrs)
+        clean.run(cycle=100)
+        reference = record_fields(clean.memory.read(STATUS + 16, 8))
+        self.assertEqual((reference["pass"], reference["error"]), (1, 0))
+
+        post(self.model, d, llrs)
+        events = {("llr_read", UE, 0, 0): True, ("sb_read", UE, 0, 1): True, ("sb_write", UE, 0, 2): True}
+        done = self.model.run(cycle=100, events=events)
+        records = [record_fields(self.model.memory.read(STATUS + 8 * i, 8)) for i in range(3)]
+        self.assertEqual([(r["pass"], r["iterations"], r["weight"], r["error"]) for r in records[:2]],
+                         [(0, 0, 0xFFFF, block.ERR_LLR_READ), (0, 0, 0xFFFF, block.ERR_SB_READ)])
+        self.assertEqual((records[2]["pass"], records[2]["error"]), (0, block.ERR_SB_WRITE))
+        self.assertEqual((records[2]["iterations"], records[2]["weight"], records[2]["crc24b"]),
+                         (reference["iterations"], reference["weight"], 1))
+        for index in range(3):
+            _, mask = self.model.records[(UE, 0)][index].pack()
+            self.assertEqual(mask[1:], bytes([0xFF] * 7))
+        self.assertEqual((done[0].error, done[0].passed, done[0].iterations),
+                         (block.ERR_LLR_READ, 0, reference["iterations"]))
+        self.assertEqual(done[0].pack()[1][12:16], bytes([0xFF] * 4))
+        self.assertFalse(self.model.ues[UE].harq[4].valid)
+
+    def test_deadline_in_read_only_pass(self):
+        d = descriptor(iter_cap=3, harq=6)
+        _, llrs = transmit_job(self.rng, d, sigma=40.0)
+        shape = load.CodeShape(2, 16, 144, 800)
+        l_new = load.fill_end(shape, 0, 600)
+        layers = load.layer_count(2, 16, l_new)
+        staged = load.stage(shape, 0, load.scale(np.frombuffer(llrs, dtype=np.int8), 0), 2)
+        app = load.app_columns(shape, load.combine(np.zeros(0, np.int8), staged, 0, l_new), l_new, layers)
+        full = decoder.decode(app, 2, 16, layers, 3)
+        self.assertFalse(full.terminated)
+        third = sum(layer.weight for layer in full.trace if layer.iteration == 3)
+        self.assertNotEqual(third, full.weight)
+
+        post(self.model, d, llrs)
+        done = self.model.run(cycle=100, events={("deadline", UE, 0, 0): 3 * layers + 2})
+        record = record_fields(self.model.memory.read(STATUS, 8))
+        self.assertEqual((record["pass"], record["iterations"], record["weight"], record["error"]),
+                         (0, 3, third, block.ERR_DEADLINE))
+        self.assertEqual(done[0].error, block.ERR_DEADLINE)
+        self.assertFalse(self.model.ues[UE].harq[6].valid)
 
     def test_cap_flip_case(self):
         case = json.loads((HERE.parent / "tests" / "cases" / "ldpc_cap_flip.json").read_text())
@@ -267,7 +335,8 @@ class ValidationTest(unittest.TestCase):
             (dict(c_first=2), block.ERR_SIZE),
             (dict(kp=140, filler=20), block.ERR_SIZE),
             (dict(c=2, e_rest=600), block.ERR_SIZE),
-            (dict(kp=24, filler=136, c=2, tbcrc24=1), block.ERR_SIZE),
+            (dict(kp=24, filler=136, c=2, tbcrc24=1), block.ERR_GRAPH),
+            (dict(zc=8, kp=24, filler=56, c=2, tbcrc24=1), block.ERR_SIZE),
             (dict(qm=3), block.ERR_RATE),
             (dict(layers=0), block.ERR_RATE),
             (dict(layers=5), block.ERR_RATE),
@@ -307,6 +376,24 @@ class ValidationTest(unittest.TestCase):
         self.assertFalse(self.model.run(cycle=(1 << 32) - 20, events={("open", UE, 4): []})[0].rejected)
         post(self.model, descriptor(deadline=5))
         self.assertFalse(self.model.run(cycle=(1 << 32) - 20, events={("open", UE, 5): [4]})[0].rejected)
+
+    def test_smallest_code_block_size(self):
+        # K' of 2 Zc is the smallest accepted; one byte less is a GRAPH error though P is legal
+        cases = [
+            (dict(zc=8, kp=16, filler=64, ncb=400), False),
+            (dict(zc=8, kp=8, filler=72, ncb=400), True),
+            (dict(zc=20, bg2=0, kp=40, filler=400, c=2, tbcrc24=1, ncb=1320), False),
+            (dict(zc=20, bg2=0, kp=32, filler=408, c=2, tbcrc24=1, ncb=1320), True),
+        ]
+        for fields, rejected in cases:
+            with self.subTest(fields=fields):
+                post(self.model, descriptor(**fields))
+                done = self.model.run(cycle=100, events={("open", UE, self.model.ues[UE].fetched): []})
+                acknowledge(self.model)
+                if rejected:
+                    self.assertEqual((done[0].rejected, done[0].error), (True, block.ERR_GRAPH))
+                else:
+                    self.assertFalse(done[0].rejected)
 
     def test_descriptor_read_error(self):
         post(self.model, descriptor())

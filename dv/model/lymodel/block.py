@@ -263,7 +263,7 @@ def validate(d, snap, cycle, horizon, open_deadlines=()):
     """Error code of the first failing validation rule, ERR_NONE when accepted."""
     graph = d.graph
     shape = basegraph.SHAPE[graph]
-    if basegraph.set_index(d.zc) is None or d.kp + d.filler != shape["info"] * d.zc:
+    if basegraph.set_index(d.zc) is None or d.kp + d.filler != shape["info"] * d.zc or d.kp < 2 * d.zc:
         return ERR_GRAPH
 
     if d.c == 0 or d.c > C_MAX or d.c_first > d.c:
@@ -316,15 +316,14 @@ class Record:
     decoded: bool = False
     reached_phase2: bool = False
     partial_crc: int = 0
-    mask_counts: bool = False
 
     def pack(self):
         """8 bytes of the status record and its compare mask."""
         flags = self.passed | self.crc24b_ok << 1 | self.combined << 2 | self.flushed << 3
         data = struct.pack("<BBHBBH", flags, self.iterations, self.weight, self.error, 0, self.index)
-        flag_mask = 0xFF if self.reached_phase2 else 0xF3
-        counts = 0x00 if self.mask_counts else 0xFF
-        mask = bytes([flag_mask, counts, counts, counts, 0xFF, 0xFF, 0xFF, 0xFF])
+        # The combined bit is not compared for a code block that never reached phase 2, as it combined nothing
+        flag_mask = 0xFF if self.reached_phase2 else 0xFB
+        mask = bytes([flag_mask, 0xFF, 0xFF, 0xFF, 0xFF, 0xFF, 0xFF, 0xFF])
         return data, mask
 
 
@@ -345,7 +344,6 @@ class Completion:
     iterations: int
     mask_tb_crc: bool = False
     mask_descriptor: bool = False
-    mask_iterations: bool = False
     write_failed: bool = False
 
     def pack(self):
@@ -355,8 +353,7 @@ class Completion:
         word1_mask = 0xFFFFFFFF & ~(0x4 if self.mask_tb_crc else 0)
         tag_mask = 0 if self.mask_descriptor else 0xFFFFFFFF
         count_mask = 0xFFFF0000 if self.mask_descriptor else 0xFFFFFFFF
-        iteration_mask = 0 if self.mask_iterations else 0xFFFFFFFF
-        mask = struct.pack("<8I", tag_mask, word1_mask, count_mask, iteration_mask, 0, 0xFFFFFFFF, 0xFFFFFFFF, 0xFFFFFFFF)
+        mask = struct.pack("<8I", tag_mask, word1_mask, count_mask, 0xFFFFFFFF, 0, 0xFFFFFFFF, 0xFFFFFFFF, 0xFFFFFFFF)
         return data, mask
 
 
@@ -569,7 +566,7 @@ class Block:
         result_error = events.get(("result_write", number, sequence))
 
         records = []
-        all_written = True
+        entry_valid = True
         llr_offset = 0
         for index in range(d.c):
             e = d.e_of(index)
@@ -584,23 +581,21 @@ class Block:
             if stop in ("waiting", "loading"):
                 record.error = ERR_DEADLINE
                 self.counters["deadline_aborts"] += 1
-                all_written = False
+                entry_valid = False
                 if stop == "loading":
                     self.expected.unknown(sb_address, l_new)
                 continue
             if events.get(("llr_read",) + key):
                 record.error = ERR_LLR_READ
-                record.mask_counts = True
                 self._memory_error()
-                all_written = False
+                entry_valid = False
                 continue
 
             record.reached_phase2 = True
             if events.get(("sb_read",) + key):
                 record.error = ERR_SB_READ
-                record.mask_counts = True
                 self._memory_error()
-                all_written = False
+                entry_valid = False
                 self.expected.unknown(sb_address, l_new)
                 continue
 
@@ -613,7 +608,7 @@ class Block:
             if events.get(("sb_write",) + key):
                 record.error = ERR_SB_WRITE
                 self._memory_error()
-                all_written = False
+                entry_valid = False
                 self.expected.unknown(sb_address, l_new)
             else:
                 self.expected.put(sb_address, written)
@@ -630,6 +625,7 @@ class Block:
             if outcome.aborted:
                 record.error = ERR_DEADLINE
                 self.counters["deadline_aborts"] += 1
+                entry_valid = False
             record.passed = verdict.passed and record.error == ERR_NONE
 
             out_address = d.out_addr + index * payload_bytes
@@ -648,7 +644,7 @@ class Block:
         self.records[(number, sequence)] = records
 
         # HARQ entry
-        if all_written:
+        if entry_valid:
             ue.harq[d.harq] = load.HarqEntry(True, d.ndi, shape_key, l_new)
         else:
             ue.harq[d.harq] = load.HarqEntry()
@@ -672,8 +668,7 @@ class Block:
         passed = sum(record.passed for record in records)
         iterations = max(record.iterations for record in records)
         return Completion(number, sequence, 0, slot, d.sw_tag, 0, error == ERR_NONE, tb_crc_ok, False, error, d.c, passed,
-                          iterations, mask_tb_crc=not all(record.passed for record in records),
-                          mask_iterations=any(record.mask_counts for record in records))
+                          iterations, mask_tb_crc=not all(record.passed for record in records))
 
     def _memory_error(self):
         self.irq_status |= 0x10

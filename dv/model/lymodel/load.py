@@ -10,6 +10,8 @@ CH_MAX = 31
 SOFT_MAX = 127
 K0_FRACTION = {1: (0, 17, 33, 56), 2: (0, 13, 25, 43)}
 FULL_COLUMNS = {1: 66, 2: 50}
+BEAT = 32
+WORD = 32
 
 
 def sat(values, limit):
@@ -72,17 +74,98 @@ def positions(shape, start, count):
     return turn[np.arange(count) % len(turn)]
 
 
+@dataclasses.dataclass
+class Word:
+    """Staging word handed on by one sub-stream: buffer positions and the stream index of each LLR."""
+    substream: int
+    index: int
+    positions: list = dataclasses.field(default_factory=list)
+    llrs: list = dataclasses.field(default_factory=list)
+
+
+class _Substream:
+    def __init__(self, number, pointer, total):
+        self.number = number
+        self.pointer = pointer
+        self.total = total
+        self.placed = 0
+        self.pending = []
+        self.leftover = None
+        self.restart()
+
+    def restart(self):
+        first = self.pointer // WORD
+        self.window = [Word(self.number, first), Word(self.number, first + 1)]
+
+
+def _regions(shape):
+    start_f, end_f = shape.filler_range
+    spans = [(0, start_f), (end_f, shape.ncb)] if end_f > start_f else [(0, shape.ncb)]
+    return [span for span in spans if span[1] > span[0]]
+
+
+def handoff(shape, start, count, qm):
+    """Staging words of one code block in the order they are handed on."""
+    regions = _regions(shape)
+    turn = shape.cycle(start)
+    total = count // qm
+    subs = [_Substream(r, int(turn[(r * total) % len(turn)]), total) for r in range(qm)]
+    words = []
+
+    for beat in range(0, count, BEAT):
+        for n in range(beat, min(beat + BEAT, count)):
+            subs[n % qm].pending.append(n)
+
+        busy = True
+        while busy:
+            for sub in subs:
+                if sub.leftover is not None:
+                    words.append(sub.leftover)
+                    sub.leftover = None
+                elif sub.pending:
+                    _place(sub, regions, words)
+            busy = any(sub.pending or sub.leftover is not None for sub in subs)
+    return words
+
+
+def _place(sub, regions, words):
+    number = next(i for i, (low, high) in enumerate(regions) if low <= sub.pointer < high)
+    region_end = regions[number][1]
+    take = min(len(sub.pending), region_end - sub.pointer)
+    first, second = sub.window
+    for n in sub.pending[:take]:
+        word = sub.window[sub.pointer // WORD - first.index]
+        word.positions.append(sub.pointer)
+        word.llrs.append(n)
+        sub.pointer += 1
+    del sub.pending[:take]
+    sub.placed += take
+
+    filled = sub.pointer >= WORD * (first.index + 1)
+    at_end = sub.pointer == region_end
+    last = sub.placed == sub.total
+    if at_end:
+        sub.pointer = regions[(number + 1) % len(regions)][0]
+
+    if at_end or last:
+        words.append(first)
+        if second.positions:
+            sub.leftover = second
+        sub.restart()
+    elif filled:
+        words.append(first)
+        sub.window = [second, Word(sub.number, second.index + 1)]
+
+
 def stage(shape, start, stream, qm):
     """Staging buffer after phase 1: saturating sums per position, zero where nothing landed."""
-    # Sums run in rate-matching order. The order matters only when one position
-    # collects five or more values of mixed sign.
-    ordered = deinterleave(stream, qm).astype(np.int32)
-    turn = shape.cycle(start)
+    # Repetitions are summed in hand-off order, not in rate-matching order. The two
+    # differ once a position collects five or more values of mixed sign.
+    stream = np.asarray(stream, dtype=np.int32)
     staged = np.zeros(shape.ncb, dtype=np.int32)
-    for begin in range(0, len(ordered), len(turn)):
-        chunk = ordered[begin:begin + len(turn)]
-        where = turn[: len(chunk)]
-        staged[where] = sat(staged[where] + chunk, SOFT_MAX)
+    for word in handoff(shape, start, len(stream), qm):
+        where = np.asarray(word.positions)
+        staged[where] = sat(staged[where] + stream[word.llrs], SOFT_MAX)
     return staged
 
 
@@ -145,7 +228,8 @@ class HarqEntry:
 
 def harq_lookup(entry, ndi, shape_key):
     """(l_old, combined, flush_warning) for a job on this process."""
-    shape_differs = entry.valid and entry.shape != shape_key
-    if entry.valid and entry.ndi == ndi and not shape_differs:
-        return entry.length, entry.length > 0, False
-    return 0, False, shape_differs
+    if not entry.valid or entry.ndi != ndi:
+        return 0, False, False
+    if entry.shape != shape_key:
+        return 0, False, True
+    return entry.length, entry.length > 0, False
