@@ -74,7 +74,7 @@ def collect(args, out):
 
     # Model and constant-table checks
     if (ROOT / "dv" / "model").is_dir():
-        tests["model"] = lambda: python_test("model", [sys.executable, "-m", "unittest", "discover", "-s", "dv/model", "-t", "dv", "-p", "test_*.py"], out)
+        tests["model"] = lambda: python_test("model", [sys.executable, "-m", "unittest", "discover", "-s", "dv/model", "-p", "test_*.py"], out)
     if (ROOT / "dv" / "tools" / "check_bg_pkg.py").exists():
         tests["bgpkg"] = lambda: python_test("bgpkg", [sys.executable, "dv/tools/check_bg_pkg.py"], out)
 
