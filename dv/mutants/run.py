@@ -1,0 +1,279 @@
+#!/usr/bin/env python3
+"""Runs every fault of mutants.tsv on its own copy of rtl/ and dv/ against its test."""
+
+import argparse
+import concurrent.futures
+import importlib.util
+import os
+import pathlib
+import shlex
+import shutil
+import signal
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
+HERE = pathlib.Path(__file__).resolve().parent
+COLUMNS = ("id", "unit", "file", "line", "class", "operator", "test", "status", "old", "new")
+WAIVERS_MAX = 2
+RUNNER_TIMEOUT_S = 1800
+
+# Outcomes that count against the check
+CANNOT_RUN = ("line gone", "build error", "timeout", "no test", "baseline fails", "not proved")
+
+
+def read_table(path):
+    rows = []
+    for number, line in enumerate(path.read_text().splitlines(), start=1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        fields = line.split("\t")
+        if fields[0] == "id":
+            continue
+        if len(fields) != len(COLUMNS):
+            raise ValueError(f"{path.name}:{number}: {len(fields)} fields, expected {len(COLUMNS)}")
+        rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def copy_tree(destination, revision):
+    """rtl/ and dv/ of the work tree, or of a git revision when one is given."""
+    if destination.exists():
+        shutil.rmtree(destination)
+    destination.mkdir(parents=True)
+    if revision:
+        archive = subprocess.run(["git", "archive", revision, "rtl", "dv"], cwd=ROOT, capture_output=True, check=True)
+        subprocess.run(["tar", "-x", "-C", str(destination)], input=archive.stdout, check=True)
+        return
+    for folder in ("rtl", "dv"):
+        shutil.copytree(ROOT / folder, destination / folder, ignore=shutil.ignore_patterns("__pycache__", "results.tsv"))
+
+
+def apply(copy, row):
+    """Puts the fault into the copy and returns the line it went on, or None when the line is gone.
+
+    A line that moved since the draw is found by its whole text, as long as that
+    text is on exactly one line of the file.
+    """
+    path = copy / row["file"]
+    if not path.exists():
+        return None
+    lines = path.read_text().split("\n")
+    number = int(row["line"])
+    if not (0 < number <= len(lines) and lines[number - 1].strip() == row["old"]):
+        matches = [index + 1 for index, line in enumerate(lines) if line.strip() == row["old"]]
+        if len(matches) != 1:
+            return None
+        number = matches[0]
+    line = lines[number - 1]
+    lines[number - 1] = line[:len(line) - len(line.lstrip())] + row["new"]
+    path.write_text("\n".join(lines))
+    return number
+
+
+def selected_benches(copy, test):
+    """(unit folder, build) of every testbench whose runner name holds the test name."""
+    spec = importlib.util.spec_from_file_location(f"runner_{id(copy)}", copy / "dv" / "run_tests.py")
+    runner = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(runner)
+    benches = []
+    for unit_dir in sorted((copy / "dv" / "unit").glob("*")):
+        if not (unit_dir / f"tb_{unit_dir.name}.sv").exists():
+            continue
+        for build in runner.read_list(unit_dir / "builds") or list(runner.BUILDS):
+            if test in f"unit-{unit_dir.name}-{build}":
+                benches.append((runner, unit_dir, build))
+    return benches
+
+
+def build_check(copy, test, elab, log):
+    """Elaborates each selected testbench on the copy, so a fault that doesn't build is never a kill."""
+    benches = selected_benches(copy, test)
+    for runner, unit_dir, build in benches:
+        files = runner.rtl_files(build)
+        files += [str(copy / extra) for extra in runner.read_list(unit_dir / "files.f")]
+        files += [str(source) for source in sorted(unit_dir.glob("*.sv"))]
+        command = elab.format(files=" ".join(files), top=f"tb_{unit_dir.name}", seed=1, plusargs="")
+        log.write(f"$ {command}\n")
+        log.flush()
+        code, _ = bounded(shlex.split(command), copy, 600, log)
+        if code != 0:
+            return False, len(benches)
+    return True, len(benches)
+
+
+def bounded(command, cwd, timeout, log):
+    """Exit code and output of a command, or None when it runs past the wall-clock limit.
+
+    The command gets a process group of its own, so a time-out stops the tools it started too.
+    """
+    process = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                               start_new_session=True)
+    try:
+        output, _ = process.communicate(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
+        log.write(f"stopped after {timeout} s\n")
+        return None, ""
+    log.write(output)
+    return process.returncode, output
+
+
+def run_test(copy, test, sim, seed, timeout, log):
+    """The test under the copy's own runner."""
+    command = [sys.executable, "dv/run_tests.py", "--sim", sim, "--jobs", "1", "--seed", str(seed), "--out",
+               "build/test", "--only", test]
+    log.write("$ " + shlex.join(command) + "\n")
+    log.flush()
+    return bounded(command, copy, timeout, log)
+
+
+def prove(row, args, scratch, copy, log):
+    """The equivalence proof of a surviving row, against an unchanged copy, where one is claimed."""
+    if not args.equiv:
+        log.write("no equivalence command was given\n")
+        return False
+    original = scratch / f"{row['id']}-original"
+    copy_tree(original, args.rev)
+    command = args.equiv.format(original=original, mutant=copy, top=pathlib.Path(row["file"]).stem,
+                                work=scratch / f"{row['id']}-proof")
+    log.write(f"$ {command}\n")
+    log.flush()
+    code, _ = bounded(shlex.split(command), ROOT, args.timeout, log)
+    if not args.keep:
+        shutil.rmtree(original, ignore_errors=True)
+    return code == 0
+
+
+def run_row(row, args, scratch):
+    start = time.time()
+    copy = scratch / row["id"]
+    copy_tree(copy, args.rev)
+    result = {"id": row["id"], "file": row["file"], "line": row["line"], "test": row["test"], "status": row["status"]}
+    with (scratch / f"{row['id']}.log").open("w") as log:
+        applied = apply(copy, row)
+        if applied is None:
+            result.update(outcome="line gone", detail=f"'{row['old']}' is not on one line of the file")
+        else:
+            moved = "" if applied == int(row["line"]) else f"moved to line {applied}; "
+            built, benches = build_check(copy, row["test"], args.elab, log)
+            if benches == 0:
+                result.update(outcome="no test", detail=f"{moved}no testbench is named {row['test']}")
+            elif not built:
+                result.update(outcome="build error", detail=f"{moved}see {row['id']}.log")
+            else:
+                code, output = run_test(copy, row["test"], args.sim, args.seed, args.timeout, log)
+                failed = [line.split()[1] for line in output.splitlines() if line.startswith("FAIL ")]
+                if code is None:
+                    result.update(outcome="timeout", detail=f"{moved}no verdict within {args.timeout} s")
+                elif code == 0 and row["status"].startswith("equivalent"):
+                    proved = prove(row, args, scratch, copy, log)
+                    result.update(outcome="equivalent" if proved else "not proved",
+                                  detail=f"{moved}every selected test passed; equivalence {'proved' if proved else 'not proved'}")
+                elif code == 0:
+                    result.update(outcome="survived", detail=f"{moved}every selected test passed")
+                elif failed:
+                    result.update(outcome="killed", detail=moved + " ".join(sorted(failed)))
+                else:
+                    result.update(outcome="no test", detail=f"{moved}the runner failed without a failing test")
+    result["seconds"] = f"{time.time() - start:.0f}"
+    if not args.keep:
+        shutil.rmtree(copy, ignore_errors=True)
+    return result
+
+
+def baseline(test, args, scratch):
+    """The unchanged copy must pass the test first, or no fault can be judged by it."""
+    copy = scratch / f"baseline-{test}"
+    copy_tree(copy, args.rev)
+    with (scratch / f"baseline-{test}.log").open("w") as log:
+        built, benches = build_check(copy, test, args.elab, log)
+        code = None
+        if built and benches:
+            code, _ = run_test(copy, test, args.sim, args.seed, args.timeout, log)
+    if not args.keep:
+        shutil.rmtree(copy, ignore_errors=True)
+    return built and benches > 0 and code == 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--sim", required=True, help="simulator command template of dv/run_tests.py")
+    parser.add_argument("--elab", required=True, help="elaboration command template, with {files} and {top}")
+    parser.add_argument("--equiv", default="", help="equivalence command template, with {original}, {mutant}, {top} and {work}")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--timeout", type=int, default=900, help="wall-clock limit of one row, in seconds")
+    parser.add_argument("--only", default="", help="comma-separated row ids")
+    parser.add_argument("--table", default=str(HERE / "mutants.tsv"))
+    parser.add_argument("--results", default=str(HERE / "results.tsv"))
+    parser.add_argument("--keep", action="store_true", help="keep each row's copy")
+    parser.add_argument("--rev", default="", help="take rtl/ and dv/ from this git revision, not the work tree")
+    args = parser.parse_args()
+
+    # The runner's own time-out would look like a failing test
+    if args.timeout >= RUNNER_TIMEOUT_S:
+        print(f"FAIL: --timeout must stay under the runner's own {RUNNER_TIMEOUT_S} s")
+        return 1
+
+    rows = read_table(pathlib.Path(args.table))
+    waived = [row for row in rows if row["status"].startswith("waived")]
+    if args.only:
+        wanted = set(args.only.split(","))
+        rows = [row for row in rows if row["id"] in wanted]
+    if not rows:
+        print("FAIL: no rows selected")
+        return 1
+    scratch = ROOT / "build" / "mutants"
+    scratch.mkdir(parents=True, exist_ok=True)
+
+    # Baselines, then the rows
+    tests = sorted({row["test"] for row in rows})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        clean = dict(zip(tests, pool.map(lambda test: baseline(test, args, scratch), tests)))
+        for test, passed in clean.items():
+            print(f"baseline {test}: {'pass' if passed else 'FAIL'}", flush=True)
+        runnable = [row for row in rows if clean[row["test"]]]
+        results = {row["id"]: {"id": row["id"], "file": row["file"], "line": row["line"], "test": row["test"],
+                               "status": row["status"], "outcome": "baseline fails",
+                               "detail": "the unchanged copy fails this test", "seconds": "0"}
+                   for row in rows if not clean[row["test"]]}
+        futures = {pool.submit(run_row, row, args, scratch): row["id"] for row in runnable}
+        for future in concurrent.futures.as_completed(futures):
+            result = future.result()
+            results[result["id"]] = result
+            print(f"{result['id']}  {result['outcome']:12s} {result['test']:12s} {result['detail']}", flush=True)
+
+    # Table of outcomes
+    fields = ("id", "file", "line", "test", "outcome", "detail", "seconds", "status")
+    ordered = [results[row["id"]] for row in rows]
+    lines = ["\t".join(fields)] + ["\t".join(result[field] for field in fields) for result in ordered]
+    pathlib.Path(args.results).write_text("\n".join(lines) + "\n")
+    print()
+    for result in ordered:
+        print(f"{result['id']}  {result['file']}:{result['line']:5s} {result['test']:12s} {result['outcome']:12s} "
+              f"{result['status'].split()[0]}")
+
+    # Verdict
+    counts = {}
+    for result in ordered:
+        counts[result["outcome"]] = counts.get(result["outcome"], 0) + 1
+    excused = [r for r in ordered if r["outcome"] == "equivalent"
+               or (r["outcome"] == "survived" and r["status"].startswith("waived") and len(r["status"].split()) > 1)]
+    open_survivors = [r for r in ordered if r["outcome"] == "survived" and r not in excused]
+    broken = [r for r in ordered if r["outcome"] in CANNOT_RUN]
+    summary = ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items()))
+    print(f"{len(ordered)} mutants: {summary}; {len(excused)} survivors waived or proved equivalent")
+    if len(waived) > WAIVERS_MAX:
+        print(f"FAIL: {len(waived)} rows are waived, at most {WAIVERS_MAX} may be")
+    for result in open_survivors:
+        print(f"FAIL: {result['id']} survived {result['test']}")
+    for result in broken:
+        print(f"FAIL: {result['id']} could not be judged ({result['outcome']})")
+    return 1 if open_survivors or broken or len(waived) > WAIVERS_MAX else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
