@@ -17,6 +17,7 @@ interface ly_core_synd_if;
   logic layer_valid;
   logic [CTX_W-1:0] layer_ctx;
   logic layer_changed;
+  logic layer_satisfied;
 
   // Early-termination run per context, and the termination itself
   logic [ROW_W-1:0] run[CONTEXTS];
@@ -41,6 +42,7 @@ interface ly_core_synd_if;
       output layer_valid,
       output layer_ctx,
       output layer_changed,
+      output layer_satisfied,
       input run,
       input early,
       input early_ctx,
@@ -61,6 +63,7 @@ interface ly_core_synd_if;
       input layer_valid,
       input layer_ctx,
       input layer_changed,
+      input layer_satisfied,
       output run,
       output early,
       output early_ctx,

@@ -1,8 +1,8 @@
-// Layered offset min-sum engine. At every layer boundary it picks the next ready
-// resident context round-robin and issues that layer, all passes back to back, one
-// circulant per cycle. A scoreboard per context holds back any read of an APP word
-// whose write-back is still in the pipeline, and a context issues nothing while one
-// of its layers in flight could complete its early-termination run.
+// Layered offset min-sum engine. At every layer boundary it picks the next resident
+// context round-robin and issues that layer, all passes back to back, one circulant
+// per cycle. A scoreboard per context holds back any read of an APP word whose
+// write-back is still in the pipeline, and a context issues nothing while one of
+// its layers in flight could complete its early-termination run.
 module ly_ldpc
   import ly_pkg::*;
   import ly_ldpc_pkg::*;
@@ -37,7 +37,6 @@ module ly_ldpc
   logic [INFLIGHT_W-1:0] inflight_ro[CONTEXTS];
   logic [BG_EDGE_W-1:0] row_start[CONTEXTS];
   logic [BG_EDGE_W-1:0] row_end[CONTEXTS];
-  logic [COL_W-1:0] first_col[CONTEXTS];
   logic [APP_DEPTH-1:0] pending[CONTEXTS];
   logic [1:0] settle[CONTEXTS];
 
@@ -63,7 +62,6 @@ module ly_ldpc
   end
 
   // Layer decision
-  logic [CONTEXTS-1:0] can_issue;
   logic [CONTEXTS-1:0] ready;
   logic [CTX_W-1:0] rr_last;
   logic pick_valid;
@@ -86,6 +84,8 @@ module ly_ldpc
   edge_tag_t a_tag;
   logic [COL_W-1:0] a_col;
   logic [ZC_W-1:0] a_shift_value;
+  logic [3:0] a_pow2;
+  logic [3:0] a_odd;
   logic b_valid;
   edge_tag_t b_tag;
   logic [COL_W-1:0] b_col;
@@ -126,13 +126,15 @@ module ly_ldpc
   end_e end_reason;
 
   // Readiness. The run test keeps a context quiet while a layer in flight could
-  // complete its run, so the processed layers match the model exactly.
+  // complete its run, so the processed layers match the model exactly. A context
+  // whose next layer still waits for a write-back is picked all the same and
+  // stalls in stage D. Passing its turn on tends to put two layers of one
+  // context back to back, and their gap is the longest of all.
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
-      can_issue[c] = active[c] && settle[c] == '0 && !bank.stop[c] && !issued_all[c] && !early_seen[c]
+      ready[c] = active[c] && settle[c] == '0 && !bank.stop[c] && !issued_all[c] && !early_seen[c]
           && (ROW_W + 1)'(synd.run[c]) + (ROW_W + 1)'(inflight_wb[c]) < (ROW_W + 1)'(layers[c])
           && inflight_wb[c] + inflight_ro[c] < INFLIGHT_W'(INFLIGHT_MAX);
-      ready[c] = can_issue[c] && pending[c][first_col[c]*FOLD_MAX+:FOLD_MAX] == '0;
     end
   end
 
@@ -142,7 +144,8 @@ module ly_ldpc
     pick = '0;
     for (int step = 1; step <= CONTEXTS; step++) begin
       logic [CTX_W-1:0] candidate;
-      candidate = CTX_W'((int'(rr_last) + step) % CONTEXTS);
+      // CONTEXTS is a power of two, so the sum wraps by itself
+      candidate = rr_last + CTX_W'(step);
       if (!pick_valid && ready[candidate]) begin
         pick_valid = 1'b1;
         pick = candidate;
@@ -220,7 +223,7 @@ module ly_ldpc
           readonly[c] <= 1'b0;
           issued_all[c] <= 1'b0;
           early_seen[c] <= 1'b0;
-          settle[c] <= 2'd3;
+          settle[c] <= 2'd1;
         end
       end
       if (decide) rr_last <= pick;
@@ -245,19 +248,17 @@ module ly_ldpc
     end
   end
 
-  // Row bounds and first column of each context's next layer, one and two cycles
-  // behind the layer index. A context is never picked twice within three cycles,
-  // and a started context waits three cycles before its first pick.
+  // Row bounds of each context's next layer, one cycle behind the layer index.
+  // A context is never picked twice within three cycles, and a started context
+  // waits a cycle before its first pick.
   always_ff @(posedge clk) begin
     for (int c = 0; c < CONTEXTS; c++) begin
       if (bg2[c]) begin
         row_start[c] <= BG2_ROW_START[layer[c]];
         row_end[c]   <= BG2_ROW_START[layer[c]+1];
-        first_col[c] <= BG2_COL[$clog2(BG2_EDGES)'(row_start[c])];
       end else begin
         row_start[c] <= BG1_ROW_START[layer[c]];
         row_end[c]   <= BG1_ROW_START[layer[c]+1];
-        first_col[c] <= BG1_COL[row_start[c]];
       end
     end
   end
@@ -287,7 +288,6 @@ module ly_ldpc
         gen_tag.layer <= layer[pick];
         gen_tag.pass <= '0;
         gen_tag.pos <= '0;
-        gen_tag.degree <= EDGE_W'(row_end[pick] - row_start[pick]);
         gen_tag.edge_first <= 1'b1;
         gen_tag.edge_last <= 1'b0;
         gen_tag.pass_first <= 1'b1;
@@ -329,9 +329,13 @@ module ly_ldpc
     end
   end
 
+  // The lifting-size factors travel with the edge, which keeps the context
+  // select out of stage B's multiply
   always_ff @(posedge clk) begin
     if (advance) begin
-      a_tag <= gen_out;
+      a_tag  <= gen_out;
+      a_pow2 <= pow2[gen_tag.ctx];
+      a_odd  <= odd_part[gen_tag.ctx];
       if (gen_bg2) begin
         a_col <= BG2_COL[$clog2(BG2_EDGES)'(gen_edge)];
         a_shift_value <= BG2_SHIFT[set_index[gen_tag.ctx]][$clog2(BG2_EDGES)'(gen_edge)];
@@ -371,8 +375,8 @@ module ly_ldpc
   always_comb begin
     logic [3:0] odd;
     logic [3:0] j;
-    j = pow2[a_tag.ctx];
-    odd = odd_part[a_tag.ctx];
+    j = a_pow2;
+    odd = a_odd;
     a_high = a_shift_value >> j;
     a_low = a_shift_value & ((ZC_W'(1) << j) - 1'b1);
     a_quotient = ZC_W'((24'(a_high) * 24'(RECIPROCAL[odd])) >> 14);

@@ -1,7 +1,7 @@
 // Engine datapath from the APP read to the new check record. Each word is rotated
 // into row order, the old check message is subtracted, and the per-lane minimum
 // finder builds the pass's record, which goes to the check-node RAM, the write-back
-// queue and, as an unsatisfied-row vector, to the terminator.
+// record buffer and, as an unsatisfied-row vector, to the terminator.
 module ly_ldpc_cnu
   import ly_pkg::*;
   import ly_ldpc_pkg::*;
@@ -47,17 +47,14 @@ module ly_ldpc_cnu
   logic t2_valid;
   logic t3_valid;
   logic t4_valid;
-  logic t5_valid;
   edge_tag_t t1_tag;
   edge_tag_t t2_tag;
   edge_tag_t t3_tag;
   edge_tag_t t4_tag;
-  edge_tag_t t5_tag;
   logic [V2C_PTR_W-1:0] t1_slot;
   logic [V2C_PTR_W-1:0] t2_slot;
   logic [V2C_PTR_W-1:0] t3_slot;
   logic [V2C_PTR_W-1:0] t4_slot;
-  logic [V2C_PTR_W-1:0] t5_slot;
   logic [ZC_W-1:0] t1_down;
   logic [ZC_W-1:0] t1_up;
 
@@ -67,13 +64,11 @@ module ly_ldpc_cnu
       t2_valid <= 1'b0;
       t3_valid <= 1'b0;
       t4_valid <= 1'b0;
-      t5_valid <= 1'b0;
     end else begin
       t1_valid <= issue;
       t2_valid <= t1_valid;
       t3_valid <= t2_valid;
       t4_valid <= t3_valid;
-      t5_valid <= t4_valid;
     end
   end
 
@@ -88,8 +83,6 @@ module ly_ldpc_cnu
     t3_slot <= t2_slot;
     t4_tag  <= t3_tag;
     t4_slot <= t3_slot;
-    t5_tag  <= t4_tag;
-    t5_slot <= t4_slot;
   end
 
   // Rotation into row order
@@ -130,20 +123,17 @@ module ly_ldpc_cnu
     end
   end
 
-  // Stage V: variable-to-check messages
+  // Stage T4: variable-to-check messages and the minimum finder
   logic [LANES-1:0][APP_W-1:0] v2c;
   logic [LANES-1:0][CN_MAG_W-1:0] magnitude;
   logic [LANES-1:0] hard;
   logic [LANES-1:0] zero;
-  logic [LANES-1:0][APP_W-1:0] t5_v2c;
-  logic [LANES-1:0][CN_MAG_W-1:0] t5_magnitude;
-  logic [LANES-1:0] t5_hard;
-  logic [LANES-1:0] t5_zero;
 
   always_comb begin
     for (int i = 0; i < LANES; i++) begin
       app_t value;
       app_t message;
+      app_t absolute;
       logic [APP_W-1:0] size;
       logic sign;
       value = app_t'(rotated[i]);
@@ -152,64 +142,74 @@ module ly_ldpc_cnu
       if (t4_tag.first_iter) message = '0;
       else message = sign ? -app_t'(size) : app_t'(size);
       v2c[i] = saturate((APP_W + 2)'(value) - (APP_W + 2)'(message));
-      magnitude[i] = (v2c[i][APP_W-1] ? -app_t'(v2c[i]) : app_t'(v2c[i])) > app_t'(CN_MAX)
-          ? CN_MAG_W'(CN_MAX) : CN_MAG_W'(v2c[i][APP_W-1] ? -app_t'(v2c[i]) : app_t'(v2c[i]));
+      absolute = v2c[i][APP_W-1] ? -app_t'(v2c[i]) : app_t'(v2c[i]);
+      magnitude[i] = (absolute > app_t'(CN_MAX)) ? CN_MAG_W'(CN_MAX) : CN_MAG_W'(absolute);
       hard[i] = rotated[i][APP_W-1];
       zero[i] = rotated[i] == '0;
     end
   end
 
-  always_ff @(posedge clk) begin
-    t5_v2c <= v2c;
-    t5_magnitude <= magnitude;
-    t5_hard <= hard;
-    t5_zero <= zero;
-  end
-
-  // Stage M: minimum finder
   logic [LANES-1:0][CN_MAG_W-1:0] acc_min1;
   logic [LANES-1:0][CN_MAG_W-1:0] acc_min2;
   logic [LANES-1:0][EDGE_W-1:0] acc_index;
   logic [LANES-1:0][ROW_DEGREE_MAX-1:0] acc_signs;
   logic [LANES-1:0] acc_parity;
   logic [LANES-1:0] acc_zero;
+  logic [LANES-1:0][CN_MAG_W-1:0] next_min1;
+  logic [LANES-1:0][CN_MAG_W-1:0] next_min2;
+  logic [LANES-1:0][EDGE_W-1:0] next_index;
+  logic [LANES-1:0][ROW_DEGREE_MAX-1:0] next_signs;
+  logic [LANES-1:0] next_parity;
+  logic [LANES-1:0] next_zero;
   logic acc_done;
   // verilator lint_off UNUSEDSIGNAL
   edge_tag_t acc_tag;
   // verilator lint_on UNUSEDSIGNAL
 
-  always_ff @(posedge clk) begin
-    if (t5_valid) begin
-      for (int i = 0; i < LANES; i++) begin
-        logic [ROW_DEGREE_MAX-1:0] signs;
-        signs = t5_tag.edge_first ? '0 : acc_signs[i];
-        signs[t5_tag.pos] = t5_v2c[i][APP_W-1];
-        acc_signs[i] <= signs;
-        if (t5_tag.edge_first) begin
-          acc_min1[i]   <= t5_magnitude[i];
-          acc_min2[i]   <= CN_MAG_W'(CN_MAX);
-          acc_index[i]  <= t5_tag.pos;
-          acc_parity[i] <= t5_hard[i];
-          acc_zero[i]   <= t5_zero[i];
-        end else begin
-          if (t5_magnitude[i] < acc_min1[i]) begin
-            acc_min1[i]  <= t5_magnitude[i];
-            acc_min2[i]  <= acc_min1[i];
-            acc_index[i] <= t5_tag.pos;
-          end else if (t5_magnitude[i] < acc_min2[i]) begin
-            acc_min2[i] <= t5_magnitude[i];
-          end
-          acc_parity[i] <= acc_parity[i] ^ t5_hard[i];
-          acc_zero[i]   <= acc_zero[i] | t5_zero[i];
+  always_comb begin
+    for (int i = 0; i < LANES; i++) begin
+      logic [ROW_DEGREE_MAX-1:0] signs;
+      signs = t4_tag.edge_first ? '0 : acc_signs[i];
+      signs[t4_tag.pos] = v2c[i][APP_W-1];
+      next_signs[i] = signs;
+      if (t4_tag.edge_first) begin
+        next_min1[i]   = magnitude[i];
+        next_min2[i]   = CN_MAG_W'(CN_MAX);
+        next_index[i]  = t4_tag.pos;
+        next_parity[i] = hard[i];
+        next_zero[i]   = zero[i];
+      end else begin
+        next_min1[i]   = acc_min1[i];
+        next_min2[i]   = acc_min2[i];
+        next_index[i]  = acc_index[i];
+        next_parity[i] = acc_parity[i] ^ hard[i];
+        next_zero[i]   = acc_zero[i] | zero[i];
+        if (magnitude[i] < acc_min1[i]) begin
+          next_min1[i]  = magnitude[i];
+          next_min2[i]  = acc_min1[i];
+          next_index[i] = t4_tag.pos;
+        end else if (magnitude[i] < acc_min2[i]) begin
+          next_min2[i] = magnitude[i];
         end
       end
-      acc_tag <= t5_tag;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (t4_valid) begin
+      acc_min1 <= next_min1;
+      acc_min2 <= next_min2;
+      acc_index <= next_index;
+      acc_signs <= next_signs;
+      acc_parity <= next_parity;
+      acc_zero <= next_zero;
+      acc_tag <= t4_tag;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) acc_done <= 1'b0;
-    else acc_done <= t5_valid && t5_tag.edge_last;
+    else acc_done <= t4_valid && t4_tag.edge_last;
   end
 
   // v2c buffer, with the hard decision read so that the write-back can see a change
@@ -218,7 +218,7 @@ module ly_ldpc_cnu
   logic [V2C_PTR_W-1:0] v2c_rptr;
 
   always_comb begin
-    for (int i = 0; i < LANES; i++) v2c_write_data[i] = {t5_hard[i], t5_v2c[i]};
+    for (int i = 0; i < LANES; i++) v2c_write_data[i] = {hard[i], v2c[i]};
   end
 
   ly_ram_1r1w #(
@@ -229,51 +229,43 @@ module ly_ldpc_cnu
       .rd_en(wb_edge_read),
       .rd_addr(v2c_rptr),
       .rd_data(v2c_read_data),
-      .wr_en(t5_valid && !t5_tag.readonly),
-      .wr_addr(t5_slot),
+      .wr_en(t4_valid && !t4_tag.readonly),
+      .wr_addr(t4_slot),
       .wr_data(v2c_write_data)
   );
 
-  // Write-back address and rotation of every slot
+  // Write-back address and rotation of every slot, and the pass's last slot
   wb_edge_t edge_table[V2C_DEPTH];
+  logic [V2C_DEPTH-1:0] last_table;
 
   always_ff @(posedge clk) begin
-    if (issue && !issue_tag.readonly) edge_table[issue_slot] <= issue_edge;
+    if (issue && !issue_tag.readonly) begin
+      edge_table[issue_slot] <= issue_edge;
+      last_table[issue_slot] <= issue_tag.edge_last;
+    end
   end
 
-  // Stage R1: the finished record goes to the check-node RAM, the write-back queue and the terminator
+  // Write-back record, stored from the finder's last update so that the
+  // write-back can read it in the cycle the accumulator settles
   logic record_push;
   logic [PASS_PTR_W-1:0] rec_wptr;
   logic [PASS_PTR_W-1:0] rec_rptr;
   wb_rec_t [LANES-1:0] record_write;
   wb_rec_t [LANES-1:0] record_read;
-  logic pass_queue_ready;
-  logic pass_queue_valid;
-  wb_pass_t pass_queue_head;
-  logic pass_queue_pop;
-  // Queue levels are only watched by the checkers
-  // verilator lint_off UNUSEDSIGNAL
-  logic [$clog2(PASS_DEPTH+1)-1:0] pass_queue_level;
-  // verilator lint_on UNUSEDSIGNAL
+  logic [PASS_DEPTH-1:0] unsat_table;
+  logic record_unsat;
 
-  assign record_push = acc_done && !acc_tag.readonly;
+  assign record_push  = t4_valid && t4_tag.edge_last && !t4_tag.readonly;
+  assign record_unsat = |((next_parity | next_zero) & lane_mask[t4_tag.ctx]);
 
   always_comb begin
     for (int i = 0; i < LANES; i++) begin
-      bank.cn_wr_data[i].signs = acc_signs[i];
-      bank.cn_wr_data[i].index = acc_index[i];
-      bank.cn_wr_data[i].min2 = acc_min2[i];
-      bank.cn_wr_data[i].min1 = acc_min1[i];
-      record_write[i].sign = ^acc_signs[i];
-      record_write[i].index = acc_index[i];
-      record_write[i].mag2 = decrement(acc_min2[i]);
-      record_write[i].mag1 = decrement(acc_min1[i]);
+      record_write[i].sign  = ^next_signs[i];
+      record_write[i].index = next_index[i];
+      record_write[i].mag2  = decrement(next_min2[i]);
+      record_write[i].mag1  = decrement(next_min1[i]);
     end
   end
-
-  assign bank.cn_wr_en   = record_push;
-  assign bank.cn_wr_ctx  = acc_tag.ctx;
-  assign bank.cn_wr_addr = CN_ADDR_W'(acc_tag.layer) * CN_ADDR_W'(FOLD_MAX) + CN_ADDR_W'(acc_tag.pass);
 
   ly_ram_1r1w #(
       .WIDTH(LANES * WB_REC_W),
@@ -288,21 +280,6 @@ module ly_ldpc_cnu
       .wr_data(record_write)
   );
 
-  ly_fifo #(
-      .WIDTH($bits(wb_pass_t)),
-      .DEPTH(PASS_DEPTH)
-  ) u_pass_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(record_push),
-      .in_ready(pass_queue_ready),
-      .in_data({acc_tag.ctx, acc_tag.degree}),
-      .out_valid(pass_queue_valid),
-      .out_ready(pass_queue_pop),
-      .out_data(pass_queue_head),
-      .level(pass_queue_level)
-  );
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rec_wptr <= '0;
@@ -310,6 +287,24 @@ module ly_ldpc_cnu
       rec_wptr <= rec_wptr + 1'b1;
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (record_push) unsat_table[rec_wptr] <= record_unsat;
+  end
+
+  // Stage T5: the finished record goes to the check-node RAM and the terminator
+  always_comb begin
+    for (int i = 0; i < LANES; i++) begin
+      bank.cn_wr_data[i].signs = acc_signs[i];
+      bank.cn_wr_data[i].index = acc_index[i];
+      bank.cn_wr_data[i].min2  = acc_min2[i];
+      bank.cn_wr_data[i].min1  = acc_min1[i];
+    end
+  end
+
+  assign bank.cn_wr_en   = acc_done && !acc_tag.readonly;
+  assign bank.cn_wr_ctx  = acc_tag.ctx;
+  assign bank.cn_wr_addr = CN_ADDR_W'(acc_tag.layer) * CN_ADDR_W'(FOLD_MAX) + CN_ADDR_W'(acc_tag.pass);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -338,14 +333,14 @@ module ly_ldpc_cnu
   ly_ldpc_wb u_wb (
       .clk(clk),
       .rst_n(rst_n),
-      .pass_valid(pass_queue_valid),
-      .pass_head(pass_queue_head),
-      .pass_pop(pass_queue_pop),
+      .record_push(record_push),
       .edge_read(wb_edge_read),
       .pass_read(wb_pass_read),
       .v2c_rptr(v2c_rptr),
       .rec_rptr(rec_rptr),
       .edge_table(edge_table),
+      .last_table(last_table),
+      .unsat_table(unsat_table),
       .v2c_data(v2c_read_data),
       .record_data(record_read),
       .lane_mask(lane_mask),

@@ -1,4 +1,4 @@
-// Assertions for ly_ldpc_cnu: v2c saturation and queue space
+// Assertions for ly_ldpc_cnu: v2c saturation
 module ly_ldpc_cnu_chk
   import ly_pkg::*;
   import ly_ldpc_pkg::*;
@@ -8,9 +8,7 @@ module ly_ldpc_cnu_chk
     input logic t4_valid,
     input logic [LANES-1:0][APP_W-1:0] rotated,
     input logic [LANES-1:0][APP_W-1:0] v2c,
-    input logic [LANES-1:0] lane_mask,
-    input logic record_push,
-    input logic pass_queue_ready
+    input logic [LANES-1:0] lane_mask
 );
 
   logic wrapped;
@@ -24,8 +22,6 @@ module ly_ldpc_cnu_chk
 
   v2c_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) t4_valid |-> !wrapped);
-  pass_queue_has_room :
-  assert property (@(posedge clk) disable iff (!rst_n) record_push |-> pass_queue_ready);
 
 endmodule
 
@@ -35,7 +31,5 @@ bind ly_ldpc_cnu ly_ldpc_cnu_chk u_ly_ldpc_cnu_chk (
     .t4_valid(t4_valid),
     .rotated(rotated),
     .v2c(v2c),
-    .lane_mask(lane_mask[t4_tag.ctx]),
-    .record_push(record_push),
-    .pass_queue_ready(pass_queue_ready)
+    .lane_mask(lane_mask[t4_tag.ctx])
 );

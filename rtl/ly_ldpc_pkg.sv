@@ -36,7 +36,6 @@ package ly_ldpc_pkg;
     logic [ROW_W-1:0] layer;
     logic [FOLD_W-1:0] pass;
     logic [EDGE_W-1:0] pos;
-    logic [EDGE_W-1:0] degree;
     logic edge_first;
     logic edge_last;
     logic pass_first;
@@ -66,11 +65,5 @@ package ly_ldpc_pkg;
     logic layer_first;
     logic layer_last;
   } wb_edge_t;
-
-  // Pass waiting for its write-back
-  typedef struct packed {
-    logic [CTX_W-1:0]  ctx;
-    logic [EDGE_W-1:0] degree;
-  } wb_pass_t;
 
 endpackage

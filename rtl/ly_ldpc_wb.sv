@@ -1,23 +1,21 @@
 // Write-back of finished passes in issue order, one circulant per cycle. The new
 // check message is added to the buffered v2c word, the result is rotated back into
 // column order and written, and the layer's last write reports whether any hard
-// decision changed.
+// decision changed and whether every row of the layer was satisfied when read.
 module ly_ldpc_wb
   import ly_pkg::*;
   import ly_ldpc_pkg::*;
 (
     input logic clk,
     input logic rst_n,
-    input logic pass_valid,
-    // verilator lint_off UNUSEDSIGNAL
-    input wb_pass_t pass_head,
-    // verilator lint_on UNUSEDSIGNAL
-    output logic pass_pop,
+    input logic record_push,
     output logic edge_read,
     output logic pass_read,
     output logic [V2C_PTR_W-1:0] v2c_rptr,
     output logic [PASS_PTR_W-1:0] rec_rptr,
     input wb_edge_t edge_table[V2C_DEPTH],
+    input logic [V2C_DEPTH-1:0] last_table,
+    input logic [PASS_DEPTH-1:0] unsat_table,
     input logic [LANES-1:0][APP_W:0] v2c_data,
     input wb_rec_t [LANES-1:0] record_data,
     input logic [LANES-1:0] lane_mask[CONTEXTS],
@@ -32,56 +30,43 @@ module ly_ldpc_wb
 
   typedef logic signed [APP_W-1:0] app_t;
 
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic [APP_ADDR_W-1:0] addr;
+    logic layer_first;
+    logic layer_last;
+    logic unsat;
+  } write_tag_t;
+
   function automatic app_t saturate(input logic signed [APP_W+1:0] value);
     if (value > (APP_W + 2)'(APP_MAX)) return app_t'(APP_MAX);
     if (value < -(APP_W + 2)'(APP_MAX)) return app_t'(-APP_MAX);
     return app_t'(value);
   endfunction
 
-  // Edge sequencer
-  logic busy;
-  logic [EDGE_W-1:0] left;
-  logic last_edge;
+  // Edge sequencer: a pass is read once its record is stored, and ends at the
+  // slot marked as its last edge
+  logic [PASS_PTR_W:0] records;
 
-  always_comb begin
-    pass_pop  = 1'b0;
-    edge_read = 1'b0;
-    last_edge = 1'b0;
-    if (busy) begin
-      edge_read = 1'b1;
-      last_edge = left == EDGE_W'(1);
-    end else if (pass_valid) begin
-      pass_pop  = 1'b1;
-      edge_read = 1'b1;
-      last_edge = pass_head.degree == EDGE_W'(1);
-    end
-  end
-
-  assign pass_read = edge_read && last_edge;
+  assign edge_read = records != '0;
+  assign pass_read = edge_read && last_table[v2c_rptr];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      busy <= 1'b0;
-      left <= '0;
+      records  <= '0;
       v2c_rptr <= '0;
       rec_rptr <= '0;
     end else begin
-      if (edge_read) begin
-        v2c_rptr <= v2c_rptr + 1'b1;
-        if (last_edge) begin
-          busy <= 1'b0;
-          rec_rptr <= rec_rptr + 1'b1;
-        end else begin
-          busy <= 1'b1;
-          left <= (busy ? left : pass_head.degree) - 1'b1;
-        end
-      end
+      records <= records + (PASS_PTR_W + 1)'(record_push) - (PASS_PTR_W + 1)'(pass_read);
+      if (edge_read) v2c_rptr <= v2c_rptr + 1'b1;
+      if (pass_read) rec_rptr <= rec_rptr + 1'b1;
     end
   end
 
-  // Stage WB1: RAM data arrives
+  // Stage W1: RAM data arrives, new APP values and changed decisions
   logic w1_valid;
   wb_edge_t w1_edge;
+  logic w1_unsat;
 
   always_ff @(posedge clk) begin
     if (!rst_n) w1_valid <= 1'b0;
@@ -89,10 +74,12 @@ module ly_ldpc_wb
   end
 
   always_ff @(posedge clk) begin
-    if (edge_read) w1_edge <= edge_table[v2c_rptr];
+    if (edge_read) begin
+      w1_edge  <= edge_table[v2c_rptr];
+      w1_unsat <= unsat_table[rec_rptr];
+    end
   end
 
-  // New APP values and changed decisions
   logic [LANES-1:0][APP_W-1:0] updated;
   logic [LANES-1:0] flipped;
 
@@ -111,80 +98,70 @@ module ly_ldpc_wb
     end
   end
 
-  // Stage WB2 onwards: rotate back, carry the tag along the shifter
+  // Rotation back into column order, started in the same stage as the add.
+  // The last shifter stage drives the APP write directly.
+  logic [LANES-1:0][APP_W-1:0] restored;
+
+  ly_shifter #(
+      .WIDTH(APP_W),
+      .OUTPUT_REG(1'b0)
+  ) u_restore (
+      .clk(clk),
+      .in_data(updated),
+      .lane_mask(lane_mask[w1_edge.ctx]),
+      .down(w1_edge.down),
+      .up(w1_edge.up),
+      .out_data(restored)
+  );
+
+  // Stages W2 and W3: carry the tag and flags along the shifter
   logic w2_valid;
   logic w3_valid;
-  logic w4_valid;
-  logic w5_valid;
-  wb_edge_t w2_edge;
-  wb_edge_t w3_edge;
-  wb_edge_t w4_edge;
-  // verilator lint_off UNUSEDSIGNAL
-  wb_edge_t w5_edge;
-  // verilator lint_on UNUSEDSIGNAL
-  logic [LANES-1:0][APP_W-1:0] w2_word;
+  write_tag_t w2_tag;
+  write_tag_t w3_tag;
   logic [LANES-1:0] w2_flipped;
   logic w3_changed;
-  logic w4_changed;
-  logic w5_changed;
   logic layer_changed;
+  logic layer_unsat;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       w2_valid <= 1'b0;
       w3_valid <= 1'b0;
-      w4_valid <= 1'b0;
-      w5_valid <= 1'b0;
     end else begin
       w2_valid <= w1_valid;
       w3_valid <= w2_valid;
-      w4_valid <= w3_valid;
-      w5_valid <= w4_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    w2_edge <= w1_edge;
-    w2_word <= updated;
+    w2_tag <= '{ctx: w1_edge.ctx, addr: w1_edge.addr, layer_first: w1_edge.layer_first, layer_last: w1_edge.layer_last, unsat: w1_unsat};
     w2_flipped <= flipped;
-    w3_edge <= w2_edge;
+    w3_tag <= w2_tag;
     w3_changed <= |w2_flipped;
-    w4_edge <= w3_edge;
-    w4_changed <= w3_changed;
-    w5_edge <= w4_edge;
-    w5_changed <= w4_changed;
   end
 
-  logic [LANES-1:0][APP_W-1:0] restored;
-
-  ly_shifter #(
-      .WIDTH(APP_W)
-  ) u_restore (
-      .clk(clk),
-      .in_data(w2_word),
-      .lane_mask(lane_mask[w2_edge.ctx]),
-      .down(w2_edge.down),
-      .up(w2_edge.up),
-      .out_data(restored)
-  );
-
-  // Stage WB5: APP write and the layer's changed flag
-  assign bank.app_wr_en = w5_valid;
-  assign bank.app_wr_ctx = w5_edge.ctx;
-  assign bank.app_wr_addr = w5_edge.addr;
+  // Stage W3: APP write and the layer's flags
+  assign bank.app_wr_en = w3_valid;
+  assign bank.app_wr_ctx = w3_tag.ctx;
+  assign bank.app_wr_addr = w3_tag.addr;
   assign bank.app_wr_data = restored;
-  assign write = w5_valid;
-  assign write_ctx = w5_edge.ctx;
-  assign write_addr = w5_edge.addr;
+  assign write = w3_valid;
+  assign write_ctx = w3_tag.ctx;
+  assign write_addr = w3_tag.addr;
 
   always_ff @(posedge clk) begin
-    if (w5_valid) layer_changed <= w5_edge.layer_first ? w5_changed : (layer_changed | w5_changed);
+    if (w3_valid) begin
+      layer_changed <= w3_tag.layer_first ? w3_changed : (layer_changed | w3_changed);
+      layer_unsat   <= w3_tag.layer_first ? w3_tag.unsat : (layer_unsat | w3_tag.unsat);
+    end
   end
 
-  assign layer_done = w5_valid && w5_edge.layer_last;
-  assign layer_ctx = w5_edge.ctx;
+  assign layer_done = w3_valid && w3_tag.layer_last;
+  assign layer_ctx = w3_tag.ctx;
   assign synd.layer_valid = layer_done;
-  assign synd.layer_ctx = w5_edge.ctx;
-  assign synd.layer_changed = w5_edge.layer_first ? w5_changed : (layer_changed | w5_changed);
+  assign synd.layer_ctx = w3_tag.ctx;
+  assign synd.layer_changed = w3_tag.layer_first ? w3_changed : (layer_changed | w3_changed);
+  assign synd.layer_satisfied = !(w3_tag.layer_first ? w3_tag.unsat : (layer_unsat | w3_tag.unsat));
 
 endmodule

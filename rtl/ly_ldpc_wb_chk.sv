@@ -1,4 +1,4 @@
-// Assertions for ly_ldpc_wb: the saturating add never wraps
+// Assertions for ly_ldpc_wb: the saturating add never wraps, and stored records stay in bounds
 module ly_ldpc_wb_chk
   import ly_pkg::*;
   import ly_ldpc_pkg::*;
@@ -11,7 +11,9 @@ module ly_ldpc_wb_chk
     // verilator lint_on UNUSEDSIGNAL
     input logic [LANES-1:0][APP_W:0] v2c_data,
     input wb_rec_t [LANES-1:0] record_data,
-    input logic [LANES-1:0][APP_W-1:0] updated
+    input logic [LANES-1:0][APP_W-1:0] updated,
+    input logic [PASS_PTR_W:0] records,
+    input logic record_push
 );
 
   logic wrapped;
@@ -31,6 +33,10 @@ module ly_ldpc_wb_chk
     end
   end
 
+  records_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) records <= (PASS_PTR_W + 1)'(PASS_DEPTH));
+  no_record_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n) records == (PASS_PTR_W + 1)'(PASS_DEPTH) |-> !record_push);
   app_update_saturates :
   assert property (@(posedge clk) disable iff (!rst_n) w1_valid |-> !wrapped);
 
@@ -43,5 +49,7 @@ bind ly_ldpc_wb ly_ldpc_wb_chk u_ly_ldpc_wb_chk (
     .w1_edge(w1_edge),
     .v2c_data(v2c_data),
     .record_data(record_data),
-    .updated(updated)
+    .updated(updated),
+    .records(records),
+    .record_push(record_push)
 );

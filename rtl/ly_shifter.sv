@@ -1,11 +1,13 @@
-// Cyclic lane rotation for any size from 2 to LANES, three register stages.
+// Cyclic lane rotation for any size from 2 to LANES, three levels a stage.
 // Lane i of the output takes input lane (i + shift) mod size. We build it from
 // two plain barrel shifts, one down by shift and one up by size - shift, that
-// never overlap once the lanes at and above size are masked, and OR them.
+// never overlap once the lanes at and above size are masked, and OR them. The
+// output is registered, or left as the third stage's logic when OUTPUT_REG is 0.
 module ly_shifter
   import ly_pkg::*;
 #(
-    parameter int unsigned WIDTH = APP_W
+    parameter int unsigned WIDTH = APP_W,
+    parameter bit OUTPUT_REG = 1'b1
 ) (
     input logic clk,
     input logic [LANES-1:0][WIDTH-1:0] in_data,
@@ -101,8 +103,12 @@ module ly_shifter
     end
   end
 
-  always_ff @(posedge clk) begin
-    out_data <= masked(high_down | high_up, stage2_mask);
+  if (OUTPUT_REG) begin : g_output_reg
+    always_ff @(posedge clk) begin
+      out_data <= masked(high_down | high_up, stage2_mask);
+    end
+  end else begin : g_output_comb
+    assign out_data = masked(high_down | high_up, stage2_mask);
   end
 
 endmodule

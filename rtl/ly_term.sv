@@ -1,7 +1,7 @@
 // Terminator: counts the unsatisfied rows of every layer pass as read, keeps each
 // context's early-termination run, and decides early termination when a run of
 // satisfied layers with unchanged decisions covers the graph. Finished contexts
-// queue for the unloader, which streams the hard decisions and the block's status.
+// wait for the unloader, which streams the hard decisions and the block's status.
 module ly_term
   import ly_pkg::*;
   import ly_ldpc_pkg::*;
@@ -36,15 +36,9 @@ module ly_term
     logic [SYND_W-1:0] weight;
   } end_entry_t;
 
-  typedef struct packed {
-    logic [CTX_W-1:0] ctx;
-    logic satisfied;
-  } layer_entry_t;
-
-  // Stage T1: any unsatisfied row, and group counts
+  // Stage T1: group counts
   logic p1_valid;
   pass_info_t p1_info;
-  logic p1_any;
   logic [GROUPS-1:0][GROUP_W-1:0] p1_groups;
 
   always_ff @(posedge clk) begin
@@ -61,7 +55,6 @@ module ly_term
         iter_first: synd.pass_iter_first,
         iter_last: synd.pass_iter_last
     };
-    p1_any <= |synd.pass_unsat;
     for (int g = 0; g < GROUPS; g++) begin
       logic [GROUP_W-1:0] count;
       count = '0;
@@ -73,7 +66,6 @@ module ly_term
   // Stage T2: pass weight
   logic p2_valid;
   pass_info_t p2_info;
-  logic p2_any;
   logic [SYND_W-1:0] p2_weight;
 
   always_ff @(posedge clk) begin
@@ -85,61 +77,30 @@ module ly_term
     logic [SYND_W-1:0] sum;
     sum = '0;
     for (int g = 0; g < GROUPS; g++) sum += SYND_W'(p1_groups[g]);
-    p2_info <= p1_info;
-    p2_any <= p1_any;
+    p2_info   <= p1_info;
     p2_weight <= sum;
   end
 
   // Stage T3: layer and iteration sums
-  logic layer_satisfied;
   logic [SYND_W-1:0] layer_weight;
   logic [SYND_W-1:0] current_sum[CONTEXTS];
   logic [SYND_W-1:0] last_sum[CONTEXTS];
   logic last_valid[CONTEXTS];
   logic [SYND_W-1:0] readonly_sum[CONTEXTS];
-  logic layer_push;
-  logic layer_push_ready;
-  logic layer_head_valid;
-  layer_entry_t layer_head;
-  logic layer_satisfied_now;
-  // Queue levels are only watched by the checkers
-  // verilator lint_off UNUSEDSIGNAL
-  logic [$clog2(PASS_DEPTH+1)-1:0] layer_level;
-  // verilator lint_on UNUSEDSIGNAL
   logic [SYND_W-1:0] layer_weight_now;
 
-  assign layer_satisfied_now = (p2_info.first || layer_satisfied) && !p2_any;
   assign layer_weight_now = (p2_info.first ? '0 : layer_weight) + p2_weight;
-  assign layer_push = p2_valid && p2_info.last && !p2_info.readonly;
 
   always_ff @(posedge clk) begin
-    if (p2_valid) begin
-      layer_satisfied <= layer_satisfied_now;
-      layer_weight <= layer_weight_now;
-    end
+    if (p2_valid) layer_weight <= layer_weight_now;
   end
 
-  ly_fifo #(
-      .WIDTH($bits(layer_entry_t)),
-      .DEPTH(PASS_DEPTH)
-  ) u_layers (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(layer_push),
-      .in_ready(layer_push_ready),
-      .in_data({p2_info.ctx, layer_satisfied_now}),
-      .out_valid(layer_head_valid),
-      .out_ready(synd.layer_valid),
-      .out_data(layer_head),
-      .level(layer_level)
-  );
-
-  // Early-termination runs
+  // Early-termination runs, from the engine's read-time and write-back flags
   logic [ROW_W-1:0] run[CONTEXTS];
   logic good;
   logic [ROW_W-1:0] run_next;
 
-  assign good = layer_head.satisfied && !synd.layer_changed;
+  assign good = synd.layer_satisfied && !synd.layer_changed;
   assign run_next = good ? run[synd.layer_ctx] + 1'b1 : '0;
 
   // End of decoding, delayed until the last pass's weight is in the sums
@@ -150,7 +111,6 @@ module ly_term
   logic end_now;
   logic [CTX_W-1:0] end_ctx;
   end_entry_t end_entry;
-  logic end_push_ready;
 
   assign end_now = end_valid_delay[END_DELAY-1];
   assign end_ctx = end_ctx_delay[END_DELAY-1];
@@ -231,29 +191,45 @@ module ly_term
     for (int c = 0; c < CONTEXTS; c++) synd.run[c] = run[c];
   end
 
-  // Unloader queue
+  // Finished contexts wait here for the unloader, taken round-robin. Each
+  // context ends at most once before its release, so one entry each is enough.
+  logic [CONTEXTS-1:0] end_waiting;
+  end_entry_t end_slot[CONTEXTS];
   logic end_head_valid;
   end_entry_t end_head;
   logic end_pop;
-  // Queue levels are only watched by the checkers
-  // verilator lint_off UNUSEDSIGNAL
-  logic [$clog2(CONTEXTS+1)-1:0] end_level;
-  // verilator lint_on UNUSEDSIGNAL
+  logic [CTX_W-1:0] end_last;
 
-  ly_fifo #(
-      .WIDTH($bits(end_entry_t)),
-      .DEPTH(CONTEXTS)
-  ) u_ends (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(end_now),
-      .in_ready(end_push_ready),
-      .in_data(end_entry),
-      .out_valid(end_head_valid),
-      .out_ready(end_pop),
-      .out_data(end_head),
-      .level(end_level)
-  );
+  always_comb begin
+    end_head_valid = 1'b0;
+    end_head = end_slot[0];
+    for (int step = 1; step <= CONTEXTS; step++) begin
+      logic [CTX_W-1:0] candidate;
+      // CONTEXTS is a power of two, so the sum wraps by itself
+      candidate = end_last + CTX_W'(step);
+      if (!end_head_valid && end_waiting[candidate]) begin
+        end_head_valid = 1'b1;
+        end_head = end_slot[candidate];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      end_waiting <= '0;
+      end_last <= '0;
+    end else begin
+      if (end_now) end_waiting[end_ctx] <= 1'b1;
+      if (end_pop) begin
+        end_waiting[end_head.ctx] <= 1'b0;
+        end_last <= end_head.ctx;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (end_now) end_slot[end_ctx] <= end_entry;
+  end
 
   ly_term_unload u_unload (
       .clk(clk),

@@ -48,31 +48,31 @@ module ly_term_unload
     logic last;
   } hd_beat_t;
 
-  function automatic logic [23:0] crc24_whole(input logic [23:0] state, input logic [23:0] poly, input logic [BEAT_W-1:0] data);
+  function automatic logic [23:0] crc24_whole(input logic [23:0] start, input logic [23:0] poly, input logic [BEAT_W-1:0] data);
     logic [23:0] value;
-    value = state;
+    value = start;
     for (int i = BEAT_W - 1; i >= 0; i--) value = {value[22:0], 1'b0} ^ ((value[23] ^ data[i]) ? poly : '0);
     return value;
   endfunction
 
   // All but the last 24 bits, which hold the code block's own CRC24B
-  function automatic logic [23:0] crc24_head(input logic [23:0] state, input logic [23:0] poly, input logic [BEAT_W-1:0] data);
+  function automatic logic [23:0] crc24_head(input logic [23:0] start, input logic [23:0] poly, input logic [BEAT_W-1:0] data);
     logic [23:0] value;
-    value = state;
+    value = start;
     for (int i = BEAT_W - 1; i >= 24; i--) value = {value[22:0], 1'b0} ^ ((value[23] ^ data[i]) ? poly : '0);
     return value;
   endfunction
 
-  function automatic logic [15:0] crc16_whole(input logic [15:0] state, input logic [BEAT_W-1:0] data);
+  function automatic logic [15:0] crc16_whole(input logic [15:0] start, input logic [BEAT_W-1:0] data);
     logic [15:0] value;
-    value = state;
+    value = start;
     for (int i = BEAT_W - 1; i >= 0; i--) value = {value[14:0], 1'b0} ^ ((value[15] ^ data[i]) ? POLY_16 : '0);
     return value;
   endfunction
 
-  function automatic logic [15:0] crc16_head(input logic [15:0] state, input logic [BEAT_W-1:0] data);
+  function automatic logic [15:0] crc16_head(input logic [15:0] start, input logic [BEAT_W-1:0] data);
     logic [15:0] value;
-    value = state;
+    value = start;
     for (int i = BEAT_W - 1; i >= 24; i--) value = {value[14:0], 1'b0} ^ ((value[15] ^ data[i]) ? POLY_16 : '0);
     return value;
   endfunction
@@ -119,7 +119,6 @@ module ly_term_unload
   hd_beat_t hd_out;
   logic hd_in_ready;
   logic [$clog2(HD_FIFO_DEPTH+1)-1:0] hd_level;
-  logic hd_room;
 
   logic result_done;
   logic pcrc_done;
@@ -153,8 +152,7 @@ module ly_term_unload
   logic last_beat;
 
   assign beat = packed_bits[PACK_W-1-:BEAT_W];
-  assign hd_room = hd_level < ($clog2(HD_FIFO_DEPTH + 1))'(HD_FIFO_DEPTH - 1);
-  assign emit = (state == APPEND || state == READ || state == CAPTURE || state == DRAIN) && fill >= FILL_W'(BEAT_W) && hd_room;
+  assign emit = (state == APPEND || state == READ || state == CAPTURE || state == DRAIN) && fill >= FILL_W'(BEAT_W) && hd_in_ready;
   assign fill_after_emit = emit ? fill - FILL_W'(BEAT_W) : fill;
   assign append = state == APPEND && fill_after_emit <= FILL_W'(BEAT_W);
   assign last_beat = beats_sent + 1'b1 == beats_total;
@@ -180,7 +178,7 @@ module ly_term_unload
     hd_in   = payload_beat(aligned, bytes_sent, payload_bytes);
     if (emit && beats_sent != '0 && bytes_sent < payload_bytes) begin
       hd_push = 1'b1;
-    end else if (state == FLUSH && bytes_sent < payload_bytes && hd_room) begin
+    end else if (state == FLUSH && bytes_sent < payload_bytes && hd_in_ready) begin
       hd_push = 1'b1;
       hd_in   = payload_beat(aligned_tail, bytes_sent, payload_bytes);
     end
@@ -242,7 +240,7 @@ module ly_term_unload
           if (fill_after_emit == '0) state <= FLUSH;
         end
         FLUSH: begin
-          if (!(bytes_sent < payload_bytes) || hd_room) begin
+          if (!(bytes_sent < payload_bytes) || hd_in_ready) begin
             state <= REPORT;
             result.valid <= 1'b1;
             pcrc.valid <= 1'b1;
@@ -351,7 +349,8 @@ module ly_term_unload
   assign result.loaded = 1'b1;
   assign result.result.pass = syndrome_ok && (!cb.crc24b || crc24b_ok);
   assign result.result.crc24b_ok = crc24b_ok;
-  assign result.result.combined = 1'b0;
+  assign result.result.combined = cb.combined;
+  assign result.result.flush_warn = cb.flush_warn;
   assign result.result.iterations = iterations;
   assign result.result.syndrome = weight;
   assign result.result.error = (reason == END_ABORT) ? ERR_DEADLINE : ERR_NONE;

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Code blocks, initial APP words and expected results for the decoding-core testbench."""
 
+import json
 import pathlib
 import sys
 
@@ -16,7 +17,10 @@ BUILDS = {"large": {"lanes": 384, "contexts": 4, "fold_max": 1}, "small": {"lane
 KIND_NORMAL = 0
 KIND_ABORT = 1
 KIND_EVICT = 2
+KIND_FIRST = 3
+KIND_CAP_FLIP = 4
 LLR_STEP = 4.0
+SHORT_SNR_DB = 2.5
 
 
 def fold_of(zc, lanes):
@@ -57,7 +61,7 @@ def crc_bits(bits, name):
 class Block:
     """One code block: its load image and the model's decode of it."""
 
-    def __init__(self, rng, graph, zc, code_blocks, e, snr_db, iter_cap, llr_mode="awgn", tbcrc24=True, filler=None):
+    def __init__(self, rng, graph, zc, code_blocks, e, snr_db, iter_cap, llr_mode="awgn", tbcrc24=True, filler=None, punctured_zero=False):
         info_cols = basegraph.SHAPE[graph]["info"]
         k = info_cols * zc
         if k < 40:
@@ -70,6 +74,9 @@ class Block:
         kp -= kp % 8
         filler = k - kp
         payload = rng.integers(0, 2, kp - 24 * crc24b).astype(np.uint8)
+        if punctured_zero:
+            # Punctured columns then keep their hard decisions when first written
+            payload[: 2 * zc] = 0
         bits = np.concatenate([payload, crc_bits(payload, "24B")]) if crc24b else payload
         info = np.concatenate([bits, np.zeros(filler, dtype=np.uint8)])
         codeword = encode(graph, zc, info)
@@ -98,6 +105,20 @@ class Block:
         self.graph, self.zc, self.kp, self.filler = graph, zc, kp, filler
         self.code_blocks, self.crc24b, self.tbcrc24, self.iter_cap = code_blocks, crc24b, tbcrc24, iter_cap
         self.columns = info_cols + self.layers
+
+    @classmethod
+    def from_file(cls, path):
+        """A block given by its initial APP values, as stored with a model-found case."""
+        case = json.loads(path.read_text())
+        block = cls.__new__(cls)
+        block.graph, block.zc, block.kp, block.filler = case["graph"], case["zc"], case["kp"], case["filler"]
+        block.layers, block.iter_cap, block.tbcrc24 = case["layers"], case["iter_cap"], bool(case["tbcrc24"])
+        block.code_blocks, block.crc24b = 1, False
+        block.l_new = case["l_new"]
+        block.app = np.array([int(value) for value in case["app"].split()], dtype=np.int16)
+        block.columns = basegraph.SHAPE[block.graph]["info"] + block.layers
+        block.expected = case["expected"]
+        return block
 
     def decode(self, abort_after=None):
         result = decoder.decode(self.app, self.graph, self.zc, self.layers, self.iter_cap, abort_after)
@@ -215,6 +236,31 @@ def main():
     print("late flip block: " + ("every layer of the last iteration satisfied" if whole else "a satisfied layer of the last iteration flips"))
     add(flip)
 
+    # The stored cap case: every layer of the last iteration is satisfied when
+    # read and the last write-back flips a decision, so the block must fail
+    capped = Block.from_file(ROOT / "dv" / "tests" / "cases" / "ldpc_cap_flip.json")
+    result, _ = capped.decode()
+    last = [t for t in result.trace if t.iteration == capped.iter_cap]
+    if result.terminated or not all(t.weight == 0 for t in last) or not last[-1].decisions_changed:
+        print("FAIL the stored cap case no longer flips a decision in its last write-back")
+        return 1
+    if (result.iterations, result.weight) != (capped.expected["iterations"], capped.expected["weight"]):
+        print("FAIL the stored cap case disagrees with its recorded outcome")
+        return 1
+    add(capped, KIND_CAP_FLIP)
+
+    # Early termination at the first layer the rule allows. Layers 0 to 2 of the
+    # first iteration always read a zero punctured value, so the earliest run
+    # starts at layer 3 and ends at layer 2 of the second iteration. E fills
+    # whole columns, so no row reads a zero beyond the fill length.
+    for graph, zc, e in ((2, 16, 16 * 14), (1, 384, 384 * 25), (2, 104, 104 * 20), (1, 36, 36 * 40)):
+        block = Block(rng, graph, zc, 2, e, 0.0, 8, llr_mode="clean", filler=0, punctured_zero=True)
+        result, _ = block.decode()
+        if not result.terminated or result.iterations != 2 or len(result.trace) != block.layers + 3:
+            print(f"FAIL BG{graph} Zc {zc} does not terminate at the first possible layer in the model")
+            return 1
+        add(block, KIND_FIRST)
+
     # Deadline aborts and evictions at several points of a layer
     for zc, graph, trigger in ((48, 1, 3), (120, 2, 6), (384, 1, 9), (20, 2, 1), (96, 1, 14)):
         add(Block(rng, graph, zc, 2, zc * (30 if graph == 1 else 16), 1.0, 6), KIND_ABORT, trigger)
@@ -223,15 +269,28 @@ def main():
 
     (out / "cases.txt").write_text(f"{len(manifest)}\n" + "\n".join(manifest) + "\n")
 
-    # Utilization: BG1, Zc 384, E about 9,400
+    # Utilization: BG1, Zc 384, E about 9,400, from a generator of its own so that
+    # other cases don't change the blocks measured
+    util_rng = np.random.default_rng(20261221)
     util = []
     iterations = []
-    for _ in range(3 * contexts + 2):
-        block = Block(rng, 1, 384, 2, 9400, 8.0, 8, filler=0)
+    for _ in range(12 * contexts // 2):
+        block = Block(util_rng, 1, 384, 2, 9400, 8.0, 8, filler=0)
         iterations.append(block.decode()[0].iterations)
         add(block, target=util)
     (out / "util.txt").write_text(f"{len(util)}\n" + "\n".join(util) + "\n")
     print(f"cases {len(manifest)}, utilization blocks {len(util)} with {np.mean(iterations):.2f} iterations on average")
+
+    # Utilization of short BG2 layers: Zc 96 at rate 1/3, measured in the small build
+    short = []
+    if lanes == 96:
+        short_iterations = []
+        for _ in range(4):
+            block = Block(util_rng, 2, 96, 2, 3 * 960, SHORT_SNR_DB, 8, filler=0)
+            short_iterations.append(block.decode()[0].iterations)
+            add(block, target=short)
+        print(f"BG2 Zc 96 rate 1/3 blocks {len(short)} with {np.mean(short_iterations):.2f} iterations on average")
+    (out / "util_short.txt").write_text(f"{len(short)}\n" + "\n".join(short) + ("\n" if short else ""))
     return 0
 
 

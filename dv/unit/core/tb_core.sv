@@ -6,6 +6,8 @@ module tb_core;
   longint watchdog_cycles = 3_000_000;
   localparam int unsigned KIND_ABORT = 1;
   localparam int unsigned KIND_EVICT = 2;
+  localparam int unsigned KIND_FIRST = 3;
+  localparam int unsigned KIND_CAP_FLIP = 4;
 
   typedef struct {
     int id;
@@ -38,6 +40,11 @@ module tb_core;
     int payload_bits;
     bit hd_done;
     byte unsigned data[$];
+    bit combined;
+    bit flush_warn;
+    bit zero_switch;
+    bit ended_early;
+    int last_layer;
   } slot_t;
 
   logic clk = 1'b0;
@@ -95,6 +102,10 @@ module tb_core;
   longint multi_cycles = 0;
   longint multi_issue_cycles = 0;
   int early_switches = 0;
+  int zero_switches = 0;
+  int zero_switch_blocks = 0;
+  int first_blocks = 0;
+  int cap_flip_blocks = 0;
   bit trace_on = $test$plusargs("trace");
 
   task automatic fail(input string message);
@@ -175,6 +186,11 @@ module tb_core;
     slots[ctx].pcrc_seen = 1'b0;
     slots[ctx].hd_done = 1'b0;
     slots[ctx].data.delete();
+    slots[ctx].combined = 1'($urandom_range(1));
+    slots[ctx].flush_warn = 1'($urandom_range(1));
+    slots[ctx].zero_switch = 1'b0;
+    slots[ctx].ended_early = 1'b0;
+    slots[ctx].last_layer = -1;
     load.done = 1'b1;
     load.ctx = CTX_W'(ctx);
     load.cfg = '{bg2: item.bg2, zc: ZC_W'(item.zc), fold: FOLD_W'(item.fold), layers: ROW_W'(item.layers), iter_cap: ITER_W'(item.cap)};
@@ -191,6 +207,8 @@ module tb_core;
     load.cb.iter_cap = ITER_W'(item.cap);
     load.cb.crc24b = item.crc24b;
     load.cb.tbcrc24 = item.tbcrc24;
+    load.cb.combined = slots[ctx].combined;
+    load.cb.flush_warn = slots[ctx].flush_warn;
     decisions[ctx] = 0;
     tag_next = (tag_next + 1) % JOBS;
     @(negedge clk);
@@ -244,7 +262,17 @@ module tb_core;
   // Layer decisions per context, as the model counts layer boundaries
   always @(posedge clk) begin
     cycle++;
-    if (rst_n && u_ldpc.decide) decisions[int'(u_ldpc.pick)]++;
+    if (rst_n && u_ldpc.decide) begin
+      decisions[int'(u_ldpc.pick)]++;
+      slots[int'(u_ldpc.pick)].last_layer = int'(u_ldpc.layer[u_ldpc.pick]);
+    end
+    if (rst_n && synd.early) slots[int'(synd.early_ctx)].ended_early = 1'b1;
+    // The write-back that completes a run, so the syndrome is zero, while the engine switches to another context
+    if (rst_n && synd.layer_valid && u_term.good && u_term.run_next == unload.cfg[synd.layer_ctx].layers && u_ldpc.decide
+        && u_ldpc.pick != synd.layer_ctx) begin
+      zero_switches++;
+      slots[int'(synd.layer_ctx)].zero_switch = 1'b1;
+    end
     if (rst_n && stat.ev_engine_multi) multi_cycles++;
     if (rst_n && stat.ev_engine_multi_issue) multi_issue_cycles++;
     if (rst_n && synd.layer_valid && u_ldpc.decide && u_ldpc.pick != synd.layer_ctx) early_switches++;
@@ -332,6 +360,7 @@ module tb_core;
   end
 
   task automatic check_block(input int c);
+    int errors_before;
     string name;
     int handle;
     int pass_bit;
@@ -344,6 +373,7 @@ module tb_core;
     int value;
     case_t item;
     item = slots[c].cb;
+    errors_before = errors;
     if (slots[c].stop_sent && item.kind == KIND_ABORT) begin
       if (decisions[c] > slots[c].stop_at + 1)
         fail($sformatf("case %0d ran %0d layers after an abort at %0d", item.id, decisions[c], slots[c].stop_at));
@@ -361,7 +391,7 @@ module tb_core;
     if (!slots[c].result_seen || !slots[c].pcrc_seen || !slots[c].hd_done) fail($sformatf("case %0d released before all output", item.id));
     if (slots[c].result.pass != pass_bit[0] || slots[c].result.crc24b_ok != crc_ok[0]
         || int'(slots[c].result.iterations) != iterations || int'(slots[c].result.syndrome) != weight
-        || int'(slots[c].result.error) != error || slots[c].result.combined) begin
+        || int'(slots[c].result.error) != error) begin
       fail($sformatf(
            "case %0d result pass %0d crc %0d iter %0d weight %0d err %0h, model %0d %0d %0d %0d %0h",
            item.id,
@@ -377,6 +407,15 @@ module tb_core;
            error
            ));
     end
+    if (slots[c].result.combined != slots[c].combined || slots[c].result.flush_warn != slots[c].flush_warn)
+      fail($sformatf(
+           "case %0d combined %0d flush %0d, loaded with %0d %0d",
+           item.id,
+           slots[c].result.combined,
+           slots[c].result.flush_warn,
+           slots[c].combined,
+           slots[c].flush_warn
+           ));
     if (int'(slots[c].crc) != partial) fail($sformatf("case %0d partial CRC %06h, model %06h", item.id, slots[c].crc, partial));
     if (slots[c].payload_bits != item.kp - (item.crc24b ? 24 : 0)) fail($sformatf("case %0d payload bits %0d", item.id, slots[c].payload_bits));
     if (slots[c].data.size() != bytes) fail($sformatf("case %0d gave %0d payload bytes, model %0d", item.id, slots[c].data.size(), bytes));
@@ -390,11 +429,32 @@ module tb_core;
       if (wrong != 0) fail($sformatf("case %0d: %0d payload bytes differ", item.id, wrong));
     end
     $fclose(handle);
+
+    // Directed cases
+    if (item.kind == KIND_FIRST) begin
+      if (!slots[c].ended_early || slots[c].result.iterations != ITER_W'(2) || decisions[c] != item.layers + 3 || slots[c].last_layer != 2)
+        fail($sformatf(
+             "case %0d should end early at layer 2 of iteration 2: early %0d, iteration %0d, %0d layers, last layer %0d",
+             item.id,
+             slots[c].ended_early,
+             slots[c].result.iterations,
+             decisions[c],
+             slots[c].last_layer
+             ));
+      if (errors == errors_before) first_blocks++;
+    end
+    if (item.kind == KIND_CAP_FLIP) begin
+      if (slots[c].ended_early || slots[c].result.pass || slots[c].result.syndrome == '0 || int'(slots[c].result.iterations) != item.cap)
+        fail($sformatf("case %0d should fail at its cap with a non-zero syndrome", item.id));
+      if (errors == errors_before) cap_flip_blocks++;
+    end
+    if (slots[c].zero_switch && errors == errors_before) zero_switch_blocks++;
   endtask
 
   initial begin
     case_t functional[$];
     case_t utilization[$];
+    case_t short_layers[$];
     real ratio;
     int only;
     void'($value$plusargs("watchdog=%d", watchdog_cycles));
@@ -404,11 +464,13 @@ module tb_core;
     end
     read_cases("cases.txt", functional);
     read_cases("util.txt", utilization);
+    read_cases("util_short.txt", short_layers);
     if ($value$plusargs("only=%d", only)) begin
       case_t picked[$];
       foreach (functional[n]) if (functional[n].id == only) picked.push_back(functional[n]);
       functional = picked;
       utilization.delete();
+      short_layers.delete();
     end
     load.we   = 1'b0;
     load.done = 1'b0;
@@ -436,9 +498,30 @@ module tb_core;
       $display("utilization with %0d resident: %0.1f%% (%0d of %0d cycles with two or more resident), target 85%%", target, ratio,
                multi_issue_cycles, multi_cycles);
       if (multi_cycles == 0) fail("no cycles with two resident contexts");
+      else if (ratio < 85.0) fail($sformatf("utilization %0.1f%% with %0d resident is below the 85%% target", ratio, target));
+    end
+
+    // Short BG2 layers, measured only
+    if (short_layers.size() != 0) begin
+      residents_max = 2;
+      multi_cycles = 0;
+      multi_issue_cycles = 0;
+      run_phase(short_layers, 1'b0);
+      ratio = (multi_cycles == 0) ? 0.0 : 100.0 * real'(multi_issue_cycles) / real'(multi_cycles);
+      $display("utilization of BG2 Zc 96 at rate 1/3 with 2 resident: %0.1f%% (%0d of %0d cycles), no target", ratio, multi_issue_cycles,
+               multi_cycles);
+      if (multi_cycles == 0) fail("no cycles with two resident BG2 blocks");
     end
 
     $display("layer boundaries that switched context as a layer finished: %0d", early_switches);
+    $display("context switches in the cycle a syndrome reached zero: %0d, in %0d blocks that matched the model", zero_switches, zero_switch_blocks);
+    $display("blocks ending at the first possible layer: %0d, blocks failing at the cap after a late flip: %0d", first_blocks, cap_flip_blocks);
+    // Every directed case has run unless a single case was picked
+    if (!$test$plusargs("only=")) begin
+      if (zero_switch_blocks == 0) fail("no block saw a context switch in the cycle its syndrome reached zero");
+      if (first_blocks == 0) fail("no block ended at the first possible layer");
+      if (cap_flip_blocks == 0) fail("no block failed at the cap after a late flip");
+    end
     if (errors == 0) $display("PASS tb_core: %0d blocks, %0d cycles", finished, cycle);
     else begin
       $display("FAIL tb_core: %0d errors", errors);
