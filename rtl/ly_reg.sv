@@ -406,7 +406,7 @@ module ly_reg
   assign counter_event[CNT_CB_FAIL] = stat.ev_cb_fail;
   assign counter_event[CNT_DEADLINE_ABORTS] = stat.ev_deadline_abort;
   assign counter_event[CNT_EVICTIONS] = stat.ev_eviction;
-  assign counter_event[CNT_MEM_ERRORS] = stat.ev_mem_err;
+  assign counter_event[CNT_MEM_ERRORS] = stat.ev_mem_err || stat.ev_sb_write_err;
   assign counter_event[CNT_CPL_WRITE_ERRORS] = stat.ev_cpl_write_err;
   assign counter_event[CNT_ENGINE_BUSY] = stat.ev_engine_busy;
   assign counter_event[CNT_ENGINE_ISSUE] = stat.ev_engine_issue;
@@ -432,7 +432,7 @@ module ly_reg
     irq_set[IRQ_CPL_WRITE_ERR] = stat.ev_cpl_write_err;
     irq_set[IRQ_RESULT_WRITE_ERR] = stat.ev_result_write_err;
     irq_set[IRQ_REJECT] = stat.ev_job_rejected;
-    irq_set[IRQ_MEM_ERR] = stat.ev_mem_err;
+    irq_set[IRQ_MEM_ERR] = stat.ev_mem_err || stat.ev_sb_write_err;
   end
 
   always_ff @(posedge clk) begin

@@ -18,6 +18,7 @@ interface ly_stat_if;
   logic ev_cb_fail;
   logic ev_tb_pass;
   logic ev_tb_fail;
+  logic ev_sb_write_err;
 
   // Scheduler and load path
   logic ev_deadline_abort;
@@ -40,7 +41,8 @@ interface ly_stat_if;
       output ev_cb_pass,
       output ev_cb_fail,
       output ev_tb_pass,
-      output ev_tb_fail
+      output ev_tb_fail,
+      output ev_sb_write_err
   );
   modport sched(output ev_deadline_abort, output ev_eviction, output ev_mem_err);
   modport engine(output ev_engine_busy, output ev_engine_issue, output ev_engine_multi, output ev_engine_multi_issue);
@@ -58,6 +60,7 @@ interface ly_stat_if;
       input ev_cb_fail,
       input ev_tb_pass,
       input ev_tb_fail,
+      input ev_sb_write_err,
       input ev_deadline_abort,
       input ev_eviction,
       input ev_mem_err,

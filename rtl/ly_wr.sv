@@ -31,6 +31,12 @@ module ly_wr
   assign payload_bytes = payload_bits[K_W-1:3];
   assign unused_payload_bits = ^payload_bits[2:0];
 
+  // Soft-buffer write errors reach the registers through the writer
+  always_ff @(posedge clk) begin
+    if (!rst_n) stat.ev_sb_write_err <= 1'b0;
+    else stat.ev_sb_write_err <= sbdone.valid && sbdone.ready && (sbdone.err != ERR_NONE);
+  end
+
   // Sources of the results port
   logic burst_valid[SOURCES];
   logic burst_ready[SOURCES];

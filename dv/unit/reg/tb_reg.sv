@@ -368,6 +368,7 @@ module tb_reg;
   // Event lines, changed only on the falling edge so that every simulator sees one rising edge per pulse
   logic [COUNTERS-1:0] ev_drive;
   logic ev_result_write_err_drive;
+  logic ev_sb_write_err_drive;
   logic [UE_W-1:0] cpl_err_ue_drive;
   logic [15:0] cpl_err_slot_drive;
 
@@ -386,12 +387,14 @@ module tb_reg;
   assign stat_bus.ev_engine_multi = ev_drive[12];
   assign stat_bus.ev_engine_multi_issue = ev_drive[13];
   assign stat_bus.ev_result_write_err = ev_result_write_err_drive;
+  assign stat_bus.ev_sb_write_err = ev_sb_write_err_drive;
   assign stat_bus.cpl_err_ue = cpl_err_ue_drive;
   assign stat_bus.cpl_err_slot = cpl_err_slot_drive;
 
   task automatic stat_quiet();
     ev_drive = '0;
     ev_result_write_err_drive = 0;
+    ev_sb_write_err_drive = 0;
     cpl_err_ue_drive = 0;
     cpl_err_slot_drive = 0;
   endtask
@@ -668,6 +671,18 @@ module tb_reg;
     m_counter[8] += 1;
     m_irq_sticky[4] = 1;
     read_check(16'h0020, "MEM_ERR set in the cycle of its clear");
+    axi_write(16'h0020, 32'h10, 4'hF, 0);
+
+    // Soft-buffer write errors reported by the writer count as memory errors
+    @(negedge clk);
+    ev_sb_write_err_drive = 1;
+    @(negedge clk);
+    ev_sb_write_err_drive = 0;
+    m_counter[8] += 1;
+    m_irq_sticky[4] = 1;
+    repeat (2) @(posedge clk);
+    read_check(16'h0020, "MEM_ERR from a soft-buffer write error");
+    read_check(16'h0060, "memory error counter after a soft-buffer write error");
     axi_write(16'h0020, 32'h10, 4'hF, 0);
 
     // Completion cause follows enabled UEs with unread entries
