@@ -48,10 +48,17 @@ module ly_harq_rd
   // Next burst, up to 16 beats and never across a 512-byte boundary. Its
   // last beat is a boundary or the block's last beat, so no adder sits in
   // front of the window and overlap compares.
+  //
+  // We register the planned burst so that the window and overlap compares
+  // start from flops. The plan is stale for one cycle after start or issue.
+  // After an issue that cycle is free, since the burst's AR is still pending.
   logic [4:0] to_boundary;
   logic to_boundary_only;
+  logic [4:0] plan_beats;
+  logic [BEAT_ADDR_W:0] plan_last;
   logic [4:0] burst_beats;
   logic [BEAT_ADDR_W:0] burst_last;
+  logic burst_planned;
   logic room;
   logic in_window;
   logic want;
@@ -60,14 +67,24 @@ module ly_harq_rd
 
   assign to_boundary = 5'd16 - {1'b0, next_beat[3:0]};
   assign to_boundary_only = NCB_W'(to_boundary) < left;
-  assign burst_beats = to_boundary_only ? to_boundary : 5'(left);
-  assign burst_last = to_boundary_only ? {1'b0, next_beat[BEAT_ADDR_W-1:4], 4'hf} : last_beat;
+  assign plan_beats = to_boundary_only ? to_boundary : 5'(left);
+  assign plan_last = to_boundary_only ? {1'b0, next_beat[BEAT_ADDR_W-1:4], 4'hf} : last_beat;
   assign room = (9'(DEPTH) - held - reserved) >= 9'(burst_beats);
-  assign want = !ar_pending && !start && (left != '0) && !stop && !err_window && !err_read;
+  assign want = burst_planned && !ar_pending && !start && (left != '0) && !stop && !err_window && !err_read;
   assign issue = want && in_window && room && !overlap;
   assign check_lo = next_beat;
   assign check_hi = burst_last[BEAT_ADDR_W-1:0];
   assign in_window = (next_beat >= window_lo_beat) && (burst_last < {1'b0, window_hi_beat});
+
+  always_ff @(posedge clk) begin
+    burst_beats <= plan_beats;
+    burst_last  <= plan_last;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) burst_planned <= 1'b0;
+    else burst_planned <= !start && !issue;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -55,30 +55,68 @@ module ly_harq_wr
   } beat_t;
 
   // Data queue
-  logic queue_room_unused;
+  //
+  // The queue is split into two data halves and the strobes, moving together,
+  // so that no inferred store passes the 4,096-bit limit of the synthesis flow.
+  localparam int unsigned HALF_W = DATA_W / 2;
+
+  logic [2:0] queue_room_unused;
+  logic [1:0] queue_valid_unused;
   logic queue_valid;
   beat_t queue_head;
   logic queue_pop;
   logic [$clog2(QUEUE+1)-1:0] queue_level;
+  logic [$clog2(QUEUE+1)-1:0] queue_level_unused[2];
 
   ly_fifo #(
-      .WIDTH($bits(beat_t)),
+      .WIDTH(HALF_W),
       .DEPTH(QUEUE)
-  ) u_queue (
+  ) u_queue_low (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(push),
-      .in_ready(queue_room_unused),
-      .in_data({push_data, push_strb}),
+      .in_ready(queue_room_unused[0]),
+      .in_data(push_data[HALF_W-1:0]),
+      .out_valid(queue_valid_unused[0]),
+      .out_ready(queue_pop),
+      .out_data(queue_head.data[HALF_W-1:0]),
+      .level(queue_level_unused[0])
+  );
+
+  ly_fifo #(
+      .WIDTH(HALF_W),
+      .DEPTH(QUEUE)
+  ) u_queue_high (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(push),
+      .in_ready(queue_room_unused[1]),
+      .in_data(push_data[DATA_W-1:HALF_W]),
+      .out_valid(queue_valid_unused[1]),
+      .out_ready(queue_pop),
+      .out_data(queue_head.data[DATA_W-1:HALF_W]),
+      .level(queue_level_unused[1])
+  );
+
+  ly_fifo #(
+      .WIDTH(STRB_W),
+      .DEPTH(QUEUE)
+  ) u_queue_strobe (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(push),
+      .in_ready(queue_room_unused[2]),
+      .in_data(push_strb),
       .out_valid(queue_valid),
       .out_ready(queue_pop),
-      .out_data(queue_head),
+      .out_data(queue_head.strb),
       .level(queue_level)
   );
 
   assign free = 6'(QUEUE) - queue_level;
 
-  // Burst cutting
+  // Burst cutting. As on the read side, the burst is planned a cycle ahead
+  // and registered, and the plan is stale for one cycle after start or issue.
   logic [NCB_W-1:0] left;
   logic [6:0] unassigned;
   logic [BEAT_ADDR_W-1:0] next_beat;
@@ -87,8 +125,11 @@ module ly_harq_wr
   logic [BEAT_ADDR_W:0] last_beat;
   logic [4:0] to_boundary;
   logic to_boundary_only;
+  logic [4:0] plan_beats;
+  logic [BEAT_ADDR_W:0] plan_last;
   logic [4:0] burst_beats;
   logic [BEAT_ADDR_W:0] burst_last;
+  logic burst_planned;
   logic in_window;
   logic want;
   logic issue;
@@ -98,11 +139,21 @@ module ly_harq_wr
 
   assign to_boundary = 5'd16 - {1'b0, next_beat[3:0]};
   assign to_boundary_only = NCB_W'(to_boundary) < left;
-  assign burst_beats = to_boundary_only ? to_boundary : 5'(left);
-  assign burst_last = to_boundary_only ? {1'b0, next_beat[BEAT_ADDR_W-1:4], 4'hf} : last_beat;
+  assign plan_beats = to_boundary_only ? to_boundary : 5'(left);
+  assign plan_last = to_boundary_only ? {1'b0, next_beat[BEAT_ADDR_W-1:4], 4'hf} : last_beat;
   assign in_window = (next_beat >= window_lo_beat) && (burst_last < {1'b0, window_hi_beat});
-  assign want = !aw_pending && !start && (left != '0) && !stop && !err_window && (unassigned >= 7'(burst_beats)) && !list_full && !sends_full;
+  assign want = burst_planned && !aw_pending && !start && (left != '0) && !stop && !err_window && (unassigned >= 7'(burst_beats)) && !list_full && !sends_full;
   assign issue = want && in_window;
+
+  always_ff @(posedge clk) begin
+    burst_beats <= plan_beats;
+    burst_last  <= plan_last;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) burst_planned <= 1'b0;
+    else burst_planned <= !start && !issue;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -209,11 +209,16 @@ module ly_jobq
         if (tags_held[tag_free.ue] > HELD_W'(1)) shared_next = shared_next - 1'b1;
       end
 
-      // Allocation
+      // Allocation. The ring index and the round-robin pointer move a cycle
+      // after the pick, from its registered UE and slot, to keep them off the
+      // search. Neither is read before the next pick, which pick_q and the
+      // pending AR hold off for at least two cycles.
+      if (pick_q) begin
+        fetch_next[pick_ue_q] <= (pick_slot_q + 1'b1 == cfg.desc_size[pick_ue_q]) ? '0 : pick_slot_q + 1'b1;
+        rr_next <= pick_ue_q + 1'b1;
+      end
       if (pick) begin
         tag_busy[free_tag] <= 1'b1;
-        fetch_next[pick_ue] <= (fetch_next[pick_ue] + 1'b1 == cfg.desc_size[pick_ue]) ? '0 : fetch_next[pick_ue] + 1'b1;
-        rr_next <= pick_ue + 1'b1;
         if (tags_held[pick_ue] - ((tag_free.valid && tag_free.ue == pick_ue) ? HELD_W'(1) : HELD_W'(0)) != '0) shared_next = shared_next + 1'b1;
       end
       shared_used <= shared_next;

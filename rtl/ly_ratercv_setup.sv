@@ -36,6 +36,7 @@ module ly_ratercv_setup
   localparam int unsigned STEP_W = 3;
   localparam int unsigned QUOTIENT_W = 6;
   localparam int unsigned DIGIT_W = 3;
+  localparam int unsigned DIGITS = (1 << DIGIT_W) - 1;
   localparam int unsigned NUM_W = NCB_W + QUOTIENT_W;
   localparam int unsigned WIDE_W = E_W + NCB_W;
   localparam int unsigned SHIFT_W = $clog2(E_W + 1);
@@ -65,10 +66,10 @@ module ly_ratercv_setup
 
   // k0 division and reduction state
   logic [NUM_W-1:0] numerator;
-  logic [NCB_W-1:0] divisor;
+  logic [NUM_W-1:0] multiple[DIGITS];
   logic [QUOTIENT_W-1:0] quotient;
   logic [DIGIT_W-1:0] digit;
-  logic [NUM_W-1:0] digit_value;
+  logic [NUM_W-1:0] remainder;
   logic [NCB_W-1:0] k0;
   logic [NCB_W-1:0] k0_rank;
   logic [E_W-1:0] offset[STREAMS];
@@ -112,14 +113,18 @@ module ly_ratercv_setup
     endcase
   end
 
-  // One quotient digit of k0: the largest d with d * divisor <= the rest
+  // One quotient digit of k0: the largest d with d * divisor <= the rest.
+  // The multiples of the divisor are registered, already shifted for the
+  // digit at hand, so each trial is one subtraction whose borrow decides.
   always_comb begin
+    logic [NUM_W:0] trial;
     digit = '0;
-    digit_value = '0;
-    for (int d = 1; d < (1 << DIGIT_W); d++) begin
-      if (numerator >= ((NUM_W'(divisor) * NUM_W'(d)) << (step == STEP_W'(1) ? DIGIT_W : 0))) begin
+    remainder = numerator;
+    for (int d = 1; d <= DIGITS; d++) begin
+      trial = {1'b0, numerator} - {1'b0, multiple[d-1]};
+      if (!trial[NUM_W]) begin
         digit = DIGIT_W'(d);
-        digit_value = (NUM_W'(divisor) * NUM_W'(d)) << (step == STEP_W'(1) ? DIGIT_W : 0);
+        remainder = trial[NUM_W-1:0];
       end
     end
   end
@@ -180,8 +185,8 @@ module ly_ratercv_setup
           filler_length <= graph_end;
         end
         has_filler <= (filler != '0);
-        numerator <= NUM_W'(ncb) * NUM_W'(rv_factor);
-        divisor <= NCB_W'(zc) * NCB_W'(columns);
+        numerator  <= NUM_W'(ncb) * NUM_W'(rv_factor);
+        for (int d = 1; d <= DIGITS; d++) multiple[d-1] <= (NUM_W'(zc) * NUM_W'(columns) * NUM_W'(d)) << DIGIT_W;
         count <= quotient_e;
       end
 
@@ -194,9 +199,12 @@ module ly_ratercv_setup
 
       // k0 quotient, high digit then low digit
       if (step == STEP_W'(1) || step == STEP_W'(2)) begin
-        numerator <= numerator - digit_value;
+        numerator <= remainder;
         if (step == STEP_W'(1)) quotient <= {digit, DIGIT_W'(0)};
         else quotient[DIGIT_W-1:0] <= digit;
+      end
+      if (step == STEP_W'(1)) begin
+        for (int d = 1; d <= DIGITS; d++) multiple[d-1] <= multiple[d-1] >> DIGIT_W;
       end
 
       if (step == STEP_W'(2)) begin
