@@ -15,3 +15,38 @@ SLANG_LINT = slang --top ly_top -Wextra -Wno-useless-cast -Wno-case-redundant-de
 
 # Elaboration checks: no latch, loop, undriven or multiply driven net
 ELAB_CMD = gatesyn lint --top ly_top --rules chip --no-latches
+
+# Line and branch coverage. Every testbench is built once per build with line,
+# branch and cover-property counters, using the lint waivers of the RTL. Four
+# warnings are turned off. WIDTHEXPAND and WIDTHTRUNC come from the testbenches'
+# untyped integer arithmetic (lint still holds the RTL to both), MULTIDRIVEN
+# from the register testbench forcing the cycle counter to its carry, and
+# UNOPTFLAT from the CRC combine's square-and-multiply chain, an array of wires
+# that only looks circular to the scheduler. The default timescale matches the
+# top-level testbench, which sets one while the RTL does not.
+COV_BUILD = verilator --binary --timing --assert --coverage-line --coverage-user --timescale 1ns/1ps \
+	-Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-MULTIDRIVEN -Wno-UNOPTFLAT -j 1 --top-module {top} -Mdir {dir} -o sim \
+	rtl/lint_waivers.vlt {files}
+COV_RUN = {binary} +verilator+seed+{seed} +verilator+coverage+file+{data} {plusargs}
+# Lines that the simulator adds to a log after the testbench's own last line
+COV_RUN_NOTES = ^-\s
+COV_MERGE = verilator_coverage --write {output} {inputs}
+COV_ANNOTATE = verilator_coverage --annotate {dir} --annotate-min 1 {data}
+
+# Synthesis at the slow corner: RVT standard cells of the ASAP7 platform
+SYNTH_PLATFORM = $(FLOW_HOME)/platforms/asap7
+SYNTH_LIBS = $(addprefix $(SYNTH_PLATFORM)/lib/NLDM/asap7sc7p5t_, \
+  AO_RVT_SS_nldm_211120.lib.gz \
+  INVBUF_RVT_SS_nldm_220122.lib.gz \
+  OA_RVT_SS_nldm_211120.lib.gz \
+  SEQ_RVT_SS_nldm_220123.lib \
+  SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYNTH_LEFS = $(SYNTH_PLATFORM)/lef/asap7_tech_1x_201209.lef $(SYNTH_PLATFORM)/lef/asap7sc7p5t_28_R_1x_220121a.lef
+# Words after the script: top, file list, constraints, report folder
+SYNTH_CMD = gatesyn tools/synth.tcl
+SYNTH_TAIL = "$(SYNTH_LEFS)" $(SYNTH_LIBS)
+
+# Mutation check: elaboration of a testbench, and the equivalence proof of a
+# surviving fault (the original unit as reference, the mutated copy synthesized)
+SIM_ELAB_CMD = poppy elab {files} --top {top}
+MUTANT_EQUIV_CMD = sh tools/mutant_equiv.sh {original} {mutant} {top} {work}

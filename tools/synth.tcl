@@ -1,0 +1,154 @@
+# gatesyn script: synthesis of one build (or one unit) at the slow corner
+#
+# Words: top, file list, SDC, report folder, LEF files (a Tcl list), Liberty files.
+# The run ends with exit code 1 when setup slack is negative or a report can't be read.
+#
+# Every RAM wrapper stays a black box, named by its parameters (ly_ram_1r1w__<hash>).
+# No wrapper of either build has the depth and width of a fakeram or fakeregfile
+# macro of the platform, so none is mapped. The few of 4,096 bits or less, which
+# layout would build from flip-flops, are boxes too, and their area is left out.
+# Paths to and from the boxes have no timing tables, so the timing check leaves them
+# out. The layout estimate guesses them and is printed, not gated.
+
+lassign $argv top file_list sdc out lefs
+set libs [lrange $argv 5 end]
+if {$top eq "" || $libs eq ""} {
+  puts stderr "usage: gatesyn synth.tcl TOP FILE_LIST SDC OUT_DIR LEFS LIB.."
+  exit 2
+}
+file mkdir $out
+
+proc fail {message} {
+  puts stderr "synth: FAIL $message"
+  exit 1
+}
+
+# Libraries
+foreach lib $libs {
+  read_liberty $lib
+}
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+foreach lef $lefs {
+  read_lef $lef
+}
+
+# Sources from the file list, paths relative to the list
+set list_dir [file dirname [file normalize $file_list]]
+set channel [open $file_list]
+set sources {}
+set defines {}
+foreach line [split [read $channel] "\n"] {
+  set line [string trim $line]
+  if {$line eq "" || [string match "//*" $line] || [string match "#*" $line]} {
+    continue
+  }
+  if {[regexp {^\+define\+(.+)$} $line -> name]} {
+    lappend defines -define $name
+    continue
+  }
+  lappend sources [file join $list_dir $line]
+}
+close $channel
+
+set_design_rules -same_polarity
+read_rtl -top $top {*}$defines -blackbox ly_ram_1r1w -blackbox ly_ram_1rw -boxes_by_parameters {*}$sources
+read_sdc $sdc
+
+set_thread_count 4
+synthesize
+
+# Reports
+write_netlist $out/$top.v
+report_results > $out/results.txt
+report_cell_usage > $out/cells.txt
+report_design_area > $out/area.txt
+report_estimate > $out/estimate.txt
+report_checks -path_count 20 -format end > $out/endpoints.txt
+report_checks -path_count 5 > $out/paths.txt
+report_worst_slack -max > $out/worst_slack.txt
+
+# Check the reports
+proc read_report {name} {
+  set channel [open $name]
+  set text [read $channel]
+  close $channel
+  return $text
+}
+
+if {![regexp {worst slack\s+(-?[0-9]+(\.[0-9]+)?)} [read_report $out/worst_slack.txt] -> slack]} {
+  fail "no worst slack in $out/worst_slack.txt"
+}
+if {![regexp {area\s+([0-9]+(\.[0-9]+)?)} [read_report $out/area.txt] -> area]} {
+  fail "no area in $out/area.txt"
+}
+set results_text [read_report $out/results.txt]
+if {![regexp {(?n)^cells\s+([0-9]+)$} $results_text -> cells]
+    || ![regexp {(?n)^registers\s+([0-9]+)$} $results_text -> registers]} {
+  fail "no cell or register count in $out/results.txt"
+}
+
+set starts {}
+set ends {}
+foreach line [split [read_report $out/paths.txt] "\n"] {
+  if {[regexp {^Startpoint (\S+),} $line -> start]} {
+    lappend starts $start
+  } elseif {[regexp {^Endpoint (\S+), slack (-?[0-9.]+)} $line -> end path_slack]} {
+    lappend ends "$end ($path_slack ps)"
+  }
+}
+if {[llength $starts] == 0 || [llength $starts] != [llength $ends]} {
+  fail "start and end points in $out/paths.txt don't pair up"
+}
+
+# Layout estimate, with wires, clock tree, port buffers and black-box guesses
+set estimate_slack none
+set estimate_path none
+foreach line [split [read_report $out/estimate.txt] "\n"] {
+  if {[regexp {^Path from (\S+) to (\S+): .* slack (-?[0-9.]+)$} $line -> from to path_slack]} {
+    if {$estimate_slack eq "none" || $path_slack < $estimate_slack} {
+      set estimate_slack $path_slack
+      set estimate_path "$from -> $to"
+    }
+  }
+}
+
+# Worst path ending in each instance below the top
+set units {}
+foreach cell [get_cells *] {
+  set name [get_full_name $cell]
+  if {[regexp {^([^.]+)\.} $name -> unit]} {
+    dict set units $unit 1
+  }
+}
+set unit_lines {}
+foreach unit [lsort [dict keys $units]] {
+  report_checks -format end -path_count 1 -to [get_cells $unit.*] > $out/unit_path.txt
+  set text [read_report $out/unit_path.txt]
+  if {[regexp {Endpoint (\S+), slack (-?[0-9.]+), from (\S+)} $text -> end path_slack start]} {
+    lappend unit_lines [format "%-12s %10s ps  %s -> %s" $unit $path_slack $start $end]
+  } else {
+    lappend unit_lines [format "%-12s %10s" $unit "no timed path"]
+  }
+}
+file delete $out/unit_path.txt
+set channel [open $out/units.txt w]
+puts $channel [join $unit_lines "\n"]
+close $channel
+
+# Summary
+puts "synth: top $top"
+puts "synth: cells $cells, of them $registers registers"
+puts "synth: area $area um2"
+puts "synth: worst setup slack $slack ps"
+foreach start $starts end $ends {
+  puts "synth: path $start -> $end"
+}
+puts "synth: layout estimate slack $estimate_slack ps, $estimate_path"
+foreach line $unit_lines {
+  puts "synth: unit $line"
+}
+
+if {$slack < 0} {
+  fail "setup slack $slack ps at the slow corner"
+}
+puts "synth: PASS"
