@@ -1,0 +1,903 @@
+#!/usr/bin/env python3
+"""Top-level cases: memory image, register program and expected results from the model.
+
+Usage: gen.py OUTDIR BUILD CASE (writes OUTDIR/CASE/).
+"""
+
+import pathlib
+import sys
+import zlib
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent / "model"))
+
+from lymodel import block, load, transmit  # noqa: E402
+
+LINE = 32
+UE_SPACE = 0x400_0000
+SPACE_BASE = 0x12_0000_0000
+EPOCH_SPACE = 0x10_0000_0000
+DESC_OFFSET = 0x000_0000
+CPL_OFFSET = 0x001_0000
+LLR_OFFSET = 0x010_0000
+SB_OFFSET = 0x100_0000
+SB_SIZE = 0x100_0000
+HARQ_SPACE = 0x10_0000
+RES_OFFSET = 0x200_0000
+RES_SIZE = 0x100_0000
+FAR_DEADLINE = 0x1000_0000
+PREFILL_LIMIT = 0x8000
+TARGET_MBPS = {"large": 2300, "small": 450}
+UTILIZATION_TARGET = 85
+ISOLATION_SHARE = 0.70
+GRAPH_INFO = {1: 22, 2: 10}
+GRAPH_COLUMNS = {1: 66, 2: 50}
+
+
+def ue_reg(ue, offset):
+    return block.UE_BASE + block.UE_STRIDE * ue + offset
+
+
+class Image:
+    """Initial memory of the testbench, byte masks per 32-byte line."""
+
+    def __init__(self):
+        self.lines = {}
+
+    def write(self, address, data):
+        data = bytes(data)
+        offset = 0
+        while offset < len(data):
+            line, start = divmod(address + offset, LINE)
+            count = min(LINE - start, len(data) - offset)
+            mask, content = self.lines.setdefault(line, [0, bytearray(LINE)])
+            content[start:start + count] = data[offset:offset + count]
+            self.lines[line][0] = mask | (((1 << count) - 1) << start)
+            offset += count
+
+    def save(self, path):
+        with open(path, "w") as out:
+            for line in sorted(self.lines):
+                mask, content = self.lines[line]
+                out.write(f"{line * LINE:010x} {mask:08x} {bytes(reversed(content)).hex()}\n")
+
+
+class Ue:
+    """Address plan and ring state of one UE in one epoch."""
+
+    def __init__(self, number, epoch, ring, cpl):
+        self.number = number
+        self.base = SPACE_BASE + EPOCH_SPACE * epoch + UE_SPACE * number
+        self.ring = ring
+        self.cpl = cpl
+        self.slot = 0
+        self.prod = 0
+        self.llr = self.base + LLR_OFFSET
+        self.res = self.base + RES_OFFSET
+        self.sb_base = self.base + SB_OFFSET
+        self.sb_limit = self.sb_base + SB_SIZE
+        self.res_base = self.base + RES_OFFSET
+        self.res_limit = self.res_base + RES_SIZE
+        self.consumed = 0
+        self.held = False
+        self.ndi = {}
+        self.next_harq = 0
+        self.used_harq = set()
+
+
+class Case:
+    def __init__(self, build, name):
+        self.build = build
+        self.name = name
+        self.rng = np.random.default_rng(zlib.crc32(f"{name}/{build}".encode()))
+        self.memory = block.Memory()
+        self.model = block.Block(build, self.memory)
+        self.image = Image()
+        self.program = []
+        self.completions = []
+        self.unknown = []
+        self.epoch = 0
+        self.ues = {}
+        self.ue_count = block.BUILDS[build]["ues"]
+        self.events = {}
+        self.desc_slots = set()
+        self.tb_bits = {}
+        self.watchdog = 400_000
+
+    # Register and memory access, mirrored into the model
+
+    def write(self, address, value, strobe=0xF):
+        if strobe == 0xF:
+            self.program.append(f"wr {address:04x} {value & 0xFFFFFFFF:08x}")
+        else:
+            self.program.append(f"wrs {address:04x} {value & 0xFFFFFFFF:08x} {strobe:x}")
+        self.model.write_reg(address, value & 0xFFFFFFFF, strobe)
+
+    def expect_reg(self, address):
+        value, mask = self.model.read_reg(address)
+        if mask:
+            self.program.append(f"rd {address:04x} {value & 0xFFFFFFFF:08x} {mask:08x}")
+
+    def put(self, address, data):
+        self.image.write(address, data)
+        self.memory.write(address, data)
+
+    def cmd(self, text):
+        self.program.append(text)
+
+    # Setup
+
+    def start(self, irq_enable=1):
+        self.cmd(f"watchdog {self.watchdog}")
+        self.expect_reg(block.REG_ID)
+        self.expect_reg(block.REG_BUILD)
+        self.write(block.REG_IRQ_ENABLE, irq_enable)
+        self.write(block.REG_CTRL, 1)
+
+    def add_ue(self, number, ring=16, cpl=16, scale=0, weight=1):
+        ue = Ue(number, self.epoch, ring, cpl)
+        self.ues[number] = ue
+        self.write(ue_reg(number, 0x04), scale | weight << 8)
+        self.write(ue_reg(number, 0x08), ue.base + DESC_OFFSET)
+        self.write(ue_reg(number, 0x0C), (ue.base + DESC_OFFSET) >> 32)
+        self.write(ue_reg(number, 0x10), ring)
+        self.write(ue_reg(number, 0x20), ue.base + CPL_OFFSET)
+        self.write(ue_reg(number, 0x24), (ue.base + CPL_OFFSET) >> 32)
+        self.write(ue_reg(number, 0x28), cpl)
+        self.write(ue_reg(number, 0x38), ue.sb_base)
+        self.write(ue_reg(number, 0x3C), ue.sb_base >> 32)
+        self.write(ue_reg(number, 0x40), ue.sb_limit)
+        self.write(ue_reg(number, 0x44), ue.sb_limit >> 32)
+        self.write(ue_reg(number, 0x48), ue.res_base)
+        self.write(ue_reg(number, 0x4C), ue.res_base >> 32)
+        self.write(ue_reg(number, 0x50), ue.res_limit)
+        self.write(ue_reg(number, 0x54), ue.res_limit >> 32)
+        self.write(ue_reg(number, 0x00), 1)
+        # Completion rings start cleared, as driver software would leave them
+        self.put(ue.base + CPL_OFFSET, bytes(32 * cpl))
+        return ue
+
+    # Transport blocks
+
+    def new_tb(self, graph, zc, kp, c=1, tbcrc24=None):
+        if tbcrc24 is None:
+            tbcrc24 = c > 1
+        tb = transmit.transport_block(self.rng, graph, zc, kp, c, tbcrc24)
+        tb.graph, tb.zc, tb.kp, tb.c, tb.tbcrc24 = graph, zc, kp, c, int(tbcrc24)
+        return tb
+
+    def post(self, ue, tb, qm=2, rv=0, layers=1, e=None, g=None, ncb=None, harq=None, ndi=None, iter_cap=8,
+             snr=12.0, amplitude=10.0, llr_mode="awgn", sw_tag=None, sb_offset=None, deadline=FAR_DEADLINE,
+             bound=False, out=None, status=None, overrides=None, scale=None, cb_snr=None):
+        """Write one descriptor and its LLRs; the doorbell comes separately."""
+        graph, zc, kp, c = tb.graph, tb.zc, tb.kp, tb.c
+        # Unrelated jobs spread over the processes, so their soft buffers don't overlap
+        if harq is None:
+            harq = ue.next_harq
+            ue.next_harq = (ue.next_harq + 1) % block.HARQ_PROCESSES
+        # A new transport block on a process toggles its NDI, a retransmission keeps it
+        if ndi is None:
+            last_tb, last_ndi = ue.ndi.get(harq, (None, 1))
+            ndi = last_ndi if last_tb is tb else 1 - last_ndi
+        if overrides is None:
+            ue.ndi[harq] = (tb, ndi)
+        n_full = GRAPH_COLUMNS[graph] * zc
+        ncb = ncb or n_full
+        shape = load.CodeShape(graph, zc, kp, ncb)
+        unit = qm * layers
+        if e is None:
+            g = g or 2 * c * kp
+            symbols = g // unit
+            c_first = c - symbols % c
+            e_first = unit * (symbols // c)
+            e_rest = unit * -(-symbols // c)
+        else:
+            e_first, e_rest = (e, e) if isinstance(e, int) else e
+            c_first = c if e_first == e_rest else c // 2
+
+        # LLRs of every code block, back to back at any alignment
+        if scale is None:
+            scale = 0
+        llr_start = ue.llr + int(self.rng.integers(0, 32))
+        stream = []
+        for index in range(c):
+            e_cb = e_first if index < c_first else e_rest
+            bits = transmit.rate_match(tb.codewords[index], shape, rv, e_cb, qm) if e_cb else np.zeros(0, np.int8)
+            level = amplitude * (1 << scale)
+            if llr_mode == "zero":
+                values = np.zeros(e_cb, dtype=np.int8)
+            elif llr_mode == "wrong":
+                values = np.where(bits == 0, -127, 127).astype(np.int8)
+            elif llr_mode == "noise":
+                values = np.clip(np.round(self.rng.normal(0.0, level, e_cb)), -127, 127).astype(np.int8)
+            else:
+                cb_level = snr if cb_snr is None else cb_snr[index]
+                sigma = level / 10 ** (cb_level / 20)
+                values = np.clip(transmit.llrs(self.rng, bits, level, sigma).astype(np.int16), -127, 127).astype(np.int8)
+            stream.append(values.tobytes())
+        llr_bytes = b"".join(stream)
+        self.put(llr_start, llr_bytes)
+        ue.llr = (llr_start + len(llr_bytes) + 64) & ~31
+
+        payload_bytes = (kp - 24 * (c > 1)) // 8
+        if out is None:
+            out = ue.res + int(self.rng.integers(0, 32))
+            ue.res = (out + c * payload_bytes + 63) & ~31
+        if status is None:
+            status = ue.res
+            ue.res = (status + 8 * c + 63) & ~31
+        if sb_offset is None:
+            sb_offset = harq * HARQ_SPACE
+        # A soft buffer not used before starts with garbage, which new data must never combine with
+        stride = (ncb + 31) // 32 * 32
+        if (ue.number, harq) not in ue.used_harq and c * stride <= PREFILL_LIMIT:
+            self.put(ue.sb_base + sb_offset, self.rng.integers(-127, 128, c * stride).astype(np.int8).tobytes())
+        ue.used_harq.add((ue.number, harq))
+        slot = ue.slot
+        ue.slot = (ue.slot + 1) % ue.ring
+        if sw_tag is None:
+            sw_tag = 0xA000_0000 | ue.number << 16 | self.epoch << 12 | len(self.tb_bits)
+        fields = dict(zc=zc, bg2=int(graph == 2), rv=rv, qm=qm, layers=layers, tbcrc24=tb.tbcrc24, kp=kp,
+                      filler=GRAPH_INFO[graph] * zc - kp, c=c, c_first=c_first, harq=harq, ndi=ndi,
+                      iter_cap=iter_cap, ncb=ncb, e_first=e_first, e_rest=e_rest, deadline=deadline,
+                      sw_tag=sw_tag, sb_offset=sb_offset, llr_addr=llr_start, out_addr=out, status_addr=status)
+        fields.update(overrides or {})
+        descriptor = block.Descriptor(**fields)
+        address = ue.base + DESC_OFFSET + block.DESC_BYTES * slot
+        raw = block.pack_descriptor(descriptor)
+        if address in self.desc_slots:
+            # A reused slot is written when it is posted, not in the initial image
+            self.memory.write(address, raw)
+            for word in range(0, block.DESC_BYTES, 4):
+                self.cmd(f"memw {address + word:010x} {int.from_bytes(raw[word:word + 4], 'little'):08x}")
+        else:
+            self.put(address, raw)
+            self.desc_slots.add(address)
+        bound_ue, bound_tag = (ue.number, sw_tag) if bound else (-1, 0)
+        relative = descriptor.deadline if descriptor.deadline < 1 << 31 else descriptor.deadline - (1 << 32)
+        self.cmd(f"deadline {address + 20:010x} {relative} {bound_ue} {bound_tag}")
+        self.tb_bits[(ue.number, sw_tag)] = c * payload_bytes * 8 - (24 if tb.tbcrc24 else 16)
+        return descriptor
+
+    def doorbell(self, ue):
+        self.write(ue_reg(ue.number, 0x14), ue.slot)
+
+    # Quiet points
+
+    def sync(self, events=None):
+        """Let the model finish everything fetchable, and make the program wait for the same."""
+        self.events.update(events or {})
+        while True:
+            done = self.model.run(events=self.events)
+            for completion in done:
+                data, mask = completion.pack()
+                bits = self.tb_bits.get((completion.ue, completion.sw_tag), 0) if completion.tb_pass else 0
+                self.completions.append((self.epoch, completion.ue, int(completion.write_failed), bits, data, mask))
+            progress = False
+            for number, ue in self.ues.items():
+                regs = self.model.ues[number].regs
+                if ue.held:
+                    continue
+                unread = (regs["cpl_idx"] - regs["cpl_read"]) % ue.cpl
+                if unread:
+                    self.model.write_reg(ue_reg(number, 0x30), regs["cpl_idx"])
+                    progress = True
+            if not done and not progress:
+                break
+        for number, ue in self.ues.items():
+            regs = self.model.ues[number].regs
+            total = self.model.ues[number].completed
+            if ue.held:
+                self.cmd(f"poll {ue_reg(number, 0x2C):04x} {regs['cpl_idx']:08x} 0000ffff 200000")
+            elif total > ue.consumed:
+                self.cmd(f"wait {number} {total}")
+                ue.consumed = total
+        self.cmd(f"poll {block.REG_STATUS:04x} 00000001 00000001 200000")
+
+    def hold(self, ue, held):
+        ue.held = held
+        self.cmd(f"hold {ue.number} {int(held)}")
+
+    def reset(self, cycles=20):
+        """Reset in mid-traffic: what the old epoch may write is left open."""
+        for address, (data, _) in self.model.expected.regions().items():
+            self.unknown.append((address, len(data)))
+        self.cmd(f"reset {cycles}")
+        self.epoch += 1
+        self.model = block.Block(self.build, self.memory)
+        self.ues = {}
+
+    def finish(self):
+        self.sync()
+        for address in (block.REG_STATUS, block.REG_IRQ_STATUS, block.REG_CPL_ERR, block.REG_CPL_PENDING_0,
+                        block.REG_CPL_PENDING_1, block.REG_CTRL, block.REG_HORIZON, block.REG_IRQ_ENABLE):
+            self.expect_reg(address)
+        for address in block.COUNTERS:
+            self.expect_reg(address)
+        for number in self.ues:
+            for offset in (0x00, 0x04, 0x10, 0x14, 0x18, 0x1C, 0x28, 0x2C, 0x30):
+                self.expect_reg(ue_reg(number, offset))
+        self.cmd("check")
+
+    # Output
+
+    def save(self, folder):
+        folder.mkdir(parents=True, exist_ok=True)
+        self.image.save(folder / "mem.txt")
+        (folder / "program.txt").write_text("\n".join(self.program) + "\n")
+        with open(folder / "cpl.txt", "w") as out:
+            for epoch, ue, stale, bits, data, mask in self.completions:
+                words = np.frombuffer(data, dtype="<u4")
+                masks = np.frombuffer(mask, dtype="<u4")
+                entry = " ".join(f"{w:08x}" for w in words)
+                entry_mask = " ".join(f"{m:08x}" for m in masks)
+                out.write(f"{epoch} {ue} {stale} {bits} {entry} {entry_mask}\n")
+        self._save_expected(folder / "expect.txt")
+
+    def _save_expected(self, path):
+        expected = self.model.expected
+        touched = {}
+        for address, (data, mask) in expected.regions().items():
+            self._add_lines(touched, address, data, mask)
+        for address, length in self.unknown:
+            self._add_lines(touched, address, bytes(length), bytes(length), keep=True)
+        with open(path, "w") as out:
+            for line in sorted(touched):
+                touch, data, mask = touched[line]
+                out.write(f"c {line * LINE:010x} {touch:08x} {bytes(reversed(mask)).hex()} {bytes(reversed(data)).hex()}\n")
+
+    @staticmethod
+    def _add_lines(touched, address, data, mask, keep=False):
+        offset = 0
+        while offset < len(data):
+            line, start = divmod(address + offset, LINE)
+            count = min(LINE - start, len(data) - offset)
+            touch, line_data, line_mask = touched.setdefault(line, [0, bytearray(LINE), bytearray(LINE)])
+            touched[line][0] = touch | (((1 << count) - 1) << start)
+            if not keep:
+                line_data[start:start + count] = data[offset:offset + count]
+                line_mask[start:start + count] = mask[offset:offset + count]
+            offset += count
+
+
+# Cases
+
+def registers(case):
+    case.start()
+    # Fetching stays off, so enabling a UE below starts nothing
+    case.write(block.REG_CTRL, 0)
+    last = case.ue_count - 1
+    for address in (block.REG_STATUS, block.REG_HORIZON, block.REG_IRQ_STATUS, block.REG_CPL_ERR, 0x001C, 0x0F00, 0x7FFC):
+        case.expect_reg(address)
+    case.write(block.REG_HORIZON, 0x1234_5678)
+    case.write(block.REG_HORIZON, 0xAB00_0000, strobe=0x8)
+    case.expect_reg(block.REG_HORIZON)
+    case.write(0x0F00, 0xFFFF_FFFF)
+    case.expect_reg(0x0F00)
+    for ue in (0, last):
+        for offset, value in ((0x04, 0xFFFF_FFFF), (0x08, 0xFFFF_FFFF), (0x0C, 0xFFFF_FFFF), (0x10, 0x0000_0008),
+                              (0x20, 0xFFFF_FFFF), (0x24, 0x0000_01FF), (0x28, 0x0000_0004), (0x38, 0xFFFF_FFFF),
+                              (0x3C, 0xFFFF_FFFF), (0x40, 0x1234_567F), (0x44, 0x0000_0012), (0x48, 0xFFFF_FFFF),
+                              (0x4C, 0xFFFF_FFFF), (0x50, 0x8765_4321), (0x54, 0x0000_0034), (0x14, 0x0000_0009),
+                              (0x14, 0x0000_0003), (0x30, 0x0000_0004), (0x30, 0x0000_0002), (0x34, 0xFFFF_FFFF),
+                              (0x7C, 0xFFFF_FFFF)):
+            case.write(ue_reg(ue, offset), value)
+        case.write(ue_reg(ue, 0x04), 0x0000_0305, strobe=0x1)
+        for offset in sorted(block.UE_FIELDS) + [0x34, 0x7C]:
+            case.expect_reg(ue_reg(ue, offset))
+    # Ring registers hold while the UE is enabled
+    case.write(ue_reg(0, 0x00), 1)
+    case.write(ue_reg(0, 0x10), 0x20)
+    case.write(ue_reg(0, 0x20), 0x4000)
+    for offset in (0x00, 0x10, 0x20, 0x28):
+        case.expect_reg(ue_reg(0, offset))
+    case.write(ue_reg(0, 0x00), 0)
+    case.write(ue_reg(0, 0x10), 0x20)
+    case.expect_reg(ue_reg(0, 0x10))
+    for address in block.COUNTERS:
+        case.expect_reg(address)
+    case.expect_reg(block.REG_CTRL)
+    case.cmd("check")
+
+
+def bg2_single(case):
+    case.start()
+    ue = case.add_ue(0)
+    tb = case.new_tb(2, 40, 376)
+    case.post(ue, tb, qm=2, g=752, snr=14)
+    case.doorbell(ue)
+    case.finish()
+
+
+def sweep_sizes(build):
+    small = build == "small"
+    return [
+        # graph, zc, kp, qm, rv, ncb fraction, snr
+        (2, 16, 136, 1, 0, 1.0, 14),
+        (2, 64, 616, 4, 1, 1.0, 12),
+        (1, 32, 680, 6, 2, 1.0, 14),
+        (2, 104, 1024, 8, 3, 1.0, 16),
+        (1, 120 if small else 96, 2608 if small else 2088, 2, 0, 0.75, 10),
+        (2, 192, 1912, 4, 0, 1.0, 8),
+        (1, 240, 5256, 2, 0, 1.0, 9),
+        (2, 384, 3816, 6, 0, 0.9, 15),
+        (2, 56, 544, 2, 0, 1.0, 3),
+    ]
+
+
+def sweep(case):
+    case.watchdog = 1_500_000
+    case.start()
+    ue = case.add_ue(1, scale=2)
+    for number, (graph, zc, kp, qm, rv, fraction, snr) in enumerate(sweep_sizes(case.build)):
+        tb = case.new_tb(graph, zc, kp)
+        n_full = GRAPH_COLUMNS[graph] * zc
+        ncb = max(int(n_full * fraction) // 8 * 8, (GRAPH_INFO[graph] + 2) * zc)
+        # Redundancy versions past 0 miss systematic bits, so they get more of the buffer
+        g = (kp * (2 if rv == 0 else 3)) // qm * qm
+        case.post(ue, tb, qm=qm, rv=rv, g=g, ncb=ncb, harq=number % 16, snr=snr, amplitude=10)
+        if number % 3 == 2:
+            case.doorbell(ue)
+    case.doorbell(ue)
+    case.finish()
+
+
+def multi_cb(case):
+    case.watchdog = 1_500_000
+    case.start()
+    ue = case.add_ue(2)
+    tb = case.new_tb(1, 64, 1376, c=4)
+    # Code block 0 is noisier, so it tends to finish after the others
+    descriptor = case.post(ue, tb, qm=4, layers=2, g=4 * 1376 * 3 // 2 + 8, snr=12, cb_snr=[4.5, 14, 14, 14], iter_cap=12)
+    case.doorbell(ue)
+    case.sync()
+    case.cmd(f"order {descriptor.status_addr:010x} {tb.c}")
+    case.finish()
+
+
+def illegal_mix(case):
+    case.start()
+    ue = case.add_ue(3, ring=32, cpl=32)
+
+    def valid(tag):
+        tb = case.new_tb(2, 24, 224)
+        case.post(ue, tb, qm=2, g=448, sw_tag=tag)
+
+    def illegal(tag, **overrides):
+        tb = case.new_tb(2, 24, 224)
+        case.post(ue, tb, qm=2, g=448, sw_tag=tag, overrides=overrides)
+
+    valid(0x100)
+    illegal(0x101, zc=25)
+    illegal(0x102, filler=20)
+    valid(0x103)
+    illegal(0x104, c=0)
+    illegal(0x105, c_first=3)
+    illegal(0x106, kp=220, filler=20)
+    illegal(0x107, qm=3)
+    illegal(0x108, layers=5)
+    illegal(0x109, ncb=50 * 24 + 8)
+    illegal(0x10A, e_first=447, e_rest=447)
+    valid(0x10B)
+    illegal(0x10C, iter_cap=0)
+    illegal(0x10D, sb_offset=HARQ_SPACE + 8)
+    illegal(0x10E, sb_offset=SB_SIZE - 64)
+    illegal(0x10F, status_addr=ue.res_base + 4)
+    illegal(0x110, deadline=(1 << 32) - 100)
+    illegal(0x111, deadline=0x7000_0000)
+    valid(0x112)
+    case.doorbell(ue)
+    case.finish()
+
+
+def result_window(case):
+    case.start()
+    ue = case.add_ue(4)
+    other = case.add_ue(5)
+    tb = case.new_tb(2, 24, 224)
+    case.post(ue, tb, qm=2, g=448, sw_tag=0x200)
+    case.post(ue, tb, qm=2, g=448, sw_tag=0x201, out=other.res_base + 0x100)
+    case.post(ue, tb, qm=2, g=448, sw_tag=0x202, status=other.res_base + 0x200)
+    case.post(ue, tb, qm=2, g=448, sw_tag=0x203, out=ue.res_limit - 10)
+    case.post(ue, tb, qm=2, g=448, sw_tag=0x204, status=ue.res_base - 8)
+    case.post(ue, tb, qm=2, g=448, sw_tag=0x205)
+    case.doorbell(ue)
+    case.finish()
+
+
+def zero_llr(case):
+    case.start()
+    ue = case.add_ue(6)
+    tb = case.new_tb(2, 40, 376)
+    case.post(ue, tb, qm=2, g=752, llr_mode="zero", iter_cap=6)
+    tb = case.new_tb(1, 64, 1376, c=3)
+    case.post(ue, tb, qm=2, g=3 * 1376 * 2, llr_mode="zero", iter_cap=4)
+    case.doorbell(ue)
+    case.finish()
+
+
+def wrong_sign(case):
+    case.start()
+    ue = case.add_ue(7)
+    tb = case.new_tb(2, 40, 376)
+    case.post(ue, tb, qm=2, g=752, llr_mode="wrong", iter_cap=5)
+    tb = case.new_tb(2, 40, 376)
+    case.post(ue, tb, qm=2, g=752, snr=14)
+    case.doorbell(ue)
+    case.finish()
+
+
+def ring_full(case):
+    case.watchdog = 1_000_000
+    case.start()
+    stuck = case.add_ue(0, ring=16, cpl=4)
+    busy = case.add_ue(1, ring=16, cpl=16)
+    case.hold(stuck, True)
+    for _ in range(6):
+        case.post(stuck, case.new_tb(2, 24, 224), qm=2, g=448)
+    case.doorbell(stuck)
+    for _ in range(8):
+        case.post(busy, case.new_tb(2, 40, 376), qm=2, g=752)
+    case.doorbell(busy)
+    case.sync()
+    case.cmd(f"rd {ue_reg(stuck.number, 0x18):04x} {case.model.ues[stuck.number].regs['desc_cons']:08x} 0000ffff")
+    case.hold(stuck, False)
+    case.finish()
+
+
+def cpl_slverr(case):
+    case.start()
+    ue = case.add_ue(2, cpl=4)
+    for _ in range(3):
+        case.post(ue, case.new_tb(2, 24, 224), qm=2, g=448)
+    slot = ue.base + CPL_OFFSET + 32 * 1
+    case.cmd(f"errw {slot:010x} {slot + 32:010x} 1")
+    case.doorbell(ue)
+    case.sync(events={("cpl_write", ue.number, 1): True})
+    case.expect_reg(block.REG_IRQ_STATUS)
+    case.expect_reg(block.REG_CPL_ERR)
+    case.write(block.REG_IRQ_STATUS, 0x2)
+    case.expect_reg(block.REG_CPL_ERR)
+    for _ in range(3):
+        case.post(ue, case.new_tb(2, 24, 224), qm=2, g=448)
+    case.doorbell(ue)
+    case.finish()
+
+
+def sb_slverr(case):
+    case.start()
+    ue = case.add_ue(3)
+    tb = case.new_tb(2, 64, 616)
+    case.post(ue, tb, qm=2, rv=0, g=900, harq=5, ndi=1, snr=1)
+    sb = ue.sb_base + 5 * HARQ_SPACE
+    case.cmd(f"errw {sb:010x} {sb + 32:010x} 1")
+    case.doorbell(ue)
+    case.sync(events={("sb_write", ue.number, 0, 0): True})
+    case.cmd("errclr")
+    case.post(ue, tb, qm=2, rv=2, g=900, harq=5, ndi=1, snr=6)
+    case.post(ue, tb, qm=2, rv=3, g=900, harq=5, ndi=1, snr=6)
+    case.doorbell(ue)
+    case.finish()
+
+
+def repetition(case):
+    case.start()
+    ue = case.add_ue(8)
+    # QPSK with E = 2 (Ncb - F): the two sub-streams land in the same staging words throughout
+    tb = case.new_tb(2, 40, 376)
+    case.post(ue, tb, qm=2, e=2 * (2000 - 24), snr=2)
+    tb = case.new_tb(1, 16, 336)
+    case.post(ue, tb, qm=4, e=3 * (1056 - 16) // 4 * 4, snr=2)
+    case.doorbell(ue)
+    case.finish()
+
+
+def llr_slverr(case):
+    case.start()
+    ue = case.add_ue(5)
+    tb = case.new_tb(1, 64, 1376, c=3)
+    descriptor = case.post(ue, tb, qm=2, g=3 * 1376 * 2, harq=4)
+    # One line well inside code block 1's LLRs, so no burst of another block touches it
+    middle = (descriptor.llr_addr + descriptor.e_first + descriptor.e_first // 2) & ~31
+    case.cmd(f"errr {middle:010x} {middle + 32:010x} 1")
+    case.doorbell(ue)
+    case.sync(events={("llr_read", ue.number, 0, 1): True})
+    case.cmd("errclr")
+    case.expect_reg(block.REG_IRQ_STATUS)
+    case.write(block.REG_IRQ_STATUS, 0x10)
+    case.post(ue, tb, qm=2, rv=2, g=3 * 1376 * 2, harq=4)
+    case.doorbell(ue)
+    case.finish()
+
+
+def result_slverr(case):
+    case.start()
+    ue = case.add_ue(6)
+    tb = case.new_tb(2, 40, 376)
+    descriptor = case.post(ue, tb, qm=2, g=752)
+    case.cmd(f"errw {descriptor.out_addr & ~31:010x} {(descriptor.out_addr & ~31) + 32:010x} 1")
+    case.doorbell(ue)
+    case.sync(events={("result_write", ue.number, 0): True})
+    case.cmd("errclr")
+    case.expect_reg(block.REG_IRQ_STATUS)
+    case.write(block.REG_IRQ_STATUS, 0x4)
+    case.post(ue, case.new_tb(2, 40, 376), qm=2, g=752)
+    case.doorbell(ue)
+    case.finish()
+
+
+def rv3_filler(case):
+    case.start()
+    ue = case.add_ue(4)
+    # BG2, Zc 64: k0(RV3) = 43 Zc of a 50 Zc buffer, so an E of 20 Zc wraps
+    # past Ncb, restarts at 0 and runs into the filler at K' - 2 Zc.
+    tb = case.new_tb(2, 64, 456)
+    case.post(ue, tb, qm=2, rv=0, g=1200, harq=2, ndi=0, snr=2)
+    case.post(ue, tb, qm=2, rv=3, g=20 * 64, harq=2, ndi=0, snr=4)
+    case.post(ue, tb, qm=4, rv=3, e=2 * 3200, harq=3, ndi=1, snr=2)
+    case.doorbell(ue)
+    case.finish()
+
+
+def ndi_resident(case):
+    case.start()
+    ue = case.add_ue(5, scale=1)
+    first = case.new_tb(1, 128 if case.build == "large" else 192, 2800 if case.build == "large" else 4200)
+    case.post(ue, first, qm=2, g=first.kp + 200, harq=7, ndi=0, snr=0.5, iter_cap=20)
+    # Same shape, so only the NDI tells the second job from a retransmission
+    second = case.new_tb(first.graph, first.zc, first.kp)
+    case.post(ue, second, qm=2, g=first.kp + 200, harq=7, ndi=1, snr=14)
+    case.post(ue, second, qm=2, g=first.kp + 200, harq=7, ndi=1, rv=2, snr=14)
+    case.doorbell(ue)
+    case.finish()
+
+
+def reset_mid(case):
+    case.start()
+    ue = case.add_ue(0)
+    for _ in range(4):
+        case.post(ue, case.new_tb(1, 64, 1376, c=2), qm=2, g=2 * 1376 * 2, snr=6)
+    case.doorbell(ue)
+    case.sync()
+    # The completions of the first epoch are compared only as far as they come
+    case.program = [line for line in case.program if not line.startswith(("wait ", "poll "))]
+    case.cmd("idle 1500")
+    case.reset(20)
+    # A read and a doorbell in the first cycle after reset. The ring size is
+    # zero then, so the doorbell must be ignored.
+    case.cmd(f"both {block.REG_ID:04x} {block.ID_VALUE:08x} ffffffff {ue_reg(1, 0x14):04x} 00000001")
+    case.cmd(f"rd {ue_reg(1, 0x14):04x} 00000000 0000ffff")
+    case.write(block.REG_IRQ_ENABLE, 1)
+    case.write(block.REG_CTRL, 1)
+    fresh = case.add_ue(1)
+    case.post(fresh, case.new_tb(2, 40, 376), qm=2, g=752)
+    case.post(fresh, case.new_tb(2, 40, 376), qm=4, g=752)
+    case.doorbell(fresh)
+    case.finish()
+
+
+def deadline_abort(case):
+    case.watchdog = 600_000
+    case.start()
+    ue = case.add_ue(6)
+    case.cmd("latid 0 5 20")
+    case.cmd("latid 1 3000 3000")
+    tb = case.new_tb(1, 64, 1376, c=3)
+    case.post(ue, tb, qm=2, g=3 * 1376 * 2, deadline=900, bound=True, harq=1)
+    case.doorbell(ue)
+    events = {("deadline", ue.number, 0, cb): "loading" for cb in range(3)}
+    case.sync(events=events)
+    case.cmd("latid 1 -1 -1")
+    case.post(ue, tb, qm=2, g=3 * 1376 * 2, harq=1, snr=10)
+    case.doorbell(ue)
+    case.finish()
+
+
+def staging_hold(case):
+    case.start()
+    first = case.add_ue(0)
+    # The first transmission wraps, so the retransmission reads and writes all Ncb positions
+    tb = case.new_tb(1, 96, 2088)
+    case.post(first, tb, qm=2, rv=0, g=96 * 66 + 400, harq=0, snr=3)
+    case.doorbell(first)
+    case.sync()
+    case.post(first, tb, qm=2, rv=2, g=96 * 40, harq=0, snr=6)
+    others = [case.add_ue(number) for number in (1, 2)]
+    for ue in others:
+        case.post(ue, case.new_tb(2, 40, 376), qm=2, g=752)
+    case.doorbell(first)
+    for ue in others:
+        case.doorbell(ue)
+    case.finish()
+
+
+def eviction(case):
+    case.watchdog = 2_000_000
+    case.start()
+    hog = case.add_ue(0)
+    late = case.add_ue(1)
+    tb = case.new_tb(1, 64, 1376, c=8)
+    case.post(hog, tb, qm=2, g=8 * 1376 * 5 // 4, snr=1.5, iter_cap=25)
+    case.doorbell(hog)
+    case.cmd("idle 4000")
+    case.post(late, case.new_tb(2, 40, 376), qm=2, g=752)
+    case.doorbell(late)
+    case.finish()
+
+
+def random_mix(case):
+    """Random small jobs on several UEs: shapes, modulation, RV, HARQ reuse and a few broken descriptors."""
+    case.watchdog = 3_000_000
+    case.start()
+    rng = case.rng
+    ues = [case.add_ue(number, ring=8, cpl=8, scale=int(rng.integers(0, 3)), weight=int(rng.integers(0, 4)))
+           for number in rng.choice(case.ue_count, 5, replace=False)]
+    recent = {}
+    for _ in range(3):
+        for ue in ues:
+            for _ in range(int(rng.integers(1, 4))):
+                harq = int(rng.integers(0, 4))
+                previous = recent.get((ue.number, harq))
+                if previous is not None and rng.random() < 0.4:
+                    tb, qm = previous
+                    rv = int(rng.choice([2, 3, 1]))
+                else:
+                    graph = int(rng.choice([1, 2]))
+                    zc = int(rng.choice([8, 12, 20, 36, 52, 72, 104, 144, 208]))
+                    info = GRAPH_INFO[graph] * zc
+                    c = int(rng.choice([1, 1, 2, 3]))
+                    kp = (info - int(rng.integers(0, max(1, info // 8)))) // 8 * 8
+                    if c > 1:
+                        kp = max(kp, 2 * zc + 32) // 8 * 8
+                    kp = max(kp, ((2 * zc + 7) // 8) * 8 + (24 if c > 1 else 0))
+                    tb = case.new_tb(graph, zc, kp, c=c)
+                    qm = int(rng.choice([1, 2, 4, 6, 8]))
+                    rv = 0
+                    recent[(ue.number, harq)] = (tb, qm)
+                layers = int(rng.choice([1, 1, 2, 4]))
+                g = int(tb.c * tb.kp * rng.uniform(1.1, 2.5))
+                g = max(g, tb.c * qm * layers)
+                if rng.random() < 0.1:
+                    case.post(ue, tb, qm=qm, rv=rv, layers=layers, g=g, harq=harq, snr=float(rng.uniform(4, 14)),
+                              overrides={"qm": 3})
+                else:
+                    case.post(ue, tb, qm=qm, rv=rv, layers=layers, g=g, harq=harq, snr=float(rng.uniform(4, 14)))
+            case.doorbell(ue)
+        case.sync()
+    case.finish()
+
+
+def deadline_resident(case):
+    """A deadline that passes while the block decodes: the stop layer depends on timing."""
+    case.watchdog = 600_000
+    case.start()
+    ue = case.add_ue(7)
+    tb = case.new_tb(1, 64, 1376)
+    case.post(ue, tb, qm=2, g=66 * 64, llr_mode="noise", iter_cap=31, deadline=6000, bound=True)
+    case.doorbell(ue)
+    # Any stop inside the decode gives the same record apart from iterations
+    # and syndrome weight, so those are left open.
+    case.sync(events={("deadline", ue.number, 0, 0): 100})
+    records = case.model.records[(ue.number, 0)]
+    descriptor = block.parse_descriptor(case.memory.read(ue.base + DESC_OFFSET, block.DESC_BYTES))
+    for record in records:
+        data, mask = record.pack()
+        mask = mask[:1] + bytes(3) + mask[4:]
+        case.model.expected.put(descriptor.status_addr + block.RECORD_BYTES * record.index, data, mask)
+    epoch, number, stale, bits, data, mask = case.completions[-1]
+    mask = mask[:12] + bytes(4) + mask[16:]
+    case.completions[-1] = (epoch, number, stale, bits, data, mask)
+    case.model.expected.put(ue.base + CPL_OFFSET, data, mask)
+    case.post(ue, case.new_tb(2, 40, 376), qm=2, g=752)
+    case.doorbell(ue)
+    case.finish()
+
+
+def traffic(case, ues, jobs, noisy=None, snr=11):
+    """Full-size code blocks near rate 0.9 on several UEs at once."""
+    for _ in range(jobs):
+        for ue in ues:
+            tb = case.new_tb(1, 384, 8448, c=2)
+            mode = "noise" if ue is noisy else "awgn"
+            case.post(ue, tb, qm=8, g=2 * 9400 // 8 * 8, llr_mode=mode, snr=snr, amplitude=10, iter_cap=8)
+    for ue in ues:
+        case.doorbell(ue)
+
+
+def throughput(case):
+    case.watchdog = 3_000_000
+    case.start()
+    case.cmd("lat 0 200")
+    case.cmd("stall 20 10 20 20 10")
+    ues = [case.add_ue(number, ring=16, cpl=16, weight=1 + number) for number in range(4)]
+    case.cmd("tput_start")
+    traffic(case, ues, 3)
+    case.sync()
+    mask = sum(1 << ue.number for ue in ues)
+    case.cmd(f"tput {mask:x} {TARGET_MBPS[case.build]} all")
+    case.cmd(f"show {0x70:04x}")
+    case.cmd(f"show {0x74:04x}")
+    case.finish()
+
+
+def utilization(case):
+    """Blocks that run to the iteration cap, so that contexts stay resident side by side."""
+    case.watchdog = 3_000_000
+    case.start()
+    case.cmd("lat 0 200")
+    case.cmd("stall 20 10 20 20 10")
+    ues = [case.add_ue(number, ring=16, cpl=16) for number in range(4)]
+    case.cmd("tput_start")
+    traffic(case, ues, 3, snr=7)
+    case.sync()
+    mask = sum(1 << ue.number for ue in ues)
+    case.cmd(f"tput {mask:x} 0 at_the_cap")
+    case.cmd(f"util {UTILIZATION_TARGET}")
+    case.finish()
+
+
+def isolation(case):
+    case.watchdog = 5_000_000
+    case.start()
+    case.cmd("lat 0 200")
+    case.cmd("stall 20 10 20 20 10")
+    ues = [case.add_ue(number, ring=16, cpl=16) for number in range(4)]
+    good = ues[:3]
+    mask = sum(1 << ue.number for ue in good)
+    case.cmd("tput_start")
+    traffic(case, good, 2)
+    case.sync()
+    case.cmd(f"tput {mask:x} 0 alone")
+    case.cmd("tput_start")
+    traffic(case, ues, 2, noisy=ues[3])
+    case.sync()
+    case.cmd(f"tput {mask:x} 0 beside_noise")
+    case.cmd(f"share {mask:x} {int(ISOLATION_SHARE * 100)}")
+    case.finish()
+
+
+CASES = {
+    "registers": registers,
+    "bg2_single": bg2_single,
+    "sweep": sweep,
+    "multi_cb": multi_cb,
+    "illegal_mix": illegal_mix,
+    "result_window": result_window,
+    "zero_llr": zero_llr,
+    "wrong_sign": wrong_sign,
+    "ring_full": ring_full,
+    "cpl_slverr": cpl_slverr,
+    "sb_slverr": sb_slverr,
+    "repetition": repetition,
+    "llr_slverr": llr_slverr,
+    "result_slverr": result_slverr,
+    "rv3_filler": rv3_filler,
+    "ndi_resident": ndi_resident,
+    "staging_hold": staging_hold,
+    "eviction": eviction,
+    "reset_mid": reset_mid,
+    "deadline_abort": deadline_abort,
+    "deadline_resident": deadline_resident,
+    "random_mix": random_mix,
+    "throughput": throughput,
+    "utilization": utilization,
+    "isolation": isolation,
+}
+
+
+def main():
+    if len(sys.argv) != 4 or sys.argv[3] not in CASES or sys.argv[2] not in block.BUILDS:
+        print(f"usage: gen.py OUTDIR large|small CASE, CASE one of {', '.join(CASES)}")
+        return 1
+    folder, build, name = pathlib.Path(sys.argv[1]), sys.argv[2], sys.argv[3]
+    case = Case(build, name)
+    CASES[name](case)
+    case.save(folder / name)
+    passed = sum(1 for entry in case.completions if entry[3])
+    print(f"{name} ({build}): {len(case.completions)} completions, {passed} passing transport blocks")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,937 @@
+// Top-level testbench: register program, memory image and result checks
+`timescale 1ns / 1ps
+
+module tb_top;
+
+  localparam int UE_MAX = 64;
+  localparam int REG_ID = 'h0000;
+  localparam int REG_STATUS = 'h000C;
+  localparam int REG_CYCLE_LO = 'h0010;
+  localparam int REG_IRQ_ENABLE = 'h0024;
+  localparam int REG_CPL_PENDING_0 = 'h0030;
+  localparam int REG_CPL_PENDING_1 = 'h0034;
+  localparam int REG_ENGINE_MULTI = 'h0070;
+  localparam int REG_ENGINE_MULTI_ISSUE = 'h0074;
+  localparam int UE_BASE = 'h1000;
+  localparam int UE_STRIDE = 'h80;
+  localparam int UE_CTRL = 'h00;
+  localparam int UE_CPL_BASE_LO = 'h20;
+  localparam int UE_CPL_BASE_HI = 'h24;
+  localparam int UE_CPL_SIZE = 'h28;
+  localparam int UE_CPL_IDX = 'h2C;
+  localparam int UE_CPL_READ = 'h30;
+  localparam int IRQ_SLACK = 64;
+  localparam int UTIL_SAMPLE_MIN = 1000;
+  localparam int RESULT_ID = 4;
+  localparam real CLOCK_NS = 3.0;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1.5 clk = ~clk;
+
+  // Ports of the block
+  logic s_axil_awvalid;
+  logic s_axil_awready;
+  logic [15:0] s_axil_awaddr;
+  logic s_axil_wvalid;
+  logic s_axil_wready;
+  logic [31:0] s_axil_wdata;
+  logic [3:0] s_axil_wstrb;
+  logic s_axil_bvalid;
+  logic s_axil_bready;
+  logic [1:0] s_axil_bresp;
+  logic s_axil_arvalid;
+  logic s_axil_arready;
+  logic [15:0] s_axil_araddr;
+  logic s_axil_rvalid;
+  logic s_axil_rready;
+  logic [31:0] s_axil_rdata;
+  logic [1:0] s_axil_rresp;
+  logic m_axi_awvalid;
+  logic m_axi_awready;
+  logic [3:0] m_axi_awid;
+  logic [39:0] m_axi_awaddr;
+  logic [7:0] m_axi_awlen;
+  logic [2:0] m_axi_awsize;
+  logic [1:0] m_axi_awburst;
+  logic m_axi_wvalid;
+  logic m_axi_wready;
+  logic [255:0] m_axi_wdata;
+  logic [31:0] m_axi_wstrb;
+  logic m_axi_wlast;
+  logic m_axi_bvalid;
+  logic m_axi_bready;
+  logic [3:0] m_axi_bid;
+  logic [1:0] m_axi_bresp;
+  logic m_axi_arvalid;
+  logic m_axi_arready;
+  logic [3:0] m_axi_arid;
+  logic [39:0] m_axi_araddr;
+  logic [7:0] m_axi_arlen;
+  logic [2:0] m_axi_arsize;
+  logic [1:0] m_axi_arburst;
+  logic m_axi_rvalid;
+  logic m_axi_rready;
+  logic [3:0] m_axi_rid;
+  logic [255:0] m_axi_rdata;
+  logic [1:0] m_axi_rresp;
+  logic m_axi_rlast;
+  logic irq;
+
+  ly_top u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .m_axi_awvalid (m_axi_awvalid),
+      .m_axi_awready (m_axi_awready),
+      .m_axi_awid    (m_axi_awid),
+      .m_axi_awaddr  (m_axi_awaddr),
+      .m_axi_awlen   (m_axi_awlen),
+      .m_axi_awsize  (m_axi_awsize),
+      .m_axi_awburst (m_axi_awburst),
+      .m_axi_wvalid  (m_axi_wvalid),
+      .m_axi_wready  (m_axi_wready),
+      .m_axi_wdata   (m_axi_wdata),
+      .m_axi_wstrb   (m_axi_wstrb),
+      .m_axi_wlast   (m_axi_wlast),
+      .m_axi_bvalid  (m_axi_bvalid),
+      .m_axi_bready  (m_axi_bready),
+      .m_axi_bid     (m_axi_bid),
+      .m_axi_bresp   (m_axi_bresp),
+      .m_axi_arvalid (m_axi_arvalid),
+      .m_axi_arready (m_axi_arready),
+      .m_axi_arid    (m_axi_arid),
+      .m_axi_araddr  (m_axi_araddr),
+      .m_axi_arlen   (m_axi_arlen),
+      .m_axi_arsize  (m_axi_arsize),
+      .m_axi_arburst (m_axi_arburst),
+      .m_axi_rvalid  (m_axi_rvalid),
+      .m_axi_rready  (m_axi_rready),
+      .m_axi_rid     (m_axi_rid),
+      .m_axi_rdata   (m_axi_rdata),
+      .m_axi_rresp   (m_axi_rresp),
+      .m_axi_rlast   (m_axi_rlast),
+      .irq           (irq)
+  );
+
+  ly_tb_axi_mem u_mem (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awvalid(m_axi_awvalid),
+      .awready(m_axi_awready),
+      .awid   (m_axi_awid),
+      .awaddr (m_axi_awaddr),
+      .awlen  (m_axi_awlen),
+      .awsize (m_axi_awsize),
+      .awburst(m_axi_awburst),
+      .wvalid (m_axi_wvalid),
+      .wready (m_axi_wready),
+      .wdata  (m_axi_wdata),
+      .wstrb  (m_axi_wstrb),
+      .wlast  (m_axi_wlast),
+      .bvalid (m_axi_bvalid),
+      .bready (m_axi_bready),
+      .bid    (m_axi_bid),
+      .bresp  (m_axi_bresp),
+      .arvalid(m_axi_arvalid),
+      .arready(m_axi_arready),
+      .arid   (m_axi_arid),
+      .araddr (m_axi_araddr),
+      .arlen  (m_axi_arlen),
+      .arsize (m_axi_arsize),
+      .arburst(m_axi_arburst),
+      .rvalid (m_axi_rvalid),
+      .rready (m_axi_rready),
+      .rid    (m_axi_rid),
+      .rdata  (m_axi_rdata),
+      .rresp  (m_axi_rresp),
+      .rlast  (m_axi_rlast)
+  );
+
+  // Expected completions, in order per epoch and UE
+  typedef struct {
+    int           epoch;
+    int           ue;
+    bit           stale;
+    longint       bits;
+    logic [255:0] entry;
+    logic [255:0] mask;
+    bit           taken;
+  } cpl_t;
+
+  typedef struct {
+    int     ue;
+    longint tag;
+    longint due;
+  } bound_t;
+
+  cpl_t          cpl_expect         [     $];
+  bound_t        bounds             [     $];
+  logic   [31:0] allowed            [longint];
+
+  // Software view of the rings
+  longint        cpl_base           [UE_MAX];
+  int            cpl_size           [UE_MAX];
+  bit            ue_enabled         [UE_MAX];
+  bit            ue_held            [UE_MAX];
+  int            sw_read            [UE_MAX];
+  int            consumed           [UE_MAX];
+  int            acked              [UE_MAX];
+  int            ring_written       [UE_MAX];
+  longint        bits_done          [UE_MAX];
+  longint        last_done          [UE_MAX];
+  logic   [31:0] irq_enable;
+
+  string         case_dir;
+  int            errors = 0;
+  int            epoch = 0;
+  longint        cycle = 0;
+  longint        watchdog = 2000000;
+  longint        tput_start = 0;
+  real           tput_history       [     $];
+  bit            axil_busy = 0;
+  bit            in_reset = 1;
+  bit            finished = 0;
+  bit            verbose = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void fail(string text);
+    errors++;
+    $display("%0t ERROR %s", $time, text);
+    if (errors > 40) begin
+      $display("FAIL: too many errors");
+      $fatal(1, "too many errors");
+    end
+  endfunction
+
+  function automatic string path(string name);
+    return {case_dir, "/", name};
+  endfunction
+
+  // Register port driver
+
+  task automatic axil_lock();
+    while (axil_busy) @(posedge clk);
+    axil_busy = 1;
+  endtask
+
+  task automatic axil_unlock();
+    axil_busy = 0;
+  endtask
+
+  // AW and W start in either order with a random gap between them
+  task automatic axil_write_raw(input int addr, input logic [31:0] data, input logic [3:0] strb, input bit prompt = 0);
+    int aw_delay;
+    int w_delay;
+    bit aw_done;
+    bit w_done;
+    int step;
+    aw_delay = 0;
+    w_delay  = 0;
+    if (!prompt) begin
+      case ($urandom_range(
+          2, 0
+      ))
+        1: w_delay = $urandom_range(3, 1);
+        2: aw_delay = $urandom_range(3, 1);
+        default: ;
+      endcase
+    end
+    aw_done = 0;
+    w_done  = 0;
+    step    = 0;
+    s_axil_awaddr <= 16'(addr);
+    s_axil_wdata  <= data;
+    s_axil_wstrb  <= strb;
+    while (!(aw_done && w_done)) begin
+      if (!aw_done && step >= aw_delay) s_axil_awvalid <= 1'b1;
+      if (!w_done && step >= w_delay) s_axil_wvalid <= 1'b1;
+      @(posedge clk);
+      if (s_axil_awvalid && s_axil_awready) begin
+        aw_done = 1;
+        s_axil_awvalid <= 1'b0;
+      end
+      if (s_axil_wvalid && s_axil_wready) begin
+        w_done = 1;
+        s_axil_wvalid <= 1'b0;
+      end
+      step++;
+    end
+    repeat ($urandom_range(2, 0)) @(posedge clk);
+    s_axil_bready <= 1'b1;
+    @(posedge clk);
+    while (!s_axil_bvalid) @(posedge clk);
+    s_axil_bready <= 1'b0;
+    if (s_axil_bresp != 2'b00) fail($sformatf("register write 0x%04h: response %0d", addr, s_axil_bresp));
+  endtask
+
+  task automatic axil_read_raw(input int addr, output logic [31:0] data);
+    s_axil_araddr  <= 16'(addr);
+    s_axil_arvalid <= 1'b1;
+    @(posedge clk);
+    while (!s_axil_arready) @(posedge clk);
+    s_axil_arvalid <= 1'b0;
+    repeat ($urandom_range(2, 0)) @(posedge clk);
+    s_axil_rready <= 1'b1;
+    @(posedge clk);
+    while (!s_axil_rvalid) @(posedge clk);
+    s_axil_rready <= 1'b0;
+    data = s_axil_rdata;
+    if (s_axil_rresp != 2'b00) fail($sformatf("register read 0x%04h: response %0d", addr, s_axil_rresp));
+  endtask
+
+  task automatic reg_write(input int addr, input logic [31:0] data, input logic [3:0] strb = 4'hF);
+    axil_lock();
+    axil_write_raw(addr, data, strb);
+    if (strb == 4'hF) note_write(addr, data);
+    axil_unlock();
+  endtask
+
+  task automatic reg_read(input int addr, output logic [31:0] data);
+    axil_lock();
+    axil_read_raw(addr, data);
+    axil_unlock();
+  endtask
+
+  // Keep the software view of ring settings in step with our own writes
+  function automatic void note_write(int addr, logic [31:0] data);
+    int ue;
+    int offset;
+    if (addr == REG_IRQ_ENABLE) irq_enable = data;
+    if (addr < UE_BASE || addr >= UE_BASE + UE_MAX * UE_STRIDE) return;
+    ue     = (addr - UE_BASE) / UE_STRIDE;
+    offset = (addr - UE_BASE) % UE_STRIDE;
+    if (ue_enabled[ue] && offset inside {UE_CPL_BASE_LO, UE_CPL_BASE_HI, UE_CPL_SIZE}) return;
+    case (offset)
+      UE_CTRL: ue_enabled[ue] = data[0];
+      UE_CPL_BASE_LO: cpl_base[ue] = {cpl_base[ue][39:32], data[31:5], 5'b0};
+      UE_CPL_BASE_HI: cpl_base[ue] = {data[7:0], cpl_base[ue][31:0]};
+      UE_CPL_SIZE: cpl_size[ue] = int'(data[15:0]);
+      default: ;
+    endcase
+  endfunction
+
+  // Case files
+
+  task automatic load_memory();
+    int           fd;
+    logic [ 39:0] addr;
+    logic [ 31:0] mask;
+    logic [255:0] data;
+    int           lines;
+    fd = $fopen(path("mem.txt"), "r");
+    if (fd == 0) begin
+      fail("cannot open mem.txt");
+      return;
+    end
+    lines = 0;
+    while ($fscanf(
+        fd, "%h %h %h\n", addr, mask, data
+    ) == 3) begin
+      u_mem.poke_line(longint'(addr) / 32, mask, data);
+      lines++;
+    end
+    if (!$feof(fd)) fail($sformatf("mem.txt: line %0d does not parse", lines + 1));
+    $fclose(fd);
+    $display("memory image: %0d lines", lines);
+  endtask
+
+  task automatic load_completions();
+    int          fd;
+    cpl_t        item;
+    int          stale;
+    logic [31:0] word;
+    int          n;
+    fd = $fopen(path("cpl.txt"), "r");
+    if (fd == 0) begin
+      fail("cannot open cpl.txt");
+      return;
+    end
+    while ($fscanf(
+        fd, "%d %d %d %d", item.epoch, item.ue, stale, item.bits
+    ) == 4) begin
+      item.stale = stale != 0;
+      item.taken = 0;
+      n = 0;
+      for (int w = 0; w < 8; w++) begin
+        n += $fscanf(fd, " %h", word);
+        item.entry[32*w+:32] = word;
+      end
+      for (int w = 0; w < 8; w++) begin
+        n += $fscanf(fd, " %h", word);
+        item.mask[32*w+:32] = word;
+      end
+      if (n != 16) fail($sformatf("cpl.txt: entry %0d is short", cpl_expect.size() + 1));
+      cpl_expect.push_back(item);
+    end
+    if (!$feof(fd)) fail($sformatf("cpl.txt: line %0d does not parse", cpl_expect.size() + 1));
+    $fclose(fd);
+    $display("expected completions: %0d", cpl_expect.size());
+  endtask
+
+  // Expected lines: bytes the block may write (touch), and the bits of
+  // those that must match (mask). The cycle word and whatever the stimulus
+  // leaves open carry a zero mask.
+  task automatic check_regions();
+    int             fd;
+    string          kind;
+    logic   [ 39:0] addr;
+    logic   [ 31:0] touch;
+    logic   [255:0] mask;
+    logic   [255:0] data;
+    logic   [255:0] seen;
+    longint         line;
+    int             compared;
+    int             mismatches;
+    int             unwritten;
+    int             outside;
+    fd = $fopen(path("expect.txt"), "r");
+    if (fd == 0) begin
+      fail("cannot open expect.txt");
+      return;
+    end
+    compared   = 0;
+    mismatches = 0;
+    unwritten  = 0;
+    while ($fscanf(
+        fd, "%s %h %h %h %h", kind, addr, touch, mask, data
+    ) == 5) begin
+      if (kind != "c") fail($sformatf("expect.txt: unknown line kind %s", kind));
+      line = longint'(addr) / 32;
+      allowed[line] = touch;
+      seen = u_mem.peek_line(line);
+      for (int b = 0; b < 32; b++) begin
+        if (!touch[b] || mask[8*b+:8] == 8'h00) continue;
+        compared++;
+        if (!u_mem.byte_written(line * 32 + b)) begin
+          unwritten++;
+          if (unwritten <= 10) fail($sformatf("byte 0x%010h never written (expected %02h)", line * 32 + b, data[8*b+:8]));
+        end else if ((seen[8*b+:8] & mask[8*b+:8]) !== (data[8*b+:8] & mask[8*b+:8])) begin
+          mismatches++;
+          if (mismatches <= 20)
+            fail($sformatf("byte 0x%010h is %02h, expected %02h under mask %02h", line * 32 + b, seen[8*b+:8], data[8*b+:8], mask[8*b+:8]));
+        end
+      end
+    end
+    if (!$feof(fd)) fail("expect.txt: a line does not parse");
+    $fclose(fd);
+    if (mismatches + unwritten > 0) fail($sformatf("%0d bytes differ and %0d were never written", mismatches, unwritten));
+
+    outside = 0;
+    foreach (u_mem.line_written[l]) begin
+      logic [31:0] stray;
+      stray = u_mem.line_written[l] & ~(allowed.exists(l) ? allowed[l] : 32'h0);
+      if (stray != 0) begin
+        outside++;
+        if (outside <= 10) fail($sformatf("write outside the expected regions: line 0x%010h strobes %08h", l * 32, stray));
+      end
+    end
+    $display("regions: %0d bytes compared, %0d differ, %0d never written, %0d lines written outside", compared, mismatches, unwritten, outside);
+  endtask
+
+  // Completion service: reads entries the way driver software would,
+  // woken by the interrupt, and compares each with the next expected one
+
+  function automatic int next_expected(int ue);
+    foreach (cpl_expect[i]) if (!cpl_expect[i].taken && cpl_expect[i].epoch == epoch && cpl_expect[i].ue == ue) return i;
+    return -1;
+  endfunction
+
+  function automatic int nth_expected(int ue, int n);
+    int k = 0;
+    foreach (cpl_expect[i]) begin
+      if (cpl_expect[i].epoch == epoch && cpl_expect[i].ue == ue) begin
+        if (k == n) return i;
+        k++;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic void compare_entry(int ue, int slot);
+    int           index;
+    logic [255:0] seen;
+    logic [255:0] want;
+    logic [255:0] mask;
+    index = next_expected(ue);
+    seen  = u_mem.peek_line((cpl_base[ue] + 32 * slot) / 32);
+    if (index < 0) begin
+      fail($sformatf("UE %0d: unexpected completion in slot %0d: %h", ue, slot, seen));
+      return;
+    end
+    cpl_expect[index].taken = 1;
+    want = cpl_expect[index].entry;
+    if (cpl_expect[index].stale) begin
+      if (seen[32] === want[32]) fail($sformatf("UE %0d slot %0d: the entry write failed, yet its phase bit looks current (%h)", ue, slot, seen));
+      return;
+    end
+    mask = cpl_expect[index].mask;
+    mask[4*32+:32] = '0;
+    if ((seen & mask) !== (want & mask))
+      fail($sformatf(
+           "UE %0d slot %0d: completion\n  seen     %h\n  expected %h\n  mask     %h (word 4, the cycle, never compared)", ue, slot, seen, want, mask
+           ));
+  endfunction
+
+  task automatic service_ue(int ue);
+    logic [31:0] value;
+    int          index;
+    int          fresh;
+    int          base;
+    base = UE_BASE + UE_STRIDE * ue;
+    axil_read_raw(base + UE_CPL_IDX, value);
+    index = int'(value[15:0]);
+    if (cpl_size[ue] < 2 || index >= cpl_size[ue]) begin
+      fail($sformatf("UE %0d: CPL_IDX %0d with ring size %0d", ue, index, cpl_size[ue]));
+      return;
+    end
+    fresh = (index - sw_read[ue] + cpl_size[ue]) % cpl_size[ue];
+    if (consumed[ue] + fresh > ring_written[ue])
+      fail($sformatf("UE %0d: CPL_IDX %0d moved ahead of the entry write responses (%0d seen, %0d read)", ue, index, ring_written[ue], consumed[ue]));
+    while (sw_read[ue] != index) begin
+      compare_entry(ue, sw_read[ue]);
+      sw_read[ue] = (sw_read[ue] + 1) % cpl_size[ue];
+      consumed[ue]++;
+    end
+    axil_write_raw(base + UE_CPL_READ, sw_read[ue], 4'hF);
+    acked[ue] = consumed[ue];
+  endtask
+
+  task automatic completion_service();
+    logic [31:0] pending[2];
+    int          served;
+    forever begin
+      @(posedge clk);
+      if (in_reset || !irq) continue;
+      axil_lock();
+      if (in_reset) begin
+        axil_unlock();
+        continue;
+      end
+      axil_read_raw(REG_CPL_PENDING_0, pending[0]);
+      axil_read_raw(REG_CPL_PENDING_1, pending[1]);
+      served = 0;
+      for (int ue = 0; ue < UE_MAX; ue++) begin
+        if (!pending[ue/32][ue%32]) continue;
+        if (!ue_enabled[ue]) fail($sformatf("CPL_PENDING shows UE %0d, which is not enabled", ue));
+        if (ue_held[ue]) continue;
+        service_ue(ue);
+        served++;
+      end
+      axil_unlock();
+      if (served == 0) repeat (64) @(posedge clk);
+    end
+  endtask
+
+  // Write responses of completion entries, the interrupt's shadow and
+  // the deadline bound
+  function automatic void note_ring_write(longint addr);
+    int index;
+    longint tag;
+    for (int ue = 0; ue < UE_MAX; ue++) begin
+      if (cpl_size[ue] == 0) continue;
+      if (addr < cpl_base[ue] || addr >= cpl_base[ue] + 32 * cpl_size[ue]) continue;
+      index = nth_expected(ue, ring_written[ue]);
+      ring_written[ue]++;
+      if (index >= 0) begin
+        bits_done[ue] += cpl_expect[index].bits;
+        last_done[ue] = cycle;
+        tag = longint'(cpl_expect[index].entry[31:0]);
+        foreach (bounds[b]) begin
+          if (bounds[b].ue == ue && bounds[b].tag == tag) begin
+            longint limit;
+            limit = 4000 + 4 * u_mem.latency_seen;
+            $display("deadline bound: UE %0d tag %0d completion response %0d cycles after the deadline (limit 4000 + 4 * %0d = %0d)", ue, tag,
+                     cycle - bounds[b].due, u_mem.latency_seen, limit);
+            if (cycle - bounds[b].due > limit) fail($sformatf("UE %0d tag %0d: completion later than the deadline bound", ue, tag));
+          end
+        end
+      end
+      return;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    while (u_mem.done_addr.size() > 0) begin
+      longint addr;
+      int     id;
+      addr = u_mem.done_addr.pop_front();
+      id   = u_mem.done_id.pop_front();
+      if (id == RESULT_ID) note_ring_write(addr);
+    end
+  end
+
+  int irq_high_idle = 0;
+  int irq_low_busy = 0;
+  always @(posedge clk) begin
+    bit pending;
+    pending = 0;
+    for (int ue = 0; ue < UE_MAX; ue++) if (ue_enabled[ue] && ring_written[ue] != acked[ue]) pending = 1;
+    if (in_reset || irq_enable != 32'h1) begin
+      irq_high_idle <= 0;
+      irq_low_busy  <= 0;
+    end else begin
+      irq_high_idle <= (irq && !pending) ? irq_high_idle + 1 : 0;
+      irq_low_busy  <= (!irq && pending) ? irq_low_busy + 1 : 0;
+      if (irq_high_idle == IRQ_SLACK) fail("irq stays high with no completion pending");
+      if (irq_low_busy == IRQ_SLACK) fail("irq stays low while a completion is pending");
+    end
+  end
+
+  // Program interpreter
+
+  function automatic int wait_done(int ue, int count);
+    return acked[ue] >= count;
+  endfunction
+
+  function automatic bit all_taken();
+    foreach (cpl_expect[i]) if (cpl_expect[i].epoch == epoch && !cpl_expect[i].taken) return 0;
+    return 1;
+  endfunction
+
+  task automatic do_reset(int cycles);
+    axil_lock();
+    in_reset = 1;
+    rst_n <= 1'b0;
+    s_axil_awvalid <= 1'b0;
+    s_axil_wvalid <= 1'b0;
+    s_axil_arvalid <= 1'b0;
+    s_axil_bready <= 1'b0;
+    s_axil_rready <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    epoch++;
+    for (int ue = 0; ue < UE_MAX; ue++) begin
+      cpl_base[ue] = 0;
+      cpl_size[ue] = 0;
+      ue_enabled[ue] = 0;
+      ue_held[ue] = 0;
+      sw_read[ue] = 0;
+      consumed[ue] = 0;
+      acked[ue] = 0;
+      ring_written[ue] = 0;
+      bits_done[ue] = 0;
+      last_done[ue] = 0;
+    end
+    irq_enable = 0;
+    bounds.delete();
+    rst_n <= 1'b1;
+    in_reset = 0;
+    axil_unlock();
+  endtask
+
+  task automatic report_throughput(logic [63:0] ue_mask, int minimum, string label);
+    longint bits;
+    longint last;
+    real    mbps;
+    bits = 0;
+    last = tput_start;
+    for (int ue = 0; ue < UE_MAX; ue++) begin
+      if (!ue_mask[ue]) continue;
+      bits += bits_done[ue];
+      if (last_done[ue] > last) last = last_done[ue];
+    end
+    mbps = (last > tput_start) ? bits / ((last - tput_start) * CLOCK_NS) * 1000.0 : 0.0;
+    tput_history.push_back(mbps);
+    if (minimum > 0) begin
+      $display("throughput %s: %0d bits in %0d cycles, %0.1f Mb/s (target at least %0d Mb/s)", label, bits, last - tput_start, mbps, minimum);
+      if (mbps < minimum) fail($sformatf("throughput %s below its target", label));
+    end else begin
+      $display("throughput %s: %0d bits in %0d cycles, %0.1f Mb/s", label, bits, last - tput_start, mbps);
+    end
+  endtask
+
+  task automatic report_utilization(int minimum);
+    logic [31:0] multi;
+    logic [31:0] issue;
+    real         percent;
+    reg_read(REG_ENGINE_MULTI, multi);
+    reg_read(REG_ENGINE_MULTI_ISSUE, issue);
+    percent = multi != 0 ? 100.0 * issue / multi : 0.0;
+    if (multi < UTIL_SAMPLE_MIN) fail($sformatf("lane utilization: only %0d cycles with two or more contexts, too few to measure", multi));
+    $display("lane utilization: %0d of %0d cycles with two or more contexts issue, %0.1f%% (target at least %0d%%)", issue, multi, percent, minimum);
+    if (percent < minimum) fail("lane utilization below its target");
+  endtask
+
+  // Order in which the status records of one job were first written
+  function automatic void report_record_order(longint status, int count);
+    longint first [$];
+    string  order;
+    int     sorted[$];
+    for (int i = 0; i < count; i++) begin
+      longint addr;
+      addr = status + 8 * i;
+      first.push_back(-1);
+      foreach (u_mem.write_log[w]) begin
+        if (u_mem.write_log[w].line == addr / 32 && u_mem.write_log[w].strb[addr%32]) begin
+          first[i] = u_mem.write_log[w].cycle;
+          break;
+        end
+      end
+    end
+    for (int i = 0; i < count; i++) sorted.push_back(i);
+    sorted.sort() with (first[item]);
+    order = "";
+    foreach (sorted[i]) order = {order, $sformatf(" %0d", sorted[i])};
+    $display("status records at 0x%010h written in the order%s", status, order);
+  endfunction
+
+  function automatic void need(int got, int want, int line_no);
+    if (got != want) fail($sformatf("program line %0d: %0d fields, %0d expected", line_no, got, want));
+  endfunction
+
+  task automatic run_program();
+    int            fd;
+    string         text;
+    string         command;
+    longint        a;
+    longint        b;
+    longint        c;
+    longint        d;
+    logic   [31:0] value;
+    logic   [31:0] other;
+    int            line_no;
+    fd = $fopen(path("program.txt"), "r");
+    if (fd == 0) begin
+      fail("cannot open program.txt");
+      return;
+    end
+    line_no = 0;
+    while ($fgets(
+        text, fd
+    ) != 0) begin
+      line_no++;
+      if (text.len() < 2 || text[0] == "#") continue;
+      a = 0;
+      b = 0;
+      c = 0;
+      d = 0;
+      void'($sscanf(text, "%s", command));
+      if (verbose) $display("%0d: %s", cycle, text.substr(0, text.len() - 2));
+      case (command)
+        "wr": begin
+          need($sscanf(text, "%s %h %h", command, a, b), 3, line_no);
+          reg_write(int'(a), 32'(b));
+        end
+        "wrs": begin
+          need($sscanf(text, "%s %h %h %h", command, a, b, c), 4, line_no);
+          reg_write(int'(a), 32'(b), 4'(c));
+        end
+        "rd": begin
+          need($sscanf(text, "%s %h %h %h", command, a, b, c), 4, line_no);
+          reg_read(int'(a), value);
+          if ((value & 32'(c)) !== 32'(b & c))
+            fail($sformatf("program line %0d: register 0x%04h reads %08h, expected %08h under mask %08h", line_no, a, value, b, c));
+        end
+        "show": begin
+          need($sscanf(text, "%s %h", command, a), 2, line_no);
+          reg_read(int'(a), value);
+          $display("register 0x%04h = 0x%08h (%0d)", a, value, value);
+        end
+        "poll": begin
+          need($sscanf(text, "%s %h %h %h %d", command, a, b, c, d), 5, line_no);
+          reg_read(int'(a), value);
+          while ((value & 32'(c)) !== 32'(b & c) && d > 0) begin
+            repeat (16) @(posedge clk);
+            d -= 16;
+            reg_read(int'(a), value);
+          end
+          if ((value & 32'(c)) !== 32'(b & c)) fail($sformatf("program line %0d: register 0x%04h still reads %08h", line_no, a, value));
+        end
+        "both": begin
+          // A read and a write issued in the same cycle
+          need($sscanf(text, "%s %h %h %h %h %h", command, a, b, c, d, other), 6, line_no);
+          axil_lock();
+          fork
+            axil_read_raw(int'(a), value);
+            axil_write_raw(int'(d), other, 4'hF, 1);
+          join
+          note_write(int'(d), other);
+          axil_unlock();
+          if ((value & 32'(c)) !== 32'(b & c))
+            fail($sformatf("program line %0d: register 0x%04h reads %08h, expected %08h under mask %08h", line_no, a, value, b, c));
+        end
+        "memw": begin
+          need($sscanf(text, "%s %h %h", command, a, b), 3, line_no);
+          u_mem.poke_word(a, 32'(b));
+        end
+        "deadline": begin
+          // The deadline word is set from the block's own counter, and the
+          // bound check measures from our cycle of that read
+          need($sscanf(text, "%s %h %d %d %d", command, a, b, c, d), 5, line_no);
+          reg_read(REG_CYCLE_LO, value);
+          u_mem.poke_word(a, value + 32'(b));
+          if (c >= 0 && d > 0) begin
+            bound_t bound;
+            bound.ue  = int'(c);
+            bound.tag = d;
+            bound.due = cycle + b;
+            bounds.push_back(bound);
+          end
+        end
+        "hold": begin
+          need($sscanf(text, "%s %d %d", command, a, b), 3, line_no);
+          ue_held[a] = b != 0;
+        end
+        "wait": begin
+          need($sscanf(text, "%s %d %d", command, a, b), 3, line_no);
+          while (!wait_done(int'(a), int'(b))) @(posedge clk);
+        end
+        "waitall": begin
+          while (!all_taken()) @(posedge clk);
+        end
+        "idle": begin
+          need($sscanf(text, "%s %d", command, a), 2, line_no);
+          repeat (a) @(posedge clk);
+        end
+        "lat": begin
+          need($sscanf(text, "%s %d %d", command, a, b), 3, line_no);
+          u_mem.set_latency(int'(a), int'(b));
+        end
+        "latid": begin
+          need($sscanf(text, "%s %d %d %d", command, a, b, c), 4, line_no);
+          u_mem.set_id_latency(int'(a), int'(b), int'(c));
+        end
+        "stall": begin
+          int ar, r, aw, w, bb;
+          need($sscanf(text, "%s %d %d %d %d %d", command, ar, r, aw, w, bb), 6, line_no);
+          u_mem.set_stalls(ar, r, aw, w, bb);
+        end
+        "errw", "errr": begin
+          need($sscanf(text, "%s %h %h %d", command, a, b, c), 4, line_no);
+          u_mem.add_error(command == "errw", a, b, int'(c));
+        end
+        "errclr": u_mem.clear_errors();
+        "reset": begin
+          need($sscanf(text, "%s %d", command, a), 2, line_no);
+          do_reset(int'(a));
+        end
+        "watchdog": begin
+          need($sscanf(text, "%s %d", command, a), 2, line_no);
+          if (!$test$plusargs("watchdog=")) watchdog = a;
+        end
+        "tput_start": begin
+          tput_start = cycle;
+          for (int ue = 0; ue < UE_MAX; ue++) begin
+            bits_done[ue] = 0;
+            last_done[ue] = 0;
+          end
+        end
+        "tput": begin
+          string label;
+          need($sscanf(text, "%s %h %d %s", command, a, b, label), 4, line_no);
+          report_throughput(64'(a), int'(b), label);
+        end
+        "share": begin
+          need($sscanf(text, "%s %h %d", command, a, b), 3, line_no);
+          if (tput_history.size() < 2) fail("share needs two throughput figures");
+          else begin
+            real ratio;
+            ratio = tput_history[$-1] > 0.0 ? tput_history[$] / tput_history[$-1] : 0.0;
+            $display("isolation: UEs %0h keep %0.1f%% of their throughput (target at least %0d%%)", a, 100.0 * ratio, b);
+            if (100.0 * ratio < b) fail("isolation below its target");
+          end
+        end
+        "util": begin
+          need($sscanf(text, "%s %d", command, a), 2, line_no);
+          report_utilization(int'(a));
+        end
+        "check":  check_regions();
+        "order": begin
+          need($sscanf(text, "%s %h %d", command, a, b), 3, line_no);
+          report_record_order(a, int'(b));
+        end
+        "print":  $display("%s", text.substr(6, text.len() - 2));
+        default:  fail($sformatf("program line %0d: unknown command %s", line_no, command));
+      endcase
+    end
+    $fclose(fd);
+  endtask
+
+  // Watchdog in cycles
+  always @(posedge clk) begin
+    if (!finished && cycle >= watchdog) begin
+      $display("%0t ERROR watchdog: %0d cycles without the program finishing", $time, cycle);
+      for (int ue = 0; ue < UE_MAX; ue++)
+      if (ring_written[ue] != 0 || next_expected(ue) >= 0) $display("  UE %0d: %0d entries written, %0d read", ue, ring_written[ue], consumed[ue]);
+      $display("what was written so far, against the expected end state:");
+      check_regions();
+      $display("FAIL: watchdog");
+      $fatal(1, "watchdog");
+    end
+  end
+
+  initial begin
+    string name;
+    s_axil_awvalid = 1'b0;
+    s_axil_awaddr = '0;
+    s_axil_wvalid = 1'b0;
+    s_axil_wdata = '0;
+    s_axil_wstrb = '0;
+    s_axil_bready = 1'b0;
+    s_axil_arvalid = 1'b0;
+    s_axil_araddr = '0;
+    s_axil_rready = 1'b0;
+    irq_enable = 0;
+    for (int ue = 0; ue < UE_MAX; ue++) begin
+      cpl_base[ue] = 0;
+      cpl_size[ue] = 0;
+      ue_enabled[ue] = 0;
+      ue_held[ue] = 0;
+      sw_read[ue] = 0;
+      consumed[ue] = 0;
+      acked[ue] = 0;
+      ring_written[ue] = 0;
+      bits_done[ue] = 0;
+      last_done[ue] = 0;
+    end
+    void'($value$plusargs("watchdog=%d", watchdog));
+    verbose = $test$plusargs("verbose");
+    if (!$value$plusargs("cases=%s", case_dir)) case_dir = ".";
+    if ($value$plusargs("case=%s", name)) case_dir = {case_dir, "/", name};
+    $display("case %s", case_dir);
+
+    load_memory();
+    load_completions();
+    if (errors != 0) begin
+      $display("FAIL: case files missing");
+      $fatal(1, "case files missing");
+    end
+
+    repeat (10) @(posedge clk);
+    rst_n <= 1'b1;
+    in_reset = 0;
+    fork
+      completion_service();
+    join_none
+    run_program();
+    finished = 1;
+
+    $display("cycles %0d, largest memory latency %0d", cycle, u_mem.latency_seen);
+    if (errors == 0) begin
+      $display("PASS");
+      $finish;
+    end else begin
+      $display("FAIL: %0d errors", errors);
+      $fatal(1, "errors");
+    end
+  end
+
+endmodule
