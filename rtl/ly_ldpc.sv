@@ -40,20 +40,48 @@ module ly_ldpc
   logic [APP_DEPTH-1:0] pending[CONTEXTS];
   logic [1:0] settle[CONTEXTS];
 
-  // Start of a context
+  // Start of a context. The lifting-size factors follow the start by one cycle
+  // and the lane mask by two, both well ahead of the context's first issue.
+  logic start_valid;
+  logic [CTX_W-1:0] start_ctx;
   logic [ZC_W-1:0] start_zc;
+  logic [FOLD_W-1:0] start_fold;
   logic [3:0] start_pow2;
   logic [3:0] start_odd;
   logic [ZC_W-1:0] start_lanes;
+  logic mask_valid;
+  logic [CTX_W-1:0] mask_ctx;
+  logic [ZC_W-1:0] mask_lanes;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_valid <= 1'b0;
+      mask_valid  <= 1'b0;
+    end else begin
+      start_valid <= bank.start;
+      mask_valid  <= start_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (bank.start) begin
+      start_ctx  <= bank.start_ctx;
+      start_zc   <= bank.start_cfg.zc;
+      start_fold <= bank.start_cfg.fold;
+    end
+    if (start_valid) begin
+      mask_ctx   <= start_ctx;
+      mask_lanes <= start_lanes;
+    end
+  end
 
   always_comb begin
-    start_zc   = bank.start_cfg.zc;
     start_pow2 = 4'd0;
     for (int j = 0; j < ZC_W; j++) begin
       if ((start_zc & ((ZC_W'(1) << j) - 1'b1)) == '0) start_pow2 = 4'(j);
     end
     start_odd = 4'(start_zc >> start_pow2);
-    unique case (bank.start_cfg.fold)
+    unique case (start_fold)
       2'd0: start_lanes = start_zc;
       2'd1: start_lanes = start_zc >> 1;
       2'd2: start_lanes = ZC_W'((20'(start_zc) * 20'd683) >> 11);
@@ -83,7 +111,8 @@ module ly_ldpc
   logic a_valid;
   edge_tag_t a_tag;
   logic [COL_W-1:0] a_col;
-  logic [ZC_W-1:0] a_shift_value;
+  logic [ZC_W-1:0] a_high;
+  logic [ZC_W-1:0] a_low;
   logic [3:0] a_pow2;
   logic [3:0] a_odd;
   logic b_valid;
@@ -238,12 +267,16 @@ module ly_ldpc
         fold[c] <= bank.start_cfg.fold;
         layers[c] <= bank.start_cfg.layers;
         iter_cap[c] <= bank.start_cfg.iter_cap;
+      end
+      if (start_valid && start_ctx == CTX_W'(c)) begin
         lanes_used[c] <= start_lanes;
         pow2[c] <= start_pow2;
         odd_part[c] <= start_odd;
         // Set index from the odd factor a of Zc = a * 2^j, a = 1 standing for set 0
         set_index[c] <= 3'((start_odd - 1'b1) >> 1);
-        for (int i = 0; i < LANES; i++) lane_mask[c][i] <= ZC_W'(i) < start_lanes;
+      end
+      if (mask_valid && mask_ctx == CTX_W'(c)) begin
+        for (int i = 0; i < LANES; i++) lane_mask[c][i] <= ZC_W'(i) < mask_lanes;
       end
     end
   end
@@ -330,19 +363,24 @@ module ly_ldpc
   end
 
   // The lifting-size factors travel with the edge, which keeps the context
-  // select out of stage B's multiply
+  // select out of stage B's multiply. V is split at bit j here already.
+  logic [ZC_W-1:0] gen_shift_value;
+  logic [3:0] gen_pow2;
+
+  always_comb begin
+    if (gen_bg2) gen_shift_value = BG2_SHIFT[set_index[gen_tag.ctx]][$clog2(BG2_EDGES)'(gen_edge)];
+    else gen_shift_value = BG1_SHIFT[set_index[gen_tag.ctx]][gen_edge];
+    gen_pow2 = pow2[gen_tag.ctx];
+  end
+
   always_ff @(posedge clk) begin
     if (advance) begin
       a_tag  <= gen_out;
-      a_pow2 <= pow2[gen_tag.ctx];
+      a_pow2 <= gen_pow2;
       a_odd  <= odd_part[gen_tag.ctx];
-      if (gen_bg2) begin
-        a_col <= BG2_COL[$clog2(BG2_EDGES)'(gen_edge)];
-        a_shift_value <= BG2_SHIFT[set_index[gen_tag.ctx]][$clog2(BG2_EDGES)'(gen_edge)];
-      end else begin
-        a_col <= BG1_COL[gen_edge];
-        a_shift_value <= BG1_SHIFT[set_index[gen_tag.ctx]][gen_edge];
-      end
+      a_col  <= gen_bg2 ? BG2_COL[$clog2(BG2_EDGES)'(gen_edge)] : BG1_COL[gen_edge];
+      a_high <= gen_shift_value >> gen_pow2;
+      a_low  <= gen_shift_value & ((ZC_W'(1) << gen_pow2) - 1'b1);
     end
   end
 
@@ -366,22 +404,14 @@ module ly_ldpc
       15'd1093
   };
 
-  logic [ZC_W-1:0] a_high;
-  logic [ZC_W-1:0] a_low;
   logic [ZC_W-1:0] a_quotient;
   logic [ZC_W-1:0] a_remainder;
   logic [ZC_W-1:0] a_shift;
 
   always_comb begin
-    logic [3:0] odd;
-    logic [3:0] j;
-    j = a_pow2;
-    odd = a_odd;
-    a_high = a_shift_value >> j;
-    a_low = a_shift_value & ((ZC_W'(1) << j) - 1'b1);
-    a_quotient = ZC_W'((24'(a_high) * 24'(RECIPROCAL[odd])) >> 14);
-    a_remainder = a_high - ZC_W'(a_quotient * ZC_W'(odd));
-    a_shift = (a_remainder << j) | a_low;
+    a_quotient = ZC_W'((24'(a_high) * 24'(RECIPROCAL[a_odd])) >> 14);
+    a_remainder = a_high - ZC_W'(a_quotient * ZC_W'(a_odd));
+    a_shift = (a_remainder << a_pow2) | a_low;
   end
 
   always_ff @(posedge clk) begin

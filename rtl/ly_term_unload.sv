@@ -2,7 +2,8 @@
 // undoes the fold interleave, drops the filler and packs the K' hard decisions into
 // 256-bit beats. The packed stream starts with leading zeros so that it ends on a
 // beat boundary, which lets every CRC step take whole beats; the payload beats for
-// the writer are shifted back to start at the first decoded bit.
+// the writer are shifted back to start at the first decoded bit. The CRCs run two
+// cycles behind the beats, as a data term per beat and then a state update.
 module ly_term_unload
   import ly_pkg::*;
   import ly_ldpc_pkg::*;
@@ -48,34 +49,75 @@ module ly_term_unload
     logic last;
   } hd_beat_t;
 
-  function automatic logic [23:0] crc24_whole(input logic [23:0] start, input logic [23:0] poly, input logic [BEAT_W-1:0] data);
-    logic [23:0] value;
-    value = start;
-    for (int i = BEAT_W - 1; i >= 0; i--) value = {value[22:0], 1'b0} ^ ((value[23] ^ data[i]) ? poly : '0);
+  // CRC matrices, built at elaboration. A CRC of width r sits in the low r bits
+  // of a 24-bit vector. Beat bit i is followed by i more bits, so its column of
+  // the data matrix is the generator advanced by i steps.
+  typedef logic [23:0] crc_t;
+  typedef logic [23:0][BEAT_W-1:0] data_rows_t;
+  typedef logic [23:0][23:0] state_rows_t;
+
+  function automatic crc_t crc_step(input crc_t value, input crc_t poly, input int width);
+    crc_t mask;
+    mask = crc_t'((32'd1 << width) - 1);
+    return ((value << 1) & mask) ^ (value[width-1] ? poly : '0);
+  endfunction
+
+  // One step back. Every generator here has a constant term, so the bit that a
+  // step shifts out is left in bit 0.
+  function automatic crc_t crc_unstep(input crc_t value, input crc_t poly, input int width);
+    crc_t top;
+    top = value[0] ? poly : '0;
+    return ((value ^ top) >> 1) | (crc_t'(value[0]) << (width - 1));
+  endfunction
+
+  function automatic data_rows_t data_rows(input crc_t poly, input int width);
+    data_rows_t rows;
+    crc_t vector;
+    rows   = '0;
+    vector = poly;
+    for (int j = 0; j < BEAT_W; j++) begin
+      for (int i = 0; i < width; i++) rows[i][j] = vector[i];
+      vector = crc_step(vector, poly, width);
+    end
+    return rows;
+  endfunction
+
+  // Advance by a number of steps, or go back by it when the count is negative
+  function automatic state_rows_t state_rows(input crc_t poly, input int width, input int steps);
+    state_rows_t rows;
+    crc_t vector;
+    rows = '0;
+    for (int k = 0; k < width; k++) begin
+      vector = crc_t'(1) << k;
+      for (int n = 0; n < steps; n++) vector = crc_step(vector, poly, width);
+      for (int n = 0; n < -steps; n++) vector = crc_unstep(vector, poly, width);
+      for (int i = 0; i < width; i++) rows[i][k] = vector[i];
+    end
+    return rows;
+  endfunction
+
+  function automatic crc_t apply_data(input data_rows_t rows, input logic [BEAT_W-1:0] data);
+    crc_t value;
+    for (int i = 0; i < 24; i++) value[i] = ^(data & rows[i]);
     return value;
   endfunction
 
-  // All but the last 24 bits, which hold the code block's own CRC24B
-  function automatic logic [23:0] crc24_head(input logic [23:0] start, input logic [23:0] poly, input logic [BEAT_W-1:0] data);
-    logic [23:0] value;
-    value = start;
-    for (int i = BEAT_W - 1; i >= 24; i--) value = {value[22:0], 1'b0} ^ ((value[23] ^ data[i]) ? poly : '0);
+  function automatic crc_t apply_state(input state_rows_t rows, input crc_t data);
+    crc_t value;
+    for (int i = 0; i < 24; i++) value[i] = ^(data & rows[i]);
     return value;
   endfunction
 
-  function automatic logic [15:0] crc16_whole(input logic [15:0] start, input logic [BEAT_W-1:0] data);
-    logic [15:0] value;
-    value = start;
-    for (int i = BEAT_W - 1; i >= 0; i--) value = {value[14:0], 1'b0} ^ ((value[15] ^ data[i]) ? POLY_16 : '0);
-    return value;
-  endfunction
-
-  function automatic logic [15:0] crc16_head(input logic [15:0] start, input logic [BEAT_W-1:0] data);
-    logic [15:0] value;
-    value = start;
-    for (int i = BEAT_W - 1; i >= 24; i--) value = {value[14:0], 1'b0} ^ ((value[15] ^ data[i]) ? POLY_16 : '0);
-    return value;
-  endfunction
+  localparam data_rows_t DATA_24B = data_rows(crc_t'(POLY_24B), 24);
+  localparam data_rows_t DATA_24A = data_rows(crc_t'(POLY_24A), 24);
+  localparam data_rows_t DATA_16 = data_rows(crc_t'(POLY_16), 16);
+  localparam state_rows_t BEAT_24B = state_rows(crc_t'(POLY_24B), 24, BEAT_W);
+  localparam state_rows_t BEAT_24A = state_rows(crc_t'(POLY_24A), 24, BEAT_W);
+  localparam state_rows_t BEAT_16 = state_rows(crc_t'(POLY_16), 16, BEAT_W);
+  localparam state_rows_t HEAD_24A = state_rows(crc_t'(POLY_24A), 24, BEAT_W - 24);
+  localparam state_rows_t HEAD_16 = state_rows(crc_t'(POLY_16), 16, BEAT_W - 24);
+  localparam state_rows_t BACK_24A = state_rows(crc_t'(POLY_24A), 24, -24);
+  localparam state_rows_t BACK_16 = state_rows(crc_t'(POLY_16), 16, -24);
 
   state_e state;
 
@@ -112,6 +154,17 @@ module ly_term_unload
   logic [23:0] crc_24b;
   logic [23:0] crc_24a;
   logic [15:0] crc_16;
+
+  // CRC pipeline
+  logic crc_beat_valid;
+  logic crc_beat_head;
+  logic [BEAT_W-1:0] crc_beat;
+  logic crc_term_valid;
+  logic crc_term_head;
+  crc_t term_24b;
+  crc_t term_24a;
+  crc_t term_16;
+  logic crc_busy;
 
   // Payload beat FIFO
   logic hd_push;
@@ -240,7 +293,7 @@ module ly_term_unload
           if (fill_after_emit == '0) state <= FLUSH;
         end
         FLUSH: begin
-          if (!(bytes_sent < payload_bytes) || hd_in_ready) begin
+          if ((!(bytes_sent < payload_bytes) || hd_in_ready) && !crc_busy) begin
             state <= REPORT;
             result.valid <= 1'b1;
             pcrc.valid <= 1'b1;
@@ -294,6 +347,16 @@ module ly_term_unload
       crc_24a <= '0;
       crc_16 <= '0;
     end else begin
+      if (crc_term_valid) begin
+        crc_24b <= apply_state(BEAT_24B, crc_24b) ^ term_24b;
+        if (crc_term_head) begin
+          crc_24a <= apply_state(HEAD_24A, crc_24a) ^ apply_state(BACK_24A, term_24a);
+          crc_16  <= 16'(apply_state(HEAD_16, crc_t'(crc_16)) ^ apply_state(BACK_16, term_16));
+        end else begin
+          crc_24a <= apply_state(BEAT_24A, crc_24a) ^ term_24a;
+          crc_16  <= 16'(apply_state(BEAT_16, crc_t'(crc_16)) ^ term_16);
+        end
+      end
       if (state == READ) part <= (part == fold) ? '0 : part + 1'b1;
       if (capture_valid) begin
         for (int i = 0; i < LANES; i++) gathered[capture_part][i] <= unload.rd_data[i][APP_W-1] && ZC_W'(i) < lanes_used;
@@ -311,19 +374,41 @@ module ly_term_unload
       end
       if (emit) begin
         beats_sent <= beats_sent + 1'b1;
-        previous <= beat;
-        crc_24b <= crc24_whole(crc_24b, POLY_24B, beat);
-        if (last_beat && cb.crc24b) begin
-          crc_24a <= crc24_head(crc_24a, POLY_24A, beat);
-          crc_16  <= crc16_head(crc_16, beat);
-        end else begin
-          crc_24a <= crc24_whole(crc_24a, POLY_24A, beat);
-          crc_16  <= crc16_whole(crc_16, beat);
-        end
+        previous   <= beat;
       end
       if (hd_push) bytes_sent <= bytes_sent + K_W'(hd_in.bytes);
     end
   end
+
+  // CRC data terms. On the last beat of a block with CRC24B, the partial CRC
+  // must stop before the last 24 bits. We zero them here and take the state 24
+  // steps back in the update, which keeps one data matrix per generator.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      crc_beat_valid <= 1'b0;
+      crc_term_valid <= 1'b0;
+    end else begin
+      crc_beat_valid <= emit;
+      crc_term_valid <= crc_beat_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (emit) begin
+      crc_beat <= beat;
+      crc_beat_head <= last_beat && cb.crc24b;
+    end
+    if (crc_beat_valid) begin
+      logic [BEAT_W-1:0] head;
+      head = crc_beat_head ? {crc_beat[BEAT_W-1:24], 24'd0} : crc_beat;
+      term_24b <= apply_data(DATA_24B, crc_beat);
+      term_24a <= apply_data(DATA_24A, head);
+      term_16 <= apply_data(DATA_16, head);
+      crc_term_head <= crc_beat_head;
+    end
+  end
+
+  assign crc_busy = crc_beat_valid || crc_term_valid;
 
   always_ff @(posedge clk) begin
     if (state == READ) capture_part <= part;
