@@ -73,6 +73,7 @@ module ly_ratercv
   logic abort_seen;
   logic [3:0] qm;
   logic [2:0] phase;
+  logic [2:0] phase_next;
 
   // Setup results
   logic setup_start;
@@ -105,7 +106,7 @@ module ly_ratercv
   logic [WORD_W-1:0] push_word[STREAMS];
   logic [STREAMS-1:0][LLRS_PER_CYCLE-1:0][CH_W-1:0] push_data;
   logic [2:0] first_lane[STREAMS];
-  logic [5:0] share[STREAMS];
+  logic [STREAMS-1:0][5:0] share;
   logic [STAMP_W-1:0] stamp;
 
   // Banks
@@ -162,6 +163,9 @@ module ly_ratercv
     if (head_valid && tail && !report_pending) head_pop = 1'b1;
     if (beat_done) head_pop = 1'b1;
   end
+
+  // Sub-stream order of the next beat, which rotates only for Qm 6
+  assign phase_next = (qm == 4'd6) ? ((phase >= 3'd4) ? phase - 3'd4 : phase + 3'd2) : '0;
 
   always_comb begin
     if (abort_seen || tail || ctl.abort_stage[active_buffer]) end_err = ERR_DEADLINE;
@@ -225,7 +229,7 @@ module ly_ratercv
         wrap_in_head <= setup_wrap_in_head;
         fill_end <= setup_fill_end;
       end else if (beat_done) begin
-        phase <= (qm == 4'd6) ? ((phase >= 3'd4) ? phase - 3'd4 : phase + 3'd2) : '0;
+        phase <= phase_next;
       end
 
       // End of the code block's stream
@@ -289,24 +293,42 @@ module ly_ratercv
       .fill_end(setup_fill_end)
   );
 
-  // First lane of each sub-stream in the beat, and its share of a full beat
+  // First lane of each sub-stream in the beat
   always_comb begin
     for (int s = 0; s < STREAMS; s++) begin
       first_lane[s] = 3'(s);
-      share[s] = '0;
-      case (qm)
-        4'd1: if (s == 0) share[s] = 6'd32;
-        4'd2: if (s < 2) share[s] = 6'd16;
-        4'd4: if (s < 4) share[s] = 6'd8;
-        4'd8: share[s] = 6'd4;
-        4'd6: begin
-          if (s < 6) begin
-            first_lane[s] = (3'(s) >= phase) ? 3'(s) - phase : 3'(s) + 3'd6 - phase;
-            share[s] = (first_lane[s] < 3'd2) ? 6'd6 : 6'd5;
-          end
+      if (qm == 4'd6 && s < 6) first_lane[s] = (3'(s) >= phase) ? 3'(s) - phase : 3'(s) + 3'd6 - phase;
+    end
+  end
+
+  // Share of a full beat per lane. We register it at load and at the end of
+  // every beat, so that the lanes' end-of-beat test starts from a flop instead
+  // of the Qm decode, which was too slow on the path into the input queue.
+  function automatic logic [5:0] full_share(input logic [3:0] order, input logic [2:0] beat_phase, input int unsigned lane);
+    logic [2:0] first;
+    full_share = '0;
+    case (order)
+      4'd1: if (lane == 0) full_share = 6'd32;
+      4'd2: if (lane < 2) full_share = 6'd16;
+      4'd4: if (lane < 4) full_share = 6'd8;
+      4'd8: full_share = 6'd4;
+      4'd6: begin
+        if (lane < 6) begin
+          first = (3'(lane) >= beat_phase) ? 3'(lane) - beat_phase : 3'(lane) + 3'd6 - beat_phase;
+          full_share = (first < 3'd2) ? 6'd6 : 6'd5;
         end
-        default: share[s] = '0;
-      endcase
+      end
+      default: full_share = '0;
+    endcase
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < STREAMS; s++) share[s] <= '0;
+    end else if (load) begin
+      for (int s = 0; s < STREAMS; s++) share[s] <= full_share(next_cb.qm, '0, s);
+    end else if (beat_done) begin
+      for (int s = 0; s < STREAMS; s++) share[s] <= full_share(qm, phase_next, s);
     end
   end
 

@@ -25,7 +25,10 @@ module ly_ratercv_chk
     input logic llr_ready,
     input logic [1:0][7:0] bank_full,
     input logic [1:0] bank_rmw_read,
-    input logic [1:0] bank_rmw_buffer
+    input logic [1:0] bank_rmw_buffer,
+    input logic [3:0] qm,
+    input logic [2:0] phase,
+    input logic [7:0][5:0] share
 );
 
   localparam int unsigned COUNT_W = $clog2(LLRS_PER_CYCLE + 1);
@@ -55,6 +58,24 @@ module ly_ratercv_chk
   assert property (@(posedge clk) disable iff (!rst_n) in_flight_0 <= 7'd64);
   count_bound_1 :
   assert property (@(posedge clk) disable iff (!rst_n) in_flight_1 <= 7'd64);
+
+  // Registered beat shares against the Qm and phase in force
+  logic [7:0][5:0] expected_share;
+  always_comb begin
+    for (int s = 0; s < 8; s++) begin
+      expected_share[s] = '0;
+      case (qm)
+        4'd1: if (s == 0) expected_share[s] = 6'd32;
+        4'd2: if (s < 2) expected_share[s] = 6'd16;
+        4'd4: if (s < 4) expected_share[s] = 6'd8;
+        4'd8: expected_share[s] = 6'd4;
+        4'd6: if (s < 6) expected_share[s] = (s == int'(phase) || s == int'(phase) + 1) ? 6'd6 : 6'd5;
+        default: expected_share[s] = '0;
+      endcase
+    end
+  end
+  share_follows_qm :
+  assert property (@(posedge clk) disable iff (!rst_n) share == expected_share);
 
   // Staged report
   staged_stable :
@@ -101,5 +122,8 @@ bind ly_ratercv ly_ratercv_chk u_ly_ratercv_chk (
     .llr_ready(llr.ready),
     .bank_full(bank_full),
     .bank_rmw_read({g_bank[1].u_bank.pick_valid, g_bank[0].u_bank.pick_valid}),
-    .bank_rmw_buffer({g_bank[1].u_bank.pick_buffer, g_bank[0].u_bank.pick_buffer})
+    .bank_rmw_buffer({g_bank[1].u_bank.pick_buffer, g_bank[0].u_bank.pick_buffer}),
+    .qm(qm),
+    .phase(phase),
+    .share(share)
 );
