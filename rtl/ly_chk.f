@@ -14,3 +14,6 @@ ly_tbcrc_chk.sv
 ly_term_chk.sv
 ly_term_unload_chk.sv
 ly_wr_chk.sv
+ly_ctx_fv_chk.sv
+ly_harq_fv_chk.sv
+ly_wr_fv_chk.sv

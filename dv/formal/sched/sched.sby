@@ -7,6 +7,7 @@ prove: mode bmc
 prove: depth 48
 cover: mode cover
 cover: depth 48
+cover: vcd off
 
 [engines]
 prove: abc bmc3

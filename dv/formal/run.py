@@ -1,0 +1,153 @@
+#!/usr/bin/env python3
+"""Runs every SymbiYosys task under dv/formal and prints one line per task."""
+
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import signal
+import subprocess
+import sys
+import time
+
+HERE = pathlib.Path(__file__).resolve().parent
+ROOT = HERE.parent.parent
+TIMEOUT_S = 900
+
+
+def read_sby(path):
+    """Task names and, per task, the mode, depth and engine of a .sby file."""
+    sections = {}
+    section = None
+    for line in path.read_text().splitlines():
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        if line.startswith("[") and line.endswith("]"):
+            section = line[1:-1].strip()
+            sections.setdefault(section, [])
+        elif section is not None:
+            sections[section].append(line)
+    tasks = [line.split()[0] for line in sections.get("tasks", [])] or [""]
+
+    def lines_for(name, task):
+        picked = []
+        for line in sections.get(name, []):
+            head, colon, rest = line.partition(":")
+            if colon and " " not in head.strip() and head.strip() in tasks:
+                if head.strip() == task:
+                    picked.append(rest.strip())
+            else:
+                picked.append(line)
+        return picked
+
+    settings = {}
+    for task in tasks:
+        options = {}
+        for line in lines_for("options", task):
+            key, _, value = line.partition(" ")
+            options[key] = value.strip()
+        engines = lines_for("engines", task)
+        settings[task] = {
+            "mode": options.get("mode", "?"),
+            "depth": options.get("depth", "20"),
+            "engine": engines[0] if engines else "?",
+        }
+    return settings
+
+
+def describe(setting):
+    """What a passing task shows, with its depth."""
+    mode = setting["mode"]
+    depth = setting["depth"]
+    if mode == "prove":
+        if setting["engine"].startswith("abc pdr"):
+            return "unbounded (PDR)"
+        return f"unbounded (k-induction, depth {depth})"
+    if mode == "bmc":
+        return f"bounded, depth {depth}"
+    if mode == "cover":
+        return f"covers reached within depth {depth}"
+    return f"mode {mode}, depth {depth}"
+
+
+def run_task(sby, task, out, timeout):
+    """One sby task in its own folder; returns the status word and seconds taken."""
+    name = sby.stem + (f"_{task}" if task else "")
+    work = out / name
+    command = ["sby", "-f", "-d", str(work), sby.name] + ([task] if task else [])
+    start = time.monotonic()
+    try:
+        process = subprocess.Popen(command, cwd=sby.parent, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                                   start_new_session=True)
+    except FileNotFoundError:
+        return name, "NO-SBY", time.monotonic() - start
+    try:
+        output, _ = process.communicate(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        # sby stops its engines itself on SIGTERM, which a kill of its group would leave behind
+        process.terminate()
+        try:
+            process.communicate(timeout=60)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.communicate()
+        return name, "TIMEOUT", time.monotonic() - start
+    seconds = time.monotonic() - start
+    status = "ERROR"
+    for line in output.splitlines():
+        if "DONE (" in line:
+            status = line.split("DONE (", 1)[1].split(",", 1)[0]
+    if process.returncode != 0 and status == "PASS":
+        status = "ERROR"
+    return name, status, seconds
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", default=str(ROOT / "build" / "formal"), help="folder for the task folders")
+    parser.add_argument("--jobs", type=int, default=1, help="tasks run at once")
+    parser.add_argument("--timeout", type=int, default=TIMEOUT_S, help="seconds a task may take before it counts as failed")
+    args = parser.parse_args()
+
+    out = pathlib.Path(args.out).resolve()
+    out.mkdir(parents=True, exist_ok=True)
+    files = sorted(HERE.glob("*/*.sby"))
+    if not files:
+        print("FAIL: no .sby file found")
+        return 1
+
+    work = []
+    for sby in files:
+        for task, setting in read_sby(sby).items():
+            work.append((sby, task, setting))
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(args.jobs, 1)) as pool:
+        futures = [pool.submit(run_task, sby, task, out, args.timeout) for sby, task, _ in work]
+        results = [future.result() for future in futures]
+
+    # A task listed with its reason in the known-failures list is reported, not failed
+    known = set()
+    known_path = ROOT / "dv" / "known_failures.txt"
+    if known_path.exists():
+        for line in known_path.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                known.add(line.split()[0])
+
+    failed = 0
+    listed = 0
+    for (sby, _, setting), (name, status, seconds) in zip(work, results):
+        where = sby.relative_to(HERE)
+        verdict = "PASS" if status == "PASS" else "FAIL"
+        if verdict != "PASS" and f"formal-{name}" in known:
+            verdict = "KNOWN"
+            listed += 1
+        elif verdict != "PASS":
+            failed += 1
+        print(f"{verdict:5}  {name:16} {describe(setting):40} {status:8} {seconds:6.0f} s  {where}")
+    print(f"{len(work) - failed - listed} of {len(work)} formal tasks passed, {listed} known failures")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
