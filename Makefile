@@ -7,7 +7,7 @@ BUILD_DIR := build
 JOBS ?= $(shell nproc)
 SEED ?= 1
 
-.PHONY: all setup lint test elab accuracy clean
+.PHONY: all setup lint test elab formal synth mutants accuracy clean
 
 all: lint elab test
 
@@ -34,7 +34,23 @@ test:
 test-%:
 	$(PYTHON) dv/run_tests.py --sim '$(SIM_CMD)' --jobs $(JOBS) --seed $(SEED) --out $(BUILD_DIR)/test --only $*
 
-# Fixed-point against floating-point BLER; runs for about a quarter of an hour, outside CI
+# Both builds at the slow corner; fails on negative setup slack
+synth:
+	@mkdir -p $(BUILD_DIR)/synth; status=0; for b in $(BUILDS); do \
+	  echo "synth $$b"; \
+	  $(SYNTH_CMD) ly_top rtl/ly_$$b.f syn/ly_top.sdc $(BUILD_DIR)/synth/$$b $(SYNTH_TAIL) > $(BUILD_DIR)/synth/$$b.log 2>&1 || status=1; \
+	  grep '^synth:' $(BUILD_DIR)/synth/$$b.log; \
+	done; exit $$status
+
+# Proofs of every dv/formal/*/*.sby; an undecided or timed-out proof fails
+formal:
+	$(PYTHON) dv/formal/run.py --out $(BUILD_DIR)/formal --jobs $(JOBS)
+
+# Deliberate one-line faults of dv/mutants/mutants.tsv, each on a scratch copy
+mutants:
+	$(PYTHON) dv/mutants/run.py --sim '$(SIM_CMD)' --elab '$(SIM_ELAB_CMD)' --equiv '$(MUTANT_EQUIV_CMD)' --jobs $(JOBS) --seed $(SEED)
+
+# Fixed-point against floating-point BLER; runs for about 20 minutes, outside CI
 accuracy:
 	$(PYTHON) dv/model/accuracy.py --zc 64 --frames 400 --step 0.25
 

@@ -373,6 +373,14 @@ def main():
     shape = random_shape(rng)
     writer.case(shape, 0, 2, 600)
 
+    # Filler from the first buffer position (K' = 2 Zc), reached again after the wrap
+    for graph in (1, 2):
+        zc = int(rng.choice([z for z in LIFTING if 6 <= z <= 104]))
+        shape = Shape(graph, zc, (INFO[graph] - 2) * zc, COLUMNS[graph] * zc)
+        payload = shape.ncb - (shape.filler_end - shape.filler_start)
+        writer.case(shape, 0, 2, multiple(payload // 2, 2))
+        writer.case(shape, 3, 4, multiple(int(payload * 1.6), 4))
+
     # Throughput: the target workload, BG1 Zc 384 at rate near 0.9
     for qm in (8, 8, 6, 4, 2, 8, 8, 8):
         shape = Shape(1, 384, int(rng.integers(0, 200)), 66 * 384)

@@ -183,6 +183,48 @@ module tb_load;
     return cb;
   endfunction
 
+  // Corner cases to cover
+  function automatic bit rv3_wraps_into_filler(input int id);
+    int cols;
+    int factor;
+    int k0;
+    int filler_start;
+    if (case_rv[id] != 3 || case_filler[id] == 0) return 1'b0;
+
+    // k0 of redundancy version 3, TS 38.212 section 5.4.2.1
+    cols = case_bg2[id] != 0 ? 50 : 66;
+    factor = case_bg2[id] != 0 ? 43 : 56;
+    k0 = (factor * case_ncb[id] / (cols * case_zc[id])) * case_zc[id];
+    filler_start = (case_kp[id] > 2 * case_zc[id]) ? case_kp[id] - 2 * case_zc[id] : 0;
+    return case_e[id] > case_ncb[id] - k0 + filler_start;
+  endfunction
+
+  function automatic bit filler_from_zero(input int id);
+    return case_filler[id] != 0 && case_kp[id] == 2 * case_zc[id];
+  endfunction
+
+  function automatic bit clipped(input logic [7:0] raw, input int shift);
+    int value;
+    value = int'($signed(raw));
+    if (shift != 0) value = (value + (1 << (shift - 1))) >>> shift;
+    return value > CH_MAX || value < -CH_MAX;
+  endfunction
+
+  // Pulsed once a case of the kind has been checked
+  logic seen_rv3_filler_wrap;
+  logic seen_filler_from_zero;
+  logic seen_llr_clipped;
+  logic seen_sum_saturated;
+
+  cover_rv3_filler_wrap :
+  cover property (@(posedge clk) seen_rv3_filler_wrap);
+  cover_filler_from_zero :
+  cover property (@(posedge clk) seen_filler_from_zero);
+  cover_llr_clipped :
+  cover property (@(posedge clk) seen_llr_clipped);
+  cover_sum_saturated :
+  cover property (@(posedge clk) seen_sum_saturated);
+
   // Run state
   int next_case;
   bit buffer_busy[STAGE_BUFFERS];
@@ -332,6 +374,7 @@ module tb_load;
   // LLR stream against the expected scaled values
   int llr_beat;
   always @(posedge clk) begin
+    seen_llr_clipped <= 1'b0;
     if (rst_n && llr.valid && llr.ready) begin
       int id;
       int index;
@@ -355,9 +398,15 @@ module tb_load;
         if (int'(llr.count) != stream_count[index])
           fail($sformatf("case %0d beat %0d: count %0d, expected %0d", id, llr_beat, llr.count, stream_count[index]));
         for (int j = 0; j < stream_count[index]; j++) begin
+          logic [ADDR_W-1:0] byte_addr;
+          logic [ADDR_W-6:0] byte_line;
           if (llr.llr[j] !== stream_data[index][j*CH_W+:CH_W])
             fail($sformatf(
                  "case %0d beat %0d LLR %0d: %0d, expected %0d", id, llr_beat, j, $signed(llr.llr[j]), $signed(stream_data[index][j*CH_W+:CH_W])));
+          byte_addr = case_addr[id] + ADDR_W'(llr_beat * LLRS_PER_CYCLE + j);
+          byte_line = byte_addr[ADDR_W-1:5];
+          if (case_err[id] == int'(ERR_NONE) && memory.exists(byte_line) && clipped(memory[byte_line][8*byte_addr[4:0]+:8], case_shift[id]))
+            seen_llr_clipped <= 1'b1;
         end
         if (llr.last != (llr_beat + 1 == case_stream_beats[id])) fail($sformatf("case %0d: last flag on beat %0d", id, llr_beat));
         if (llr.last && llr.err != (case_err[id] == int'(ERR_LLR_READ))) fail($sformatf("case %0d: err %0d on the last beat", id, llr.err));
@@ -413,6 +462,9 @@ module tb_load;
   bit pipe_valid [3];
   always @(posedge clk) begin
     stage.rd_en <= 1'b0;
+    seen_rv3_filler_wrap <= 1'b0;
+    seen_filler_from_zero <= 1'b0;
+    seen_sum_saturated <= 1'b0;
     if (!rst_n) begin
       reading = 1'b0;
       for (int i = 0; i < 3; i++) pipe_valid[i] = 1'b0;
@@ -437,9 +489,15 @@ module tb_load;
                    ));
           end
         end
+        for (int j = 0; j < LLRS_PER_CYCLE; j++) begin
+          if (pipe_word[2] * 32 < case_ncb[read_case] && (expected[j*APP_W+:APP_W] == APP_W'(APP_MAX) || expected[j*APP_W+:APP_W] == APP_W'(-APP_MAX)))
+            seen_sum_saturated <= 1'b1;
+        end
         if (pipe_word[2] + 1 == read_words) begin
           reading = 1'b0;
           last_progress <= cycle;
+          seen_rv3_filler_wrap <= rv3_wraps_into_filler(read_case);
+          seen_filler_from_zero <= filler_from_zero(read_case);
           finish_case(read_case);
         end
       end
@@ -516,6 +574,10 @@ module tb_load;
     buffer_busy[1] = 1'b0;
     restart = 1'b0;
     restart_case = 0;
+    seen_rv3_filler_wrap = 1'b0;
+    seen_filler_from_zero = 1'b0;
+    seen_llr_clipped = 1'b0;
+    seen_sum_saturated = 1'b0;
     ctl.abort_stage[0] = 1'b0;
     ctl.abort_stage[1] = 1'b0;
     staged.ready = 1'b0;
