@@ -6,8 +6,9 @@ BUILDS := large small
 BUILD_DIR := build
 JOBS ?= $(shell nproc)
 SEED ?= 1
+COV_JOBS ?= 4
 
-.PHONY: all setup lint test elab formal synth mutants accuracy clean
+.PHONY: all setup lint test elab coverage formal synth mutants accuracy clean
 
 all: lint elab test
 
@@ -33,6 +34,11 @@ test:
 
 test-%:
 	$(PYTHON) dv/run_tests.py --sim '$(SIM_CMD)' --jobs $(JOBS) --seed $(SEED) --out $(BUILD_DIR)/test --only $*
+
+# Line and branch coverage of the RTL over every testbench, run outside CI for its length
+coverage:
+	$(PYTHON) dv/rtl_coverage.py --build-cmd '$(COV_BUILD)' --run-cmd '$(COV_RUN)' --run-notes '$(COV_RUN_NOTES)' \
+	  --merge-cmd '$(COV_MERGE)' --annotate-cmd '$(COV_ANNOTATE)' --jobs $(COV_JOBS) --seed $(SEED) --out $(BUILD_DIR)/coverage
 
 # Both builds at the slow corner; fails on negative setup slack
 synth:
