@@ -65,6 +65,7 @@ make elab      # both builds: no latch, loop, undriven or multiply driven net
 make test      # unit, top-level and model tests
 make mutants   # the table of deliberate one-line test faults, each on a copy
 make formal    # the proofs under dv/formal
+make coverage  # line and branch coverage of the RTL, outside CI
 make synth     # both builds at the ASAP7 slow corner, outside CI
 make accuracy  # fixed-point against floating-point BLER, outside CI
 ```
@@ -89,6 +90,7 @@ with random latency up to 600 ns and random backpressure on every channel.
 | completion after a deadline | 2386 cycles | | 4000 + 4 T cycles | `make test` (top-deadline_abort) |
 | first load phase streaming at 600 ns | 0.998 beats a cycle | | 1 beat a cycle | `make test` (unit-load) |
 | second load phase, BG1 Zc 384 first transmission | 351 cycles | | 32 positions a cycle | `make test` (unit-harq) |
+| RTL line and branch coverage over every testbench, both builds | 99.1% lines, 99.2% branches | | 90% | `make coverage` |
 | fixed-point minus floating-point SNR at 10% BLER, BG1 and BG2 at three rates each, Zc 64 | -0.03 to 0.05 dB | | 0.3 dB | `make accuracy` |
 
 Proofs run by `make formal`, all in the small build:
@@ -149,6 +151,8 @@ These are open. Each failing test is also listed, with its reason, in
 - The accuracy figure was measured at Zc 64 only. The base-graph check skips
   BG2 encoding at Zc 64 and below, where py3gpp's encoder picks another set
   index.
+- Line and branch coverage (`make coverage`) runs for 11 to 32 minutes, so it
+  is not yet part of CI. No toggle or expression coverage is measured.
 - The scheduler's dispatch proof is bounded (32 cycles, depth 48). The
   unbounded proof did not finish, and its cover task runs past its 900 s limit,
   so its cover points are not shown reachable (`make formal`, sched_cover).
