@@ -154,5 +154,6 @@ These are open. Each failing test is also listed, with its reason, in
 - Line and branch coverage (`make coverage`) runs for 11 to 32 minutes, so it
   is not yet part of CI. No toggle or expression coverage is measured.
 - The scheduler's dispatch proof is bounded (32 cycles, depth 48). The
-  unbounded proof did not finish, and its cover task runs past its 900 s limit,
-  so its cover points are not shown reachable (`make formal`, sched_cover).
+  unbounded proof did not finish, and its cover task does not reach the
+  eviction cover point within depth 48, so the proof's environment is not shown
+  to evict (`make formal`, sched_cover).
