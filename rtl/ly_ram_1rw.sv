@@ -1,4 +1,9 @@
 // Single-port RAM wrapper, read data one cycle after the address
+//
+// Read data changes only after a read and holds through writes and idle cycles.
+// Under LY_RAM_MACROS an array of more than 4,096 bits is built from the
+// platform's one-port SRAM macros, tiled by width and depth, and smaller arrays
+// stay in flip-flops.
 module ly_ram_1rw #(
     parameter int unsigned WIDTH = 32,
     parameter int unsigned DEPTH = 64
@@ -11,7 +16,8 @@ module ly_ram_1rw #(
     output logic [WIDTH-1:0] rd_data
 );
 
-  // Behavioral array, mapped to the PDK's SRAM macros by layout
+`ifndef LY_RAM_MACROS
+
   logic [WIDTH-1:0] mem[DEPTH];
 
   always_ff @(posedge clk) begin
@@ -20,5 +26,99 @@ module ly_ram_1rw #(
       else rd_data <= mem[addr];
     end
   end
+
+`else
+
+  if (WIDTH * DEPTH <= 4096) begin : g_array
+
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (en) begin
+        if (we) mem[addr] <= wr_data;
+        else rd_data <= mem[addr];
+      end
+    end
+
+  end else begin : g_macro
+
+    // Tile shape, by depth
+    localparam int unsigned ADDR_W = $clog2(DEPTH);
+    localparam int unsigned TILE_DEPTH = (DEPTH <= 64) ? 64 : 256;
+    localparam int unsigned TILE_WIDTH = (DEPTH <= 64) ? 22 : 64;
+    localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);
+    localparam int unsigned COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+    localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+    localparam int unsigned ROW_W = (ROWS > 1) ? ADDR_W - TILE_ADDR_W : 1;
+    localparam int unsigned WIDE = COLS * TILE_WIDTH;
+
+    // Address split
+    logic [TILE_ADDR_W-1:0] low;
+    logic [ROW_W-1:0] row;
+
+    if (ROWS > 1) begin : g_rows
+      assign low = addr[TILE_ADDR_W-1:0];
+      assign row = addr[ADDR_W-1:TILE_ADDR_W];
+    end else begin : g_one_row
+      assign low = TILE_ADDR_W'(addr);
+      assign row = '0;
+    end
+
+    // Tiles
+    logic [WIDE-1:0] wr_wide;
+    logic [WIDE-1:0] row_data[ROWS];
+
+    assign wr_wide = WIDE'(wr_data);
+
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      logic ce;
+
+      assign ce = en && (row == ROW_W'(r));
+
+      for (genvar c = 0; c < COLS; c++) begin : g_col
+        if (TILE_DEPTH == 64) begin : g_ram64
+          fakeram_64x22 u_macro (
+              .clk(clk),
+              .ce_in(ce),
+              .we_in(we),
+              .addr_in(low),
+              .wd_in(wr_wide[c*TILE_WIDTH+:TILE_WIDTH]),
+              .rd_out(row_data[r][c*TILE_WIDTH+:TILE_WIDTH])
+          );
+        end else begin : g_ram256
+          fakeram_256x64 u_macro (
+              .clk(clk),
+              .ce_in(ce),
+              .we_in(we),
+              .addr_in(low),
+              .wd_in(wr_wide[c*TILE_WIDTH+:TILE_WIDTH]),
+              .rd_out(row_data[r][c*TILE_WIDTH+:TILE_WIDTH])
+          );
+        end
+      end
+    end
+
+    // Read side
+    //
+    // The macro's output is undefined after a write or an idle cycle, so a side
+    // register keeps the last word read until the next read.
+    logic rd;
+    logic side_sel;
+    logic [WIDTH-1:0] side_data;
+    logic [ROW_W-1:0] row_q;
+
+    assign rd = en && !we;
+
+    always_ff @(posedge clk) begin
+      side_sel <= !rd;
+      if (!rd) side_data <= rd_data;
+      if (rd) row_q <= row;
+    end
+
+    assign rd_data = side_sel ? side_data : row_data[row_q][WIDTH-1:0];
+
+  end
+
+`endif
 
 endmodule
