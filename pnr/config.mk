@@ -1,0 +1,50 @@
+# Layout of one unit of the small build, or of a top, in the OpenROAD flow on ASAP7.
+# DESIGN_NAME and SYNTH_NETLIST_FILES come from the make call.
+
+LAYOUT_DIR := $(patsubst %/,%,$(dir $(realpath $(lastword $(MAKEFILE_LIST)))))
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= ly_tbcrc
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+export SDC_FILE = $(LAYOUT_DIR)/constraints.sdc
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM macros of the wrappers
+LAYOUT_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeram_64x22 fakeram_256x64
+export ADDITIONAL_LEFS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 5 5
+
+# Floorplan
+#
+# Units with thousands of interface pins are sized by their pin count, not by
+# their cells, so these get a square die of their own (side in um, about 0.1 um
+# of edge for each pin).
+export PLACE_DENSITY ?= 0.60
+LAYOUT_DIE_ly_sched = 200
+LAYOUT_DIE_ly_reg = 170
+LAYOUT_DIE_ly_jobq = 190
+LAYOUT_DIE_ly_mem = 80
+LAYOUT_DIE = $(LAYOUT_DIE_$(DESIGN_NAME))
+ifneq ($(LAYOUT_DIE),)
+export DIE_AREA = 0 0 $(LAYOUT_DIE) $(LAYOUT_DIE)
+export CORE_AREA = 2 2 $(shell echo $$(( $(LAYOUT_DIE) - 2 ))) $(shell echo $$(( $(LAYOUT_DIE) - 2 )))
+else
+export CORE_UTILIZATION ?= 30
+endif
+
+# Timing repair
+export TNS_END_PERCENT = 100
+export HOLD_SLACK_MARGIN = 20
+export SETUP_SLACK_MARGIN = 20
+
+# Hooks
+export PRE_CTS_TCL = $(LAYOUT_DIR)/timing_reset.tcl
+export POST_CTS_TCL = $(LAYOUT_DIR)/repair_hold.tcl
+export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/final_report.tcl
