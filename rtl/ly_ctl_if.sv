@@ -15,7 +15,26 @@ interface ly_ctl_if;
   logic release_evicted;
   logic resident[CONTEXTS];
 
-  modport sched(output abort, output evict, output abort_stage, input release_valid, input release_ctx, input release_evicted, input resident);
+  // Engine share. A held context gives its layer turn to any ready context that
+  // is not held, unless that context would only wait for its own write-back.
+  // The engine reports each layer it starts.
+  logic hold[CONTEXTS];
+  logic layer_valid;
+  logic [CTX_W-1:0] layer_ctx;
+
+  modport sched(
+      output abort,
+      output evict,
+      output abort_stage,
+      output hold,
+      input release_valid,
+      input release_ctx,
+      input release_evicted,
+      input resident,
+      input layer_valid,
+      input layer_ctx
+  );
+  modport engine(input hold, output layer_valid, output layer_ctx);
   modport core(input abort, input evict, output release_valid, output release_ctx, output release_evicted, output resident);
   modport load(input abort_stage);
 endinterface

@@ -2,7 +2,10 @@
 // context round-robin and issues that layer, all passes back to back, one circulant
 // per cycle. A scoreboard per context holds back any read of an APP word whose
 // write-back is still in the pipeline, and a context issues nothing while one of
-// its layers in flight could complete its early-termination run.
+// its layers in flight could complete its early-termination run. The base-graph
+// table orders each row's edges to shorten those waits, so that columns written
+// by the layer before are read late and columns read by the layer after are
+// written back early.
 module ly_ldpc
   import ly_pkg::*;
   import ly_ldpc_pkg::*;
@@ -12,6 +15,7 @@ module ly_ldpc
     input logic rst_n,
     ly_core_bank_if.engine bank,
     ly_core_synd_if.engine synd,
+    ly_ctl_if.engine ctl,
     ly_stat_if.engine stat
 );
 
@@ -37,6 +41,7 @@ module ly_ldpc
   logic [INFLIGHT_W-1:0] inflight_ro[CONTEXTS];
   logic [BG_EDGE_W-1:0] row_start[CONTEXTS];
   logic [BG_EDGE_W-1:0] row_end[CONTEXTS];
+  logic independent[CONTEXTS];
   logic [APP_DEPTH-1:0] pending[CONTEXTS];
   logic [1:0] settle[CONTEXTS];
 
@@ -91,7 +96,11 @@ module ly_ldpc
 
   // Layer decision
   logic [CONTEXTS-1:0] ready;
+  logic [CONTEXTS-1:0] waits;
+  logic [CONTEXTS-1:0] eligible;
   logic [CTX_W-1:0] rr_last;
+  logic repeated;
+  logic pick_again;
   logic pick_valid;
   logic [CTX_W-1:0] pick;
   logic decide;
@@ -115,10 +124,23 @@ module ly_ldpc
   logic [ZC_W-1:0] a_low;
   logic [3:0] a_pow2;
   logic [3:0] a_odd;
+  logic q_valid;
+  edge_tag_t q_tag;
+  logic [COL_W-1:0] q_col;
+  logic [ZC_W-1:0] q_high;
+  logic [ZC_W-1:0] q_low;
+  logic [3:0] q_pow2;
+  logic [3:0] q_odd;
+  logic [ZC_W-1:0] q_quotient;
   logic b_valid;
   edge_tag_t b_tag;
   logic [COL_W-1:0] b_col;
   logic [ZC_W-1:0] b_shift;
+  logic p_valid;
+  edge_tag_t p_tag;
+  logic [COL_W-1:0] p_col;
+  logic [ZC_W-1:0] p_quotient;
+  logic [FOLD_W-1:0] p_remainder;
   logic c_valid;
   edge_tag_t c_tag;
   logic [APP_ADDR_W-1:0] c_addr;
@@ -132,17 +154,17 @@ module ly_ldpc
 
   // Issue
   logic d_pending;
-  logic d_credit_block;
   logic issue;
-  logic [V2C_PTR_W:0] edges_outstanding;
-  logic [PASS_PTR_W:0] passes_outstanding;
   logic [V2C_PTR_W-1:0] v2c_wptr;
 
   // Returns from the datapath
   logic ro_layer_done;
   logic [CTX_W-1:0] ro_layer_ctx;
+  // verilator lint_off UNUSEDSIGNAL
+  // Read only by the checker, which bounds the write-back buffers' occupancy
   logic wb_edge_read;
   logic wb_pass_read;
+  // verilator lint_on UNUSEDSIGNAL
   logic wb_write;
   logic [CTX_W-1:0] wb_write_ctx;
   logic [APP_ADDR_W-1:0] wb_write_addr;
@@ -157,7 +179,7 @@ module ly_ldpc
   // Readiness. The run test keeps a context quiet while a layer in flight could
   // complete its run, so the processed layers match the model exactly. A context
   // whose next layer still waits for a write-back is picked all the same and
-  // stalls in stage D. Passing its turn on tends to put two layers of one
+  // stalls in stage D. Passing its turn on would put two dependent layers of one
   // context back to back, and their gap is the longest of all.
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
@@ -167,15 +189,43 @@ module ly_ldpc
     end
   end
 
-  // Round-robin pick
+  // Held contexts step aside while a context that is not held is ready. A context
+  // whose last layer is still in flight and shares a column with its next one
+  // would only wait in stage D for its own write-back, so it lets a held context
+  // that would not wait fill that gap.
   always_comb begin
-    pick_valid = 1'b0;
-    pick = '0;
+    logic free_ready;
+    logic free_go;
+    logic held_go;
+    free_ready = 1'b0;
+    free_go = 1'b0;
+    held_go = 1'b0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      waits[c] = inflight_wb[c] != '0 && !independent[c];
+      free_ready |= ready[c] && !ctl.hold[c];
+      free_go |= ready[c] && !ctl.hold[c] && !waits[c];
+      held_go |= ready[c] && ctl.hold[c] && !waits[c];
+    end
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (ctl.hold[c]) eligible[c] = ready[c] && !free_go && (!waits[c] || !free_ready);
+      else eligible[c] = ready[c] && !(waits[c] && held_go);
+    end
+  end
+
+  // Round-robin pick. A context whose next layer shares no column with the layer
+  // it just took keeps the engine for that layer too, once, because that layer
+  // can issue at once while the other contexts' next layers may still wait for
+  // their write-backs.
+  assign pick_again = eligible[rr_last] && independent[rr_last] && !repeated;
+
+  always_comb begin
+    pick_valid = pick_again;
+    pick = rr_last;
     for (int step = 1; step <= CONTEXTS; step++) begin
       logic [CTX_W-1:0] candidate;
       // CONTEXTS is a power of two, so the sum wraps by itself
       candidate = rr_last + CTX_W'(step);
-      if (!pick_valid && ready[candidate]) begin
+      if (!pick_valid && eligible[candidate]) begin
         pick_valid = 1'b1;
         pick = candidate;
       end
@@ -200,7 +250,8 @@ module ly_ldpc
         pending[c] <= '0;
         settle[c] <= '0;
       end
-      rr_last <= '0;
+      rr_last  <= '0;
+      repeated <= 1'b0;
     end else begin
       for (int c = 0; c < CONTEXTS; c++) begin
         logic [INFLIGHT_W-1:0] wb_count;
@@ -255,7 +306,10 @@ module ly_ldpc
           settle[c] <= 2'd1;
         end
       end
-      if (decide) rr_last <= pick;
+      if (decide) begin
+        rr_last  <= pick;
+        repeated <= pick_again;
+      end
     end
   end
 
@@ -287,11 +341,13 @@ module ly_ldpc
   always_ff @(posedge clk) begin
     for (int c = 0; c < CONTEXTS; c++) begin
       if (bg2[c]) begin
-        row_start[c] <= BG2_ROW_START[layer[c]];
-        row_end[c]   <= BG2_ROW_START[layer[c]+1];
+        row_start[c]   <= BG2_ROW_START[layer[c]];
+        row_end[c]     <= BG2_ROW_START[layer[c]+1];
+        independent[c] <= BG2_INDEPENDENT[layer[c]];
       end else begin
-        row_start[c] <= BG1_ROW_START[layer[c]];
-        row_end[c]   <= BG1_ROW_START[layer[c]+1];
+        row_start[c]   <= BG1_ROW_START[layer[c]];
+        row_end[c]     <= BG1_ROW_START[layer[c]+1];
+        independent[c] <= BG1_INDEPENDENT[layer[c]];
       end
     end
   end
@@ -363,7 +419,7 @@ module ly_ldpc
   end
 
   // The lifting-size factors travel with the edge, which keeps the context
-  // select out of stage B's multiply. V is split at bit j here already.
+  // select out of stage Q's multiply. V is split at bit j here already.
   logic [ZC_W-1:0] gen_shift_value;
   logic [3:0] gen_pow2;
 
@@ -384,7 +440,7 @@ module ly_ldpc
     end
   end
 
-  // Stage B: shift for this lifting size, ((V >> j) mod a) << j plus the low j bits of V
+  // Stage Q: quotient of V >> j by the odd factor a, through a reciprocal
   localparam logic [14:0] RECIPROCAL[16] = '{
       15'd0,
       15'd16384,
@@ -404,29 +460,84 @@ module ly_ldpc
       15'd1093
   };
 
-  logic [ZC_W-1:0] a_quotient;
-  logic [ZC_W-1:0] a_remainder;
-  logic [ZC_W-1:0] a_shift;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      q_valid <= 1'b0;
+    end else if (advance) begin
+      q_valid <= a_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      q_tag      <= a_tag;
+      q_col      <= a_col;
+      q_high     <= a_high;
+      q_low      <= a_low;
+      q_pow2     <= a_pow2;
+      q_odd      <= a_odd;
+      q_quotient <= ZC_W'((24'(a_high) * 24'(RECIPROCAL[a_odd])) >> 14);
+    end
+  end
+
+  // Stage B: shift for this lifting size, ((V >> j) mod a) << j plus the low j bits of V
+  logic [ZC_W-1:0] q_remainder;
+  logic [ZC_W-1:0] q_shift;
 
   always_comb begin
-    a_quotient = ZC_W'((24'(a_high) * 24'(RECIPROCAL[a_odd])) >> 14);
-    a_remainder = a_high - ZC_W'(a_quotient * ZC_W'(a_odd));
-    a_shift = (a_remainder << a_pow2) | a_low;
+    q_remainder = q_high - ZC_W'(q_quotient * ZC_W'(q_odd));
+    q_shift = (q_remainder << q_pow2) | q_low;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       b_valid <= 1'b0;
     end else if (advance) begin
-      b_valid <= a_valid;
+      b_valid <= q_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      b_tag   <= a_tag;
-      b_col   <= a_col;
-      b_shift <= a_shift;
+      b_tag   <= q_tag;
+      b_col   <= q_col;
+      b_shift <= q_shift;
+    end
+  end
+
+  // Stage P: the shift split into lane rotation and pass offset, shift = F * q + r
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p_valid <= 1'b0;
+    end else if (advance) begin
+      p_valid <= b_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      logic [ZC_W-1:0] quotient;
+      unique case (fold[b_tag.ctx])
+        2'd0: begin
+          p_quotient  <= b_shift;
+          p_remainder <= '0;
+        end
+        2'd1: begin
+          p_quotient  <= b_shift >> 1;
+          p_remainder <= FOLD_W'(b_shift[0]);
+        end
+        2'd2: begin
+          quotient = ZC_W'((20'(b_shift) * 20'd683) >> 11);
+          p_quotient  <= quotient;
+          p_remainder <= FOLD_W'(b_shift - ZC_W'(quotient * 2'd3));
+        end
+        default: begin
+          p_quotient  <= b_shift >> 2;
+          p_remainder <= b_shift[1:0];
+        end
+      endcase
+      p_tag <= b_tag;
+      p_col <= b_col;
     end
   end
 
@@ -435,49 +546,29 @@ module ly_ldpc
     if (!rst_n) begin
       c_valid <= 1'b0;
     end else if (advance) begin
-      c_valid <= b_valid;
+      c_valid <= p_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      logic [  ZC_W-1:0] quotient;
-      logic [FOLD_W-1:0] remainder;
-      logic [  FOLD_W:0] source;
-      logic [  ZC_W-1:0] rotate;
-      logic [  ZC_W-1:0] size;
-      logic [  FOLD_W:0] passes;
+      logic [FOLD_W:0] source;
+      logic [ZC_W-1:0] rotate;
+      logic [ZC_W-1:0] size;
+      logic [FOLD_W:0] passes;
 
-      passes = (FOLD_W + 1)'(fold[b_tag.ctx]) + 1'b1;
-      size   = lanes_used[b_tag.ctx];
-      unique case (fold[b_tag.ctx])
-        2'd0: begin
-          quotient  = b_shift;
-          remainder = '0;
-        end
-        2'd1: begin
-          quotient  = b_shift >> 1;
-          remainder = FOLD_W'(b_shift[0]);
-        end
-        2'd2: begin
-          quotient  = ZC_W'((20'(b_shift) * 20'd683) >> 11);
-          remainder = FOLD_W'(b_shift - ZC_W'(quotient * 2'd3));
-        end
-        default: begin
-          quotient  = b_shift >> 2;
-          remainder = b_shift[1:0];
-        end
-      endcase
-      source = (FOLD_W + 1)'(b_tag.pass) + (FOLD_W + 1)'(remainder);
-      rotate = quotient;
+      passes = (FOLD_W + 1)'(fold[p_tag.ctx]) + 1'b1;
+      size   = lanes_used[p_tag.ctx];
+      source = (FOLD_W + 1)'(p_tag.pass) + (FOLD_W + 1)'(p_remainder);
+      rotate = p_quotient;
       if (source >= passes) begin
         source = source - passes;
         rotate = rotate + 1'b1;
       end
       if (rotate == size) rotate = '0;
 
-      c_tag  <= b_tag;
-      c_addr <= APP_ADDR_W'(b_col) * APP_ADDR_W'(FOLD_MAX) + APP_ADDR_W'(source);
+      c_tag  <= p_tag;
+      c_addr <= APP_ADDR_W'(p_col) * APP_ADDR_W'(FOLD_MAX) + APP_ADDR_W'(source);
       c_down <= rotate;
       c_up   <= size - rotate;
     end
@@ -501,11 +592,12 @@ module ly_ldpc
     end
   end
 
+  // The write-back buffers need no credit check. The write-back drains a stored
+  // pass at one edge a cycle and never stalls, so at most a row's edges plus the
+  // four cycles to the record are outstanding (23 of 32 slots, 9 of 16 passes).
+  // The checker asserts both bounds and the two facts they rest on.
   assign d_pending = pending[d_tag.ctx][d_addr];
-  assign d_credit_block = !d_tag.readonly
-      && (edges_outstanding >= (V2C_PTR_W + 1)'(V2C_DEPTH)
-          || (d_tag.edge_first && passes_outstanding >= (PASS_PTR_W + 1)'(PASS_DEPTH)));
-  assign advance = !(d_valid && (d_pending || d_credit_block));
+  assign advance = !(d_valid && d_pending);
   assign issue = d_valid && advance;
 
   // Write-back address and the inverse rotation, size - t, or zero for t = 0
@@ -525,19 +617,8 @@ module ly_ldpc
   assign bank.app_rd_addr = d_addr;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      edges_outstanding <= '0;
-      passes_outstanding <= '0;
-      v2c_wptr <= '0;
-    end else begin
-      logic write_slot;
-      logic write_pass;
-      write_slot = issue && !d_tag.readonly;
-      write_pass = write_slot && d_tag.edge_first;
-      edges_outstanding  <= edges_outstanding + (V2C_PTR_W + 1)'(write_slot) - (V2C_PTR_W + 1)'(wb_edge_read);
-      passes_outstanding <= passes_outstanding + (PASS_PTR_W + 1)'(write_pass) - (PASS_PTR_W + 1)'(wb_pass_read);
-      if (write_slot) v2c_wptr <= v2c_wptr + 1'b1;
-    end
+    if (!rst_n) v2c_wptr <= '0;
+    else if (issue && !d_tag.readonly) v2c_wptr <= v2c_wptr + 1'b1;
   end
 
   // Datapath
@@ -608,6 +689,16 @@ module ly_ldpc
       synd.end_iterations <= iteration[end_ctx];
       bank.done_ctx <= end_ctx;
     end
+  end
+
+  // Layer starts, for the scheduler's share accounting
+  always_ff @(posedge clk) begin
+    if (!rst_n) ctl.layer_valid <= 1'b0;
+    else ctl.layer_valid <= decide;
+  end
+
+  always_ff @(posedge clk) begin
+    if (decide) ctl.layer_ctx <= pick;
   end
 
   // Utilization events

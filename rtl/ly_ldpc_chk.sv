@@ -19,8 +19,14 @@ module ly_ldpc_chk
     input logic layer_valid,
     input logic [CTX_W-1:0] layer_ctx,
     input logic active[CONTEXTS],
-    input logic [V2C_PTR_W:0] edges_outstanding,
-    input logic [PASS_PTR_W:0] passes_outstanding
+    input logic decide,
+    input logic [CTX_W-1:0] pick,
+    input logic [CONTEXTS-1:0] ready,
+    input logic [CONTEXTS-1:0] waits,
+    input logic hold[CONTEXTS],
+    input logic record_push,
+    input logic wb_edge_read,
+    input logic wb_pass_read
 );
 
   localparam int unsigned APP_DEPTH = COLS_MAX * FOLD_MAX;
@@ -59,10 +65,75 @@ module ly_ldpc_chk
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> active[d_tag.ctx]);
   layer_of_active_context :
   assert property (@(posedge clk) disable iff (!rst_n) layer_valid |-> active[layer_ctx]);
+  // Write-back buffer occupancy. The engine has no credit check, because the
+  // occupancy is bounded. A cycle without a write-back read has no stored pass
+  // waiting, so every outstanding edge belongs to a pass whose record is not yet
+  // stored. That is at most one row's edges and the edges issued during the
+  // RECORD_LATENCY cycles from its last issue to its record. A cycle with a read
+  // frees a slot and takes at most one. Every row has at least MIN_DEGREE edges,
+  // and only the oldest and the newest pass can be partly outstanding.
+  localparam int unsigned RECORD_LATENCY = 4;
+  localparam int unsigned MIN_DEGREE = 3;
+  localparam int unsigned EDGES_BOUND = ROW_DEGREE_MAX + RECORD_LATENCY;
+  localparam int unsigned PASSES_BOUND = 2 + (EDGES_BOUND - 2) / MIN_DEGREE;
+
+  logic [ V2C_PTR_W:0] edges_outstanding;
+  logic [PASS_PTR_W:0] passes_outstanding;
+  logic [PASS_PTR_W:0] records_waiting;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      edges_outstanding <= '0;
+      passes_outstanding <= '0;
+      records_waiting <= '0;
+    end else begin
+      edges_outstanding <= edges_outstanding + (V2C_PTR_W + 1)'(issue && !d_tag.readonly) - (V2C_PTR_W + 1)'(wb_edge_read);
+      passes_outstanding <= passes_outstanding + (PASS_PTR_W + 1)'(issue && !d_tag.readonly && d_tag.edge_first)
+          - (PASS_PTR_W + 1)'(wb_pass_read);
+      records_waiting <= records_waiting + (PASS_PTR_W + 1)'(record_push) - (PASS_PTR_W + 1)'(wb_pass_read);
+    end
+  end
+
+  record_after_last_edge :
+  assert property (@(posedge clk) disable iff (!rst_n) issue && !d_tag.readonly && d_tag.edge_last |-> ##RECORD_LATENCY record_push);
+  record_only_after_last_edge :
+  assert property (@(posedge clk) disable iff (!rst_n) record_push |-> $past(
+      issue && !d_tag.readonly && d_tag.edge_last, RECORD_LATENCY
+  ));
+  stored_pass_read_at_once :
+  assert property (@(posedge clk) disable iff (!rst_n) records_waiting != '0 |-> wb_edge_read);
   v2c_slots_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) edges_outstanding <= (V2C_PTR_W + 1)'(V2C_DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n) edges_outstanding <= (V2C_PTR_W + 1)'(EDGES_BOUND));
   passes_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) passes_outstanding <= (PASS_PTR_W + 1)'(PASS_DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n) passes_outstanding <= (PASS_PTR_W + 1)'(PASSES_BOUND));
+
+  // The bounds fit the buffers
+  if (EDGES_BOUND > V2C_DEPTH || PASSES_BOUND > PASS_DEPTH) begin : g_bound_check
+    $error("write-back buffers smaller than their occupancy bound");
+  end
+
+  // A held context takes a turn only when no context that is not held is ready,
+  // or when every such context would wait for its own write-back and the held
+  // one would not. A context that is not held waits only for such a held one.
+  logic free_ready;
+  logic free_go;
+  logic held_go;
+  always_comb begin
+    free_ready = 1'b0;
+    free_go = 1'b0;
+    held_go = 1'b0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (ready[c] && !hold[c]) free_ready = 1'b1;
+      if (ready[c] && !hold[c] && !waits[c]) free_go = 1'b1;
+      if (ready[c] && hold[c] && !waits[c]) held_go = 1'b1;
+    end
+  end
+  held_context_yields :
+  assert property (@(posedge clk) disable iff (!rst_n) decide && hold[pick] |-> !free_go && (!waits[pick] || !free_ready));
+  waiting_context_yields :
+  assert property (@(posedge clk) disable iff (!rst_n) decide && !hold[pick] && waits[pick] |-> !held_go);
+  turn_to_ready_context :
+  assert property (@(posedge clk) disable iff (!rst_n) decide |-> ready[pick]);
 
   // Symmetric saturation never gives -128
   logic write_wrapped;
@@ -90,6 +161,12 @@ bind ly_ldpc ly_ldpc_chk u_ly_ldpc_chk (
     .layer_valid(synd.layer_valid),
     .layer_ctx(synd.layer_ctx),
     .active(active),
-    .edges_outstanding(edges_outstanding),
-    .passes_outstanding(passes_outstanding)
+    .decide(decide),
+    .pick(pick),
+    .ready(ready),
+    .waits(waits),
+    .hold(ctl.hold),
+    .record_push(u_cnu.record_push),
+    .wb_edge_read(wb_edge_read),
+    .wb_pass_read(wb_pass_read)
 );

@@ -234,6 +234,7 @@ module ly_top
       .rst_n(rst_n),
       .bank(core_bank.engine),
       .synd(core_synd.engine),
+      .ctl(ctl.engine),
       .stat(stat.engine)
   );
 

@@ -1,11 +1,13 @@
 #!/usr/bin/env python3
-"""Check rtl/ly_bg_pkg.sv against py3gpp's LDPC encoder (H * c = 0)."""
+"""Check rtl/ly_bg_pkg.sv against py3gpp's LDPC encoder (H * c = 0) and against its generator."""
 
 import argparse
 import importlib
 import pathlib
 import re
+import subprocess
 import sys
+import tempfile
 
 import numpy as np
 from py3gpp import nrLDPCEncode
@@ -73,8 +75,18 @@ def graph_from_package(scalars, arrays, graph):
         row_start = arrays[f"{name}_ROW_START"][1]
         col = arrays[f"{name}_COL"][1]
         shift = arrays[f"{name}_SHIFT"][1]
+        independent = arrays[f"{name}_INDEPENDENT"][1]
     except KeyError as missing:
         raise CheckError(f"array {missing} missing") from None
+
+    # A row is independent when it shares no column with the row before it
+    if len(independent) != 1 or len(independent[0]) != shape["rows"]:
+        raise CheckError(f"{name}_INDEPENDENT has the wrong length")
+    starts, columns = row_start[0], col[0]
+    for row in range(shape["rows"]):
+        shared = row > 0 and bool(set(columns[starts[row - 1]:starts[row]]) & set(columns[starts[row]:starts[row + 1]]))
+        if independent[0][row] != int(row > 0 and not shared):
+            raise CheckError(f"{name}_INDEPENDENT wrong at row {row}")
 
     widths = {"ROW_START": scalars.get("BG_EDGE_W", 0), "COL": COL_W, "SHIFT": ZC_W}
     for field, width in widths.items():
@@ -104,8 +116,8 @@ def base_matrix(row_start, col, shift_values, graph, strict=True):
         if last < first:
             raise CheckError(f"BG{graph} row {row}: row starts decrease")
         columns = col[first:last]
-        if strict and any(b <= a for a, b in zip(columns, columns[1:])):
-            raise CheckError(f"BG{graph} row {row}: columns not ascending")
+        if strict and len(set(columns)) != len(columns):
+            raise CheckError(f"BG{graph} row {row}: a column appears twice")
         for edge in range(first, last):
             if col[edge] >= shape["cols"]:
                 raise CheckError(f"BG{graph} row {row}: column {col[edge]} out of range")
@@ -216,7 +228,15 @@ def main():
             if not np.array_equal(base_matrix(row_start, col, shift[set_index], graph), reference):
                 raise CheckError(f"BG{graph} set {set_index}: table differs from py3gpp")
 
-    print(f"{checks} codewords checked, {caught} corrupted tables caught")
+    # The committed table is the generator's current output
+    generator = root / "dv" / "tools" / "gen_bg_pkg.py"
+    with tempfile.TemporaryDirectory() as scratch:
+        fresh = pathlib.Path(scratch) / "ly_bg_pkg.sv"
+        subprocess.run([sys.executable, str(generator), str(fresh)], check=True)
+        if fresh.read_text() != args.package.read_text():
+            raise CheckError(f"{args.package.name} differs from the output of {generator.name}")
+
+    print(f"{checks} codewords checked, {caught} corrupted tables caught, table matches its generator")
     print("PASS")
 
 

@@ -3,6 +3,7 @@
 
 import argparse
 import importlib
+import itertools
 import pathlib
 import sys
 
@@ -11,6 +12,127 @@ import numpy as np
 SETS = 8
 GRAPHS = {1: (46, 68, 316), 2: (42, 52, 197)}
 PER_LINE = 16
+
+# Edge order within a row. The engine reads a row's edges in table order and
+# writes them back in the same order, the first write-back WRITE_BACK_GAP cycles
+# after the row's last read. Between two rows of one code block the engine
+# issues a row of another block, so a column shared by consecutive rows should be
+# written early by the first and read late by the second. A first order comes
+# from the stall between neighbouring rows alone, and swaps within rows then
+# improve it against a schedule of two blocks at the layer counts below.
+WRITE_BACK_GAP = 9
+EXHAUSTIVE_DEGREE = 7
+SWEEPS = 3
+LAYER_COUNTS = {1: (8, 22, 46), 2: (7, 22, 42)}
+SCHEDULE_LAYERS = 120
+
+
+def pair_stall(first, second, between):
+    """Stall cycles of row `second` after row `first`, averaged over the rows issued between them."""
+    written = {column: index for index, column in enumerate(first)}
+    total = 0
+    for gap in between:
+        start = len(first) + gap
+        time = start - 1
+        for column in second:
+            ready = len(first) - 1 + WRITE_BACK_GAP + written[column] if column in written else 0
+            time = max(time + 1, ready)
+        total += time - (start + len(second) - 1)
+    return total / len(between)
+
+
+def order_rows(rows):
+    """Per row, the column order with the least modeled stall against both neighbours."""
+    count = len(rows)
+    between = [len(row) for row in rows[4:]]
+
+    def neighbour_cost(order, index, current):
+        cost = 0.0
+        if index > 0:
+            cost += pair_stall(current[index - 1], order, between)
+        if index + 1 < count:
+            cost += pair_stall(order, current[index + 1], between)
+        return cost
+
+    # Start from: columns the next row reads first, columns the previous row wrote last
+    current = []
+    for index, row in enumerate(rows):
+        before = set(rows[index - 1]) if index > 0 else set()
+        after = set(rows[index + 1]) if index + 1 < count else set()
+        current.append(sorted(row, key=lambda column: ((column in before) - (column in after), column)))
+
+    for _ in range(SWEEPS):
+        for index, row in enumerate(rows):
+            if len(row) <= EXHAUSTIVE_DEGREE:
+                candidates = [list(order) for order in itertools.permutations(sorted(row))]
+            else:
+                base = current[index]
+                candidates = [base]
+                for a, b in itertools.combinations(range(len(base)), 2):
+                    swapped = list(base)
+                    swapped[a], swapped[b] = swapped[b], swapped[a]
+                    candidates.append(swapped)
+            best = min(candidates, key=lambda order: neighbour_cost(order, index, current))
+            current[index] = best
+    return current
+
+
+def schedule_rate(orders, independent, layers, offset):
+    """Circulants per cycle of two blocks sharing the engine, the second `offset` layers ahead.
+
+    Turns alternate between the blocks, except that a block whose next row is
+    independent of its last keeps the turn once, as the engine's pick does. A read
+    waits for the write-back of its column by the same block.
+    """
+    layer = [0, offset % layers]
+    ready = [{}, {}]
+    time = -1
+    write_back_free = 0
+    last = 1
+    streak = 0
+    issued = 0
+    for _ in range(SCHEDULE_LAYERS):
+        block = 1 - last
+        if layer[last] != 0 and independent[layer[last]] and streak < 2:
+            block = last
+        streak = streak + 1 if block == last else 1
+        last = block
+        row = orders[layer[block]]
+        for column in row:
+            time = max(time + 1, ready[block].get(column, 0))
+            issued += 1
+        read = max(time + WRITE_BACK_GAP - 4, write_back_free)
+        for column in row:
+            ready[block][column] = read + 4
+            read += 1
+        write_back_free = read
+        layer[block] = (layer[block] + 1) % layers
+    return issued / (time + 1)
+
+
+def refine_orders(orders, independent, counts):
+    """Swaps within each row that raise the mean schedule rate over the layer counts."""
+
+    def rate():
+        return np.mean([np.mean([schedule_rate(orders, independent, layers, offset) for offset in range(layers)]) for layers in counts])
+
+    best = rate()
+    for index in range(max(counts)):
+        improved = True
+        while improved:
+            improved = False
+            for a, b in itertools.combinations(range(len(orders[index])), 2):
+                kept = orders[index]
+                swapped = list(kept)
+                swapped[a], swapped[b] = swapped[b], swapped[a]
+                orders[index] = swapped
+                value = rate()
+                if value > best + 1e-9:
+                    best = value
+                    improved = True
+                else:
+                    orders[index] = kept
+    return orders
 
 
 def load_graph(graph):
@@ -27,15 +149,17 @@ def load_graph(graph):
     if int(mask.sum()) != edges:
         sys.exit(f"BG{graph}: {int(mask.sum())} edges, expected {edges}")
 
+    row_columns = [[int(column) for column in np.nonzero(mask[row])[0]] for row in range(rows)]
+    independent = [0] + [int(not set(row_columns[row]) & set(row_columns[row - 1])) for row in range(1, rows)]
+    orders = refine_orders(order_rows(row_columns), independent, LAYER_COUNTS[graph])
     row_start = [0]
     col = []
     shift = [[] for _ in range(SETS)]
     for row in range(rows):
-        for column in range(cols):
-            if mask[row, column]:
-                col.append(column)
-                for set_index in range(SETS):
-                    shift[set_index].append(int(tables[set_index][row, column]))
+        for column in orders[row]:
+            col.append(column)
+            for set_index in range(SETS):
+                shift[set_index].append(int(tables[set_index][row, column]))
         row_start.append(len(col))
     return row_start, col, shift
 
@@ -50,6 +174,16 @@ def value_lines(values, indent):
     return lines
 
 
+def independent_rows(row_start, col):
+    """Per row, 1 when it shares no column with the row before it (row 0 never)."""
+    rows = len(row_start) - 1
+    flags = [0]
+    for row in range(1, rows):
+        before = set(col[row_start[row - 1]:row_start[row]])
+        flags.append(int(not before & set(col[row_start[row]:row_start[row + 1]])))
+    return flags
+
+
 def emit_graph(graph, row_start, col, shift):
     rows = len(row_start) - 1
     name = f"BG{graph}"
@@ -57,6 +191,11 @@ def emit_graph(graph, row_start, col, shift):
     out.append(f"  // {name} rows")
     out.append(f"  localparam logic [BG_EDGE_W-1:0] {name}_ROW_START[{rows + 1}] = '{{")
     out += value_lines(row_start, "      ")
+    out.append("  };")
+    out.append("")
+    out.append(f"  // {name} rows that share no column with the row before")
+    out.append(f"  localparam logic [0:0] {name}_INDEPENDENT[{rows}] = '{{")
+    out += value_lines(independent_rows(row_start, col), "      ")
     out.append("  };")
     out.append("")
     out.append(f"  // {name} columns")
@@ -85,7 +224,8 @@ def main():
     out = [
         "// Generated by dv/tools/gen_bg_pkg.py from py3gpp's base graphs. Do not edit.",
         "// 5G NR LDPC base graphs BG1 and BG2 (TS 38.212 Tables 5.3.2-2 and 5.3.2-3),",
-        "// edges in row order and ascending column, shifts for set indices 0 to 7.",
+        "// edges in row order, within a row in the engine's read order, shifts for set",
+        "// indices 0 to 7, and the rows that share no column with the row before.",
         "package ly_bg_pkg;",
         "",
         "  import ly_pkg::COL_W;",

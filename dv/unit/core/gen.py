@@ -22,6 +22,16 @@ KIND_CAP_FLIP = 4
 LLR_STEP = 4.0
 SHORT_SNR_DB = 2.5
 
+# Utilization table: E in columns of Zc, lowest and highest rate of each graph
+TABLE_SIZES = (384, 96, 16)
+TABLE_COLUMNS = {1: (66, 24), 2: (50, 15)}
+TABLE_BLOCKS = 4
+# First SNR step tried for (graph, Zc, E in columns)
+TABLE_SNR_START = {
+    (1, 384, 66): 9.5, (1, 384, 24): 8.5, (1, 96, 66): 2.5, (1, 96, 24): 8.0, (1, 16, 66): 2.0, (1, 16, 24): 7.5,
+    (2, 384, 50): 0.0, (2, 384, 15): 7.0, (2, 96, 50): 0.0, (2, 96, 15): 5.0, (2, 16, 50): 0.0, (2, 16, 15): 5.0,
+}
+
 
 def fold_of(zc, lanes):
     if zc <= lanes:
@@ -291,6 +301,52 @@ def main():
             add(block, target=short)
         print(f"BG2 Zc 96 rate 1/3 blocks {len(short)} with {np.mean(short_iterations):.2f} iterations on average")
     (out / "util_short.txt").write_text(f"{len(short)}\n" + "\n".join(short) + ("\n" if short else ""))
+
+    # Utilization table: each graph at three lifting sizes and at its lowest and
+    # highest rate, four blocks a row, at the lowest SNR step where every block
+    # terminates early and the model averages four iterations or fewer
+    groups = []
+    for graph in (1, 2):
+        for zc in TABLE_SIZES:
+            for columns in TABLE_COLUMNS[graph]:
+                snr = TABLE_SNR_START[(graph, zc, columns)]
+                while True:
+                    table_rng = np.random.default_rng([20261222, graph, zc, columns, round(snr * 2) + 100])
+                    blocks = [Block(table_rng, graph, zc, 2, columns * zc, snr, 8, filler=0) for _ in range(TABLE_BLOCKS)]
+                    results = [block.decode()[0] for block in blocks]
+                    if all(result.terminated for result in results) and np.mean([result.iterations for result in results]) <= 4:
+                        break
+                    snr += 0.5
+                    if snr > 12:
+                        print(f"FAIL no SNR step decodes BG{graph} Zc {zc} with E = {columns} Zc")
+                        return 1
+                rows = []
+                for block in blocks:
+                    add(block, target=rows)
+                rate = basegraph.SHAPE[graph]["info"] / columns
+                groups.append(f"{graph} {zc} {round(rate * 1000)} {len(rows)}\n" + "\n".join(rows))
+                print(f"table BG{graph} Zc {zc} rate {rate:.3f}: SNR {snr:.1f} dB, {np.mean([r.iterations for r in results]):.2f} iterations")
+    (out / "util_table.txt").write_text(f"{len(groups)}\n" + "\n".join(groups) + "\n")
+
+    # Context switch as a syndrome reaches zero: a block that terminates at the
+    # first possible layer beside one in the read-only pass after its only iteration
+    pair_rng = np.random.default_rng(20261223)
+    pair = []
+    first = Block(pair_rng, 2, 16, 1, 16 * 14, 0.0, 8, llr_mode="clean", filler=0, punctured_zero=True)
+    result, _ = first.decode()
+    if not result.terminated or result.iterations != 2 or len(result.trace) != first.layers + 3:
+        print("FAIL the zero-switch block does not terminate at the first possible layer in the model")
+        return 1
+    add(first, KIND_FIRST, target=pair)
+    add(Block(pair_rng, 2, 16, 1, 16 * 50, 0.0, 1, llr_mode="zero"), target=pair)
+    (out / "zero_switch.txt").write_text(f"{len(pair)}\n" + "\n".join(pair) + "\n")
+
+    # Engine share: the held block and the free block
+    hold_rng = np.random.default_rng(20261224)
+    held = []
+    for _ in range(2):
+        add(Block(hold_rng, 1, 96, 2, 96 * 40, 1.5, 8, filler=0), target=held)
+    (out / "hold.txt").write_text(f"{len(held)}\n" + "\n".join(held) + "\n")
     return 0
 
 

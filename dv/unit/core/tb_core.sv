@@ -75,6 +75,7 @@ module tb_core;
       .rst_n(rst_n),
       .bank (bank),
       .synd (synd),
+      .ctl  (ctl),
       .stat (stat)
   );
 
@@ -106,6 +107,13 @@ module tb_core;
   int zero_switch_blocks = 0;
   int first_blocks = 0;
   int cap_flip_blocks = 0;
+  int zero_switch_try = -1;
+  bit hold_watch = 1'b0;
+  bit hold_random = 1'b0;
+  int free_turns = 0;
+  int held_turns = 0;
+  localparam int unsigned ZERO_SWITCH_TRIES = 32;
+  localparam int unsigned ZERO_SWITCH_STEP = 3;
   bit trace_on = $test$plusargs("trace");
 
   task automatic fail(input string message);
@@ -123,6 +131,11 @@ module tb_core;
       $fatal(1);
     end
     void'($fscanf(handle, "%d", count));
+    read_rows(handle, count, list);
+    $fclose(handle);
+  endtask
+
+  task automatic read_rows(input int handle, input int count, output case_t list[$]);
     for (int n = 0; n < count; n++) begin
       case_t item;
       int bg2;
@@ -152,7 +165,6 @@ module tb_core;
       item.tbcrc24 = bit'(tbcrc24);
       list.push_back(item);
     end
-    $fclose(handle);
   endtask
 
   // Load one code block into a context
@@ -238,6 +250,59 @@ module tb_core;
     ctl.evict[ctx] = 1'b0;
   endtask
 
+  // Context switch in the cycle a syndrome reaches zero. Block A terminates at
+  // the first possible layer while block B runs its read-only pass, whose layers
+  // never stall. A's layers fall in between B's, so where A's last write-back
+  // lands against B's layer starts depends on which of B's rows are running.
+  // Each try loads A a few cycles later into B's pass, until the engine switches
+  // to B in the cycle of A's last write-back. Nothing here is random, so every
+  // run hits at the same try.
+  task automatic zero_switch_case(input case_t pair[$]);
+    for (int delay = 0; delay < ZERO_SWITCH_TRIES * ZERO_SWITCH_STEP; delay += ZERO_SWITCH_STEP) begin
+      residents_max = 2;
+      expected_total += 2;
+      load_block(pair[1], 1, 1'b0);
+      while (decisions[1] < pair[1].layers) @(posedge clk);
+      repeat (delay) @(negedge clk);
+      load_block(pair[0], 0, 1'b0);
+      while (finished < expected_total) @(posedge clk);
+      if (slots[0].zero_switch) begin
+        zero_switch_try = delay / ZERO_SWITCH_STEP;
+        return;
+      end
+    end
+  endtask
+
+  // Engine share. Context 0 is held while both blocks decode, so context 1 must
+  // take every layer turn at which it is ready and would not wait for its own
+  // write-back, and context 0 fills the gaps where it would.
+  task automatic hold_case(input case_t pair[$]);
+    residents_max = 2;
+    expected_total += 2;
+    @(negedge clk);
+    ctl.hold[0] = 1'b1;
+    hold_watch  = 1'b1;
+    load_block(pair[0], 0, 1'b0);
+    load_block(pair[1], 1, 1'b0);
+    while (finished < expected_total) @(posedge clk);
+    hold_watch = 1'b0;
+    @(negedge clk);
+    ctl.hold[0] = 1'b0;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && hold_watch && u_ldpc.decide) begin
+      if (u_ldpc.ready[1] && !u_ldpc.waits[1]) begin
+        free_turns++;
+        if (u_ldpc.pick != 1) fail($sformatf("held context %0d took a layer turn while context 1 was ready", u_ldpc.pick));
+      end else if (u_ldpc.pick == 0 && u_ldpc.active[1]) begin
+        held_turns++;
+      end
+      if (u_ldpc.pick == 1 && u_ldpc.waits[1] && u_ldpc.ready[0] && !u_ldpc.waits[0])
+        fail("context 1 took a turn to wait for its write-back while the held context could go");
+    end
+  end
+
   // Loader: one block at a time into a free context, at most residents_max in use
   task automatic run_phase(input case_t list[$], input bit gaps);
     int in_use;
@@ -282,6 +347,10 @@ module tb_core;
     end
   end
 
+  zero_switch_seen :
+  cover property (@(posedge clk) rst_n && synd.layer_valid && u_term.good && u_term.run_next == unload.cfg[synd.layer_ctx].layers
+      && u_ldpc.decide && u_ldpc.pick != synd.layer_ctx);
+
   // Event trace for debugging, +trace
   always @(posedge clk) begin
     if (trace_on && rst_n) begin
@@ -293,6 +362,11 @@ module tb_core;
       if (synd.early) $display("%0d early ctx %0d", cycle, synd.early_ctx);
       if (ctl.release_valid) $display("%0d release ctx %0d", cycle, ctl.release_ctx);
     end
+  end
+
+  // Random holds while the mixed blocks run
+  always @(negedge clk) begin
+    if (hold_random) for (int c = 0; c < CONTEXTS; c++) if ($urandom_range(63) == 0) ctl.hold[c] = !ctl.hold[c];
   end
 
   // Random backpressure
@@ -457,6 +531,7 @@ module tb_core;
     case_t short_layers[$];
     real ratio;
     int only;
+    int table_handle;
     void'($value$plusargs("watchdog=%d", watchdog_cycles));
     if (!$value$plusargs("cases=%s", dir)) begin
       $display("FAIL no +cases directory");
@@ -476,6 +551,7 @@ module tb_core;
     load.done = 1'b0;
     for (int c = 0; c < CONTEXTS; c++) begin
       ctl.abort[c] = 1'b0;
+      ctl.hold[c]  = 1'b0;
       ctl.evict[c] = 1'b0;
     end
     repeat (5) @(posedge clk);
@@ -483,7 +559,11 @@ module tb_core;
     @(posedge clk);
 
     // Mixed blocks arriving and leaving at random
+    hold_random = 1'b1;
     run_phase(functional, 1'b1);
+    hold_random = 1'b0;
+    @(negedge clk);
+    for (int c = 0; c < CONTEXTS; c++) ctl.hold[c] = 1'b0;
     $display("functional blocks %0d done, errors %0d, cycle %0d", functional.size(), errors, cycle);
 
     // Utilization with two, then with every context resident
@@ -499,6 +579,55 @@ module tb_core;
                multi_issue_cycles, multi_cycles);
       if (multi_cycles == 0) fail("no cycles with two resident contexts");
       else if (ratio < 85.0) fail($sformatf("utilization %0.1f%% with %0d resident is below the 85%% target", ratio, target));
+    end
+
+    // Utilization table, two resident, measured only
+    table_handle = $fopen({dir, "/util_table.txt"}, "r");
+    if (table_handle == 0) fail("cannot open util_table.txt");
+    else begin
+      int groups;
+      void'($fscanf(table_handle, "%d", groups));
+      for (int g = 0; g < groups && !$test$plusargs("only="); g++) begin
+        int graph;
+        int zc;
+        int rate;
+        int count;
+        case_t group[$];
+        void'($fscanf(table_handle, "%d %d %d %d", graph, zc, rate, count));
+        read_rows(table_handle, count, group);
+        residents_max = 2;
+        multi_cycles = 0;
+        multi_issue_cycles = 0;
+        run_phase(group, 1'b0);
+        ratio = (multi_cycles == 0) ? 0.0 : 100.0 * real'(multi_issue_cycles) / real'(multi_cycles);
+        $display("utilization table: BG%0d Zc %0d rate 0.%03d, 2 resident: %0.1f%% (%0d of %0d cycles)%s", graph, zc, rate, ratio,
+                 multi_issue_cycles, multi_cycles, ratio < 85.0 ? ", below 85%" : "");
+        if (multi_cycles == 0) fail($sformatf("no cycles with two resident blocks of BG%0d Zc %0d", graph, zc));
+      end
+      $fclose(table_handle);
+    end
+
+    // Directed switch as a syndrome reaches zero
+    if (!$test$plusargs("only=")) begin
+      case_t pair[$];
+      read_cases("zero_switch.txt", pair);
+      zero_switch_case(pair);
+      $display("context switch as the syndrome reached zero: directed case hit at try %0d", zero_switch_try);
+      if (zero_switch_try < 0)
+        fail($sformatf("the directed case saw no context switch as the syndrome reached zero in %0d tries", ZERO_SWITCH_TRIES));
+    end
+
+    // Held context
+    if (!$test$plusargs("only=")) begin
+      case_t pair[$];
+      read_cases("hold.txt", pair);
+      multi_cycles = 0;
+      multi_issue_cycles = 0;
+      hold_case(pair);
+      ratio = (multi_cycles == 0) ? 0.0 : 100.0 * real'(multi_issue_cycles) / real'(multi_cycles);
+      $display("utilization with one of 2 resident held: %0.1f%% (%0d of %0d cycles), no target", ratio, multi_issue_cycles, multi_cycles);
+      $display("hold: %0d turns to the free context while it was ready, %0d to the held context while the free one was busy", free_turns, held_turns);
+      if (free_turns == 0 || held_turns == 0) fail("the hold case gave no turns to one of its contexts while both were resident");
     end
 
     // Short BG2 layers, measured only

@@ -71,6 +71,7 @@ module tb_core_mut;
       .rst_n(rst_n),
       .bank (bank),
       .synd (synd),
+      .ctl  (ctl),
       .stat (stat)
   );
 
@@ -453,6 +454,7 @@ module tb_core_mut;
     load.done = 1'b0;
     for (int c = 0; c < CONTEXTS; c++) begin
       ctl.abort[c] = 1'b0;
+      ctl.hold[c] = 1'b0;
       ctl.evict[c] = 1'b0;
     end
     repeat (5) @(negedge clk);
