@@ -3,9 +3,10 @@ module ly_sched_chk
   import ly_pkg::*;
 #(
     parameter int unsigned EVICT_WINDOW   = 1000,
-    // Depends on the load path's phase times, so the unit testbench's slowest
-    // phase 1 sets it here. The formal harness proves it for its own bounds.
-    parameter int unsigned DISPATCH_BOUND = 16384
+    // Dispatches of other UEs that a UE in credit with a code block ready may
+    // see before its own. Counted in dispatches, because a staging buffer only
+    // comes free when a load ends, so cycles depend on decode times.
+    parameter int unsigned DISPATCH_BOUND = 2 * UES
 ) (
     input logic clk,
     input logic rst_n,
@@ -40,6 +41,7 @@ module ly_sched_chk
     input logic [CTX_W-1:0] reserve_ctx,
     input logic waiting_q[UES],
     input logic fresh_q[UES],
+    input logic in_credit[UES],
     input logic tag_free_valid,
     input logic [TAG_W-1:0] tag_free_tag,
     input logic [UE_W-1:0] tag_free_ue,
@@ -160,7 +162,10 @@ module ly_sched_chk
   one_context_while_waiting :
   assert property (@(posedge clk) disable iff (!rst_n) long_wait |-> !multi_holder);
 
-  // Every UE with a code block ready for dispatch is dispatched within the bound
+  // Every UE in credit with a code block ready for dispatch is dispatched
+  // before the other UEs are dispatched DISPATCH_BOUND times. A UE out of
+  // credit starts its count again once it is back in credit, which the share
+  // checker bounds.
   int dispatch_age[UES];
 
   always_ff @(posedge clk) begin
@@ -168,8 +173,8 @@ module ly_sched_chk
       for (int u = 0; u < UES; u++) dispatch_age[u] <= 0;
     end else begin
       for (int u = 0; u < UES; u++) begin
-        if (!fresh_q[u] || (dispatch_valid && dispatch_ready && dispatch_cb.ue == UE_W'(u))) dispatch_age[u] <= 0;
-        else dispatch_age[u] <= dispatch_age[u] + 1;
+        if (!fresh_q[u] || !in_credit[u] || (dispatch_valid && dispatch_ready && dispatch_cb.ue == UE_W'(u))) dispatch_age[u] <= 0;
+        else if (dispatch_valid && dispatch_ready) dispatch_age[u] <= dispatch_age[u] + 1;
       end
     end
   end
@@ -212,11 +217,12 @@ bind ly_sched ly_sched_chk u_ly_sched_chk (
     .pool_valid(pool_valid),
     .assign_go(assign_go),
     .assign_ctx(assign_ctx),
-    .assign_ue(assign_rec.ue),
+    .assign_ue(assign_ue),
     .reserve_go(reserve_go),
     .reserve_ctx(free_ctx),
     .waiting_q(waiting_q),
     .fresh_q(fresh_q),
+    .in_credit(in_credit),
     .tag_free_valid(tag_free.valid),
     .tag_free_tag(tag_free.tag),
     .tag_free_ue(tag_free.ue),

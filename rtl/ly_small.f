@@ -48,6 +48,11 @@ ly_ratercv_setup.sv
 ly_reg.sv
 ly_sched.sv
 ly_sched_build.sv
+ly_sched_ctx.sv
+ly_sched_dispatch.sv
+ly_sched_fail.sv
+ly_sched_jobs.sv
+ly_sched_share.sv
 ly_shifter.sv
 ly_tbcrc.sv
 ly_term.sv

@@ -1,11 +1,15 @@
-// Proof harness: every UE with a code block ready for dispatch is dispatched within BOUND cycles
+// Proof harness: every UE in credit with a code block ready for dispatch is
+// dispatched within BOUND cycles and before 2 * UES dispatches of other UEs,
+// as the scheduler's checker states it. A UE out of credit is in credit again after
+// two refills that charge it nothing, and a refill follows once no backlogged
+// UE has credit. The engine share runs at one layer per unit of weight.
 module sched_formal
   import ly_pkg::*;
 #(
     parameter int unsigned ACTIVE_UES = 2,
     parameter int unsigned STAGE_MAX = 3,
     parameter int unsigned LOAD_MAX = 3,
-    parameter int unsigned DECODE_MAX = 6,
+    parameter int unsigned DECODE_MAX = 16,
     parameter int unsigned STOP_MAX = 2,
     parameter int unsigned BOUND = 32
 ) (
@@ -23,7 +27,9 @@ module sched_formal
     input logic [CONTEXTS-1:0] decode_finish,
     input logic [CONTEXTS-1:0] stop_finish,
     input logic fail_ready,
-    input logic [ACTIVE_UES-1:0] free_go
+    input logic [ACTIVE_UES-1:0] free_go,
+    input logic layer_go,
+    input logic [CTX_W-1:0] layer_pick
 );
 
   localparam int unsigned SLOTS = 2;
@@ -44,7 +50,9 @@ module sched_formal
 
   logic rst_n;
 
-  ly_sched dut (
+  ly_sched #(
+      .QUANTUM_SHIFT(0)
+  ) dut (
       .clk(clk),
       .rst_n(rst_n),
       .cfg(cfg),
@@ -67,8 +75,9 @@ module sched_formal
     if (start != '1) start <= start + 1'b1;
   end
 
-  // Scheduling weights 1 to 3, picked once by the solver
-  logic [1:0] weight[ACTIVE_UES];
+  // Scheduling weights 1 and 2
+  localparam logic [WEIGHT_W-1:0] WEIGHT_LOW = WEIGHT_W'(1);
+  localparam logic [WEIGHT_W-1:0] WEIGHT_HIGH = WEIGHT_W'(2);
 
   always_comb begin
     cfg.enable = 1'b1;
@@ -76,7 +85,7 @@ module sched_formal
     cfg.deadline_horizon = FAR;
     for (int u = 0; u < UES; u++) begin
       cfg.ue_enable[u] = 1'b1;
-      cfg.weight[u] = (u < ACTIVE_UES) ? WEIGHT_W'(weight[u]) : WEIGHT_W'(1);
+      cfg.weight[u] = (u == 1) ? WEIGHT_HIGH : WEIGHT_LOW;
       cfg.desc_base[u] = '0;
       cfg.desc_size[u] = '0;
       cfg.desc_prod[u] = '0;
@@ -184,6 +193,32 @@ module sched_formal
 
   always_comb begin
     for (int k = 0; k < CONTEXTS; k++) ctl.resident[k] = core_busy[k];
+  end
+
+  // Engine: layers for decoding contexts, a held one only when no other is
+  // decoding, and never two idle cycles in a row while one is
+  logic decoding[CONTEXTS];
+  logic any_unheld;
+  logic any_decoding;
+  logic layer_idle_last;
+
+  always_comb begin
+    any_unheld = 1'b0;
+    any_decoding = 1'b0;
+    for (int k = 0; k < CONTEXTS; k++) begin
+      decoding[k] = core_busy[k] && !core_done[k] && !core_stopped[k] && !ctl.evict[k] && !ctl.abort[k];
+      any_decoding = any_decoding || decoding[k];
+      any_unheld = any_unheld || (decoding[k] && !ctl.hold[k]);
+    end
+    ctl.layer_valid = rst_n && layer_go && decoding[layer_pick] && (!ctl.hold[layer_pick] || !any_unheld);
+    ctl.layer_ctx = layer_pick;
+  end
+
+  logic hold_last;
+
+  always_ff @(posedge clk) begin
+    layer_idle_last <= !ctl.layer_valid;
+    hold_last <= ctl.hold[1];
   end
 
   // Completions in order per UE, UE 0 first when both are due
@@ -349,8 +384,7 @@ module sched_formal
     end
   end
 
-  // Environment rules: handshakes are never refused two cycles running, and
-  // the weights are 1 to 3
+  // Environment rules: handshakes are never refused two cycles running
   logic dispatch_ready_last;
   logic phase2_ready_last;
   logic fail_ready_last;
@@ -366,20 +400,77 @@ module sched_formal
       assume (dispatch_ready || dispatch_ready_last);
       assume (phase2_ready || phase2_ready_last);
       assume (fail_ready || fail_ready_last);
+      assume (ctl.layer_valid || !layer_idle_last || !any_decoding);
     end
-    for (int u = 0; u < ACTIVE_UES; u++) assume (weight[u] != '0);
+`ifdef SCHED_COVER
+    // The covers search a narrower environment, so every trace they find is
+    // also one of the proof's: handshakes always ready, phases and decodes
+    // at their longest
+    assume (dispatch_ready && phase2_ready && fail_ready && layer_go);
+    assume (stage_finish == '0 && !load_finish && decode_finish == '0 && stop_finish == '1);
+    assume (free_go == '1 && job_two && job_harq == job_ue[0]);
+    assume (job_ue == ((open_jobs[0] != '0 || head_slot[0]) ? UE_W'(1) : UE_W'(0)));
+`endif
+  end
+
+
+  // The same bound counted only while the UE is in credit, as the scheduler's
+  // checker counts it, and the two rules that bring a UE back in credit: a
+  // refill follows once no backlogged UE has credit, and a UE that is charged
+  // nothing is in credit again after two refills
+  logic [AGE_W-1:0] credit_age[ACTIVE_UES];
+  logic [AGE_W-1:0] credit_passed[ACTIVE_UES];
+  logic [1:0] dry_refills[ACTIVE_UES];
+  logic spent_last;
+  logic any_backlogged;
+  logic any_in_credit;
+
+  always_comb begin
+    any_backlogged = 1'b0;
+    any_in_credit = 1'b0;
+    for (int u = 0; u < UES; u++) begin
+      any_backlogged = any_backlogged || dut.backlogged_q[u];
+      any_in_credit = any_in_credit || (dut.backlogged_q[u] && dut.in_credit[u]);
+    end
   end
 
   always_ff @(posedge clk) begin
-    for (int u = 0; u < ACTIVE_UES; u++) weight[u] <= weight[u];
+    if (!rst_n) begin
+      spent_last <= 1'b0;
+      for (int u = 0; u < ACTIVE_UES; u++) begin
+        credit_age[u] <= '0;
+        credit_passed[u] <= '0;
+        dry_refills[u] <= '0;
+      end
+    end else begin
+      spent_last <= any_backlogged && !any_in_credit && !dut.u_share.refill_q;
+      for (int u = 0; u < ACTIVE_UES; u++) begin
+        if (!dut.fresh_q[u] || !dut.in_credit[u] || (dispatch.valid && dispatch.ready && dispatch.cb.ue == UE_W'(u))) begin
+          credit_age[u] <= '0;
+          credit_passed[u] <= '0;
+        end else begin
+          if (credit_age[u] != '1) credit_age[u] <= credit_age[u] + 1'b1;
+          if (dispatch.valid && dispatch.ready && credit_passed[u] != '1) credit_passed[u] <= credit_passed[u] + 1'b1;
+        end
+        if (dut.in_credit[u] || (dut.u_share.charge_q && dut.u_share.charge_ue_q == UE_W'(u))) dry_refills[u] <= '0;
+        else if (dut.u_share.refill_q && dry_refills[u] != '1) dry_refills[u] <= dry_refills[u] + 1'b1;
+      end
+    end
   end
 
-  // The property, and covers that show the cases come about
+  // The properties, and covers that show the cases come about
   always @(posedge clk) begin
     if (rst_n) begin
-      for (int u = 0; u < ACTIVE_UES; u++) assert (wait_age[u] < AGE_W'(BOUND));
+      for (int u = 0; u < ACTIVE_UES; u++) begin
+        assert (credit_age[u] < AGE_W'(BOUND));
+        assert (credit_passed[u] < AGE_W'(2 * UES));
+        assert (dry_refills[u] <= 2'd2);
+      end
+      if (spent_last) assert (dut.u_share.refill_q);
       cover (stat.ev_eviction);
       cover (wait_age[1] == AGE_W'(BOUND / 2));
+      cover (ctl.hold[0] && ctl.layer_valid && ctl.layer_ctx == '0);
+      cover (core_busy[1] && hold_last && !ctl.hold[1]);
     end
   end
 

@@ -2,7 +2,7 @@
 module tb_sched;
   import ly_pkg::*;
 
-  localparam int WATCHDOG = 600000;
+  localparam int WATCHDOG = 2000000;
   localparam int SCAN_SLACK = JOBS + 40;
   localparam int EVICT_WINDOW = 1000;
 
@@ -104,6 +104,7 @@ module tb_sched;
   int evictions_seen;
   int last_evict_at;
   int deadline_fails;
+  int pooled_deadline_records;
   int reloads_seen;
 
   // Port-side view of contexts, staging buffers and job progress
@@ -347,6 +348,11 @@ module tb_sched;
       phase2.ready <= !p2_busy && ($urandom_range(99) < ready_pct);
       if (phase2.valid && phase2.ready) begin
         if (phase2.cb.reload) begin
+          if (int'(32'(counter) - jobs[phase2.cb.tag].deadline) > SCAN_SLACK) begin
+            $display("FAIL: reload of tag %0d CB %0d %0d cycles after its deadline", phase2.cb.tag, phase2.cb.cb,
+                     32'(counter) - jobs[phase2.cb.tag].deadline);
+            errors++;
+          end
           if (!evicted_pending[phase2.cb.tag][phase2.cb.cb]) begin
             $display("FAIL: reload of tag %0d CB %0d that was not evicted", phase2.cb.tag, phase2.cb.cb);
             errors++;
@@ -396,8 +402,9 @@ module tb_sched;
     end
     core_busy[k] = 1;
     core_cb[k] = cb;
-    core_due[k] = cycle_count + jobs[cb.tag].decode;
+    core_due[k] = layer_decode ? 1 << 30 : cycle_count + jobs[cb.tag].decode;
     core_stop_due[k] = -1;
+    layers_done[k] = 0;
   endtask
 
   always @(posedge clk) begin
@@ -433,6 +440,51 @@ module tb_sched;
   end
   always_comb for (int k = 0; k < CONTEXTS; k++) ctl.resident[k] = core_busy[k];
 
+  // Engine stub: one layer every layer_cycles cycles for a resident context
+  // that is not stopping, round-robin, and a held one only when no other can
+  // take the turn. With layer_decode set, a code block ends after its job's
+  // decode count of layers instead of cycles.
+  int layer_cycles = 4;
+  bit layer_decode = 0;
+  int layer_wait;
+  int layer_last;
+  int layers_done[CONTEXTS];
+  int layers_of_ue[UES];
+  int held_layers_of_ue[UES];
+
+  always @(posedge clk) begin
+    int pick;
+    bit any_free;
+    if (!rst_n) begin
+      ctl.layer_valid <= 1'b0;
+      ctl.layer_ctx <= '0;
+      layer_wait = 0;
+      layer_last = 0;
+    end else begin
+      ctl.layer_valid <= 1'b0;
+      pick = -1;
+      any_free = 0;
+      for (int k = 0; k < CONTEXTS; k++) if (core_busy[k] && core_stop_due[k] < 0 && !ctl.hold[k]) any_free = 1;
+      for (int i = 1; i <= CONTEXTS; i++) begin
+        int k;
+        k = (layer_last + i) % CONTEXTS;
+        if (pick < 0 && core_busy[k] && core_stop_due[k] < 0 && (!ctl.hold[k] || !any_free)) pick = k;
+      end
+      if (layer_wait > 0) begin
+        layer_wait--;
+      end else if (pick >= 0) begin
+        ctl.layer_valid <= 1'b1;
+        ctl.layer_ctx <= CTX_W'(pick);
+        layer_last = pick;
+        layer_wait = layer_cycles - 1;
+        layers_done[pick]++;
+        layers_of_ue[core_cb[pick].ue]++;
+        if (ctl.hold[pick]) held_layers_of_ue[core_cb[pick].ue]++;
+        if (layer_decode && layers_done[pick] >= jobs[core_cb[pick].tag].decode) core_due[pick] = cycle_count;
+      end
+    end
+  end
+
   // Fail records
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -445,6 +497,10 @@ module tb_sched;
           errors++;
         end
         if (fail.result.error == ERR_DEADLINE) deadline_fails++;
+        if (fail.result.error == ERR_DEADLINE && evicted_pending[fail.tag][fail.cb]) begin
+          evicted_pending[fail.tag][fail.cb] = 0;
+          pooled_deadline_records++;
+        end
         take_result(int'(fail.tag), int'(fail.cb), "fail");
       end
     end
@@ -619,9 +675,13 @@ module tb_sched;
       open_tags[u].delete();
       dispatches[u] = 0;
       phase2_starts[u] = 0;
+      layers_of_ue[u] = 0;
+      held_layers_of_ue[u] = 0;
     end
+    layer_decode = 0;
     evictions_seen = 0;
     deadline_fails = 0;
+    pooled_deadline_records = 0;
     reloads_seen   = 0;
     longest_wait   = 0;
     repeat (4) @(posedge clk);
@@ -830,26 +890,191 @@ module tb_sched;
     end
   endtask
 
-  // Test 4: weighted round-robin among UEs that hold the same
-  task automatic test_weights();
-    int tags  [4];
-    int heavy;
+  // Test 4: engine share by weight. Four UEs keep jobs queued for the whole
+  // run, and each code block ends after a fixed number of layers. The model
+  // of the rule gives every backlogged UE w / W of the layers, with weight 0
+  // counting as 1, and the specification allows 20% either way.
+  bit keep_sending;
+  semaphore send_lock = new(1);
+
+  task automatic feed(int ue, int decode);
+    int tag;
+    while (keep_sending) begin
+      if (open_tags[ue].size() < TAGS_PER_UE) begin
+        send_lock.get(1);
+        send(ue, 8, arrival_count[ue] % 8, 400000, decode, tag);
+        send_lock.put(1);
+      end else begin
+        @(posedge clk);
+      end
+    end
+  endtask
+
+  function automatic int model_weight(int ue);
+    return (weight[ue] == 0) ? 1 : weight[ue];
+  endfunction
+
+  task automatic check_shares(string name, int decode[4], int weights[4], int window);
+    int base[4];
+    int got[4];
+    int total;
+    int weight_sum;
     do_reset();
-    weight[0] = 4;
-    for (int u = 0; u < 4; u++) send(u, 150, 0, 400000, 1, tags[u]);
-    // Count while every UE still has work
-    while (dispatches[0] + dispatches[1] + dispatches[2] + dispatches[3] < 200) @(posedge clk);
-    heavy = dispatches[0];
-    $display("weights: weight 4 got %0d dispatches, weight 1 got %0d, %0d, %0d", heavy, dispatches[1], dispatches[2], dispatches[3]);
-    // The fewest-held rule comes first, so the weight only breaks ties; the
-    // heavy UE must still come out ahead of every light one
-    for (int u = 1; u < 4; u++) begin
-      if (heavy <= dispatches[u]) begin
-        $display("FAIL: weights: the UE of weight 4 got %0d dispatches against %0d for UE %0d of weight 1", heavy, dispatches[u], u);
+    for (int u = 0; u < 4; u++) weight[u] = weights[u];
+    layer_decode = 1;
+    keep_sending = 1;
+    for (int u = 0; u < 4; u++) begin
+      automatic int ue = u;
+      automatic int layers = decode[u];
+      fork
+        feed(ue, layers);
+      join_none
+    end
+    // Settle first, then count a window of layers while every UE is backlogged
+    while (layers_of_ue[0] + layers_of_ue[1] + layers_of_ue[2] + layers_of_ue[3] < window / 4) @(posedge clk);
+    for (int u = 0; u < 4; u++) base[u] = layers_of_ue[u];
+    total = 0;
+    while (total < window) begin
+      @(posedge clk);
+      total = 0;
+      for (int u = 0; u < 4; u++) total += layers_of_ue[u] - base[u];
+    end
+    weight_sum = 0;
+    for (int u = 0; u < 4; u++) weight_sum += model_weight(u);
+    for (int u = 0; u < 4; u++) begin
+      real share;
+      real target;
+      got[u] = layers_of_ue[u] - base[u];
+      share = real'(got[u]) / real'(total);
+      target = real'(model_weight(u)) / real'(weight_sum);
+      $display("%s: UE %0d weight %0d got %0d of %0d layers (%0d while held), %.1f%% against %.1f%%", name, u, weight[u], got[u], total,
+               held_layers_of_ue[u], 100.0 * share, 100.0 * target);
+      if (share < 0.8 * target || share > 1.2 * target) begin
+        $display("FAIL: %s: UE %0d has %.1f%% of the layers, outside 20%% of its share %.1f%%", name, u, 100.0 * share, 100.0 * target);
         errors++;
       end
     end
-    wait_done("weights");
+    keep_sending = 0;
+    wait fork;
+    wait_done(name);
+  endtask
+
+  // The code blocks are long enough for the engine, not the load stubs, to
+  // set the pace, so every UE in credit has a context ready to decode
+  task automatic test_weights();
+    // Weights 1 to 4 and code blocks of the same length
+    check_shares("weights", '{24, 24, 24, 24}, '{1, 2, 3, 4}, 6000);
+    // Weight 0 counts as 1, and one UE decodes eight times as long, as at the
+    // iteration cap: it still gets no more than its quarter
+    check_shares("cap beside short blocks", '{12, 12, 12, 96}, '{0, 1, 1, 1}, 6000);
+    // Short code blocks, so the load stubs set the pace and the engine has
+    // turns to spare: the weights now act through the dispatch order
+    check_shares("weights, load-bound", '{6, 6, 6, 6}, '{1, 2, 3, 4}, 4000);
+  endtask
+
+  // Test 4c: a weight written while the UE is backlogged takes effect at once.
+  // UE 0 starts at weight 255, far ahead of the others, and drops to 1; the
+  // share checker holds its counter inside the new range, and from then on the
+  // four UEs share the layers equally.
+  task automatic test_weight_change();
+    int base[4];
+    int total;
+    do_reset();
+    weight[0] = 255;
+    layer_decode = 1;
+    keep_sending = 1;
+    for (int u = 0; u < 4; u++) begin
+      automatic int ue = u;
+      fork
+        feed(ue, 24);
+      join_none
+    end
+    while (layers_of_ue[0] < 600) @(posedge clk);
+    @(negedge clk);
+    weight[0] = 1;
+    // One refill of weight 255 at most can still be spent after the write
+    while (layers_of_ue[1] + layers_of_ue[2] + layers_of_ue[3] < 1200) @(posedge clk);
+    for (int u = 0; u < 4; u++) base[u] = layers_of_ue[u];
+    total = 0;
+    while (total < 4000) begin
+      @(posedge clk);
+      total = 0;
+      for (int u = 0; u < 4; u++) total += layers_of_ue[u] - base[u];
+    end
+    for (int u = 0; u < 4; u++) begin
+      real share;
+      share = real'(layers_of_ue[u] - base[u]) / real'(total);
+      $display("weight change: UE %0d has %.1f%% of the layers after the write", u, 100.0 * share);
+      if (share < 0.8 * 0.25 || share > 1.2 * 0.25) begin
+        $display("FAIL: weight change: UE %0d has %.1f%% of the layers, outside 20%% of 25%%", u, 100.0 * share);
+        errors++;
+      end
+    end
+    keep_sending = 0;
+    wait fork;
+    wait_done("weight change");
+  endtask
+
+  // Test 4d: a code block evicted to the reload pool whose deadline passes
+  // there gets its deadline record without a reload
+  task automatic test_deadline_pooled();
+    int tag_a;
+    int tag_b;
+    int reloads_before;
+    do_reset();
+    send(1, CONTEXTS + 1, 0, 1500, 20000, tag_a);
+    while (!(phase2_starts[1] >= CONTEXTS && dispatches[1] >= CONTEXTS + 1)) @(posedge clk);
+    repeat (20) @(posedge clk);
+    send(2, 1, 0, 400000, 20000, tag_b);
+    while (evictions_seen == 0 && cycle_count < 1 << 30) @(posedge clk);
+    reloads_before = reloads_seen;
+    while (results[tag_a] < CONTEXTS + 1) @(posedge clk);
+    $display("deadline pooled: %0d evictions, %0d reloads, %0d deadline records of pooled code blocks", evictions_seen, reloads_seen,
+             pooled_deadline_records);
+    if (pooled_deadline_records == 0) begin
+      $display("FAIL: deadline pooled: no pooled code block got its deadline record, so the case tests nothing");
+      errors++;
+    end
+    jobs[tag_b].decode = 100;
+    for (int k = 0; k < CONTEXTS; k++) if (core_busy[k] && core_due[k] > cycle_count + 100) core_due[k] = cycle_count + 100;
+    wait_done("deadline pooled");
+  endtask
+
+  // Test 4b: a deadline passes while the context of a UE out of credit is
+  // held. A context that stops is never held, so it reaches its layer
+  // boundary and its record comes out within the scan and the stop time.
+  task automatic test_deadline_held();
+    int tag;
+    int deadline_at;
+    bit held_seen;
+    do_reset();
+    weight[4] = 4;
+    layer_decode = 1;
+    keep_sending = 1;
+    fork
+      feed(4, 24);
+    join_none
+    repeat (200) @(posedge clk);
+    send(3, 1, 0, 3000, 100000, tag);
+    deadline_at = int'(jobs[tag].deadline - 32'(counter)) + cycle_count;
+    held_seen = 0;
+    while (cycle_count < deadline_at) begin
+      @(posedge clk);
+      for (int k = 0; k < CONTEXTS; k++) if (ctl.hold[k] && core_busy[k] && core_cb[k].ue == UE_W'(3)) held_seen = 1;
+    end
+    while (results[tag] == 0 && cycle_count < deadline_at + SCAN_SLACK + core_stop_max + 20) @(posedge clk);
+    $display("deadline while held: stopped %0d cycles after the deadline, context held before it %0d", cycle_count - deadline_at, held_seen);
+    if (!held_seen) begin
+      $display("FAIL: deadline while held: UE 3 was never held, so the case tests nothing");
+      errors++;
+    end
+    if (results[tag] == 0) begin
+      $display("FAIL: deadline while held: no record %0d cycles after the deadline", cycle_count - deadline_at);
+      errors++;
+    end
+    keep_sending = 0;
+    wait fork;
+    wait_done("deadline while held");
   endtask
 
   // Test 5: reset in mid-traffic, then a job in the first cycle after it
@@ -879,6 +1104,9 @@ module tb_sched;
     test_held_before_wait();
     test_deadlines();
     test_weights();
+    test_deadline_held();
+    test_weight_change();
+    test_deadline_pooled();
     test_reset();
     if (errors == 0) $display("PASS: tb_sched (%0d UEs, %0d contexts)", UES, CONTEXTS);
     else begin

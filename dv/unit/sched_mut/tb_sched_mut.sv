@@ -353,6 +353,40 @@ module tb_sched_mut;
   end
   always_comb for (int k = 0; k < CONTEXTS; k++) ctl.resident[k] = core_busy[k];
 
+  // Engine stub: a layer every fourth cycle for a resident context that is
+  // not stopping, round-robin, and a held one only when no other can take it
+  int layer_wait;
+  int layer_last;
+
+  always @(posedge clk) begin
+    int pick;
+    bit any_free;
+    if (!rst_n) begin
+      ctl.layer_valid <= 1'b0;
+      ctl.layer_ctx <= '0;
+      layer_wait = 0;
+      layer_last = 0;
+    end else begin
+      ctl.layer_valid <= 1'b0;
+      pick = -1;
+      any_free = 0;
+      for (int k = 0; k < CONTEXTS; k++) if (core_busy[k] && core_stop_due[k] < 0 && !ctl.hold[k]) any_free = 1;
+      for (int i = 1; i <= CONTEXTS; i++) begin
+        int k;
+        k = (layer_last + i) % CONTEXTS;
+        if (pick < 0 && core_busy[k] && core_stop_due[k] < 0 && (!ctl.hold[k] || !any_free)) pick = k;
+      end
+      if (layer_wait > 0) begin
+        layer_wait--;
+      end else if (pick >= 0) begin
+        ctl.layer_valid <= 1'b1;
+        ctl.layer_ctx <= CTX_W'(pick);
+        layer_last = pick;
+        layer_wait = 3;
+      end
+    end
+  end
+
   // Fail records are not expected: no deadline is near and no load fails
   always @(posedge clk) begin
     if (!rst_n) begin

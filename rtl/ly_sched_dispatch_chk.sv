@@ -1,0 +1,77 @@
+// Assertions for ly_sched_dispatch
+module ly_sched_dispatch_chk
+  import ly_pkg::*;
+#(
+    parameter int unsigned KEY_W = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [KEY_W-1:0] key_q[UES],
+    input logic [KEY_W-1:0] best_key_q,
+    input logic eligible_q[UES],
+    input logic head_ready[UES],
+    input logic any_free_buf,
+    input logic pick,
+    input logic [UE_W-1:0] pick_ue,
+    input logic commit_q,
+    input logic commit,
+    input logic [UE_W-1:0] commit_ue,
+    input logic read_q,
+    input logic build_busy[3],
+    input logic build_valid,
+    input logic dispatch_valid,
+    input logic dispatch_ready,
+    input cb_t dispatch_cb
+);
+
+  // One code block between pick and handoff at a time
+  single_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({commit_q, read_q, build_busy[0], build_busy[1], build_busy[2], dispatch_valid}));
+  build_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n) build_valid |-> $past(read_q, 3));
+  dispatch_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) dispatch_valid && !dispatch_ready |=> dispatch_valid && $stable(dispatch_cb));
+
+  // The pick takes an eligible UE with the lowest key present, and the commit
+  // checks it again
+  pick_lowest :
+  assert property (@(posedge clk) disable iff (!rst_n) pick |-> eligible_q[pick_ue] && key_q[pick_ue] == best_key_q && any_free_buf);
+  commit_checked :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> commit_q && head_ready[commit_ue] && any_free_buf);
+
+  generate
+    for (genvar u = 0; u < UES; u++) begin : g_ue
+      logic eligible_u;
+      logic [KEY_W-1:0] key_u;
+      assign eligible_u = eligible_q[u];
+      assign key_u = key_q[u];
+
+      best_is_lowest :
+      assert property (@(posedge clk) disable iff (!rst_n) $past(eligible_u) |-> best_key_q <= $past(key_u));
+    end
+  endgenerate
+
+endmodule
+
+bind ly_sched_dispatch ly_sched_dispatch_chk #(
+    .KEY_W(KEY_W)
+) u_ly_sched_dispatch_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .key_q(key_q),
+    .best_key_q(best_key_q),
+    .eligible_q(eligible_q),
+    .head_ready(head_ready),
+    .any_free_buf(any_free_buf),
+    .pick(pick),
+    .pick_ue(pick_ue),
+    .commit_q(commit_q),
+    .commit(commit),
+    .commit_ue(commit_ue),
+    .read_q(read_q),
+    .build_busy(build_busy),
+    .build_valid(build_valid),
+    .dispatch_valid(dispatch.valid),
+    .dispatch_ready(dispatch.ready),
+    .dispatch_cb(dispatch.cb)
+);

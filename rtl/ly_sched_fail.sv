@@ -1,0 +1,180 @@
+// Scheduler fail records: code blocks that end without a decode, through a
+// load error or their deadline, get a record on the fail port. One record a
+// cycle is taken, load reports first, then deadline steps of head jobs,
+// expired reload entries and expired staged buffers. Also the event pulses.
+module ly_sched_fail
+  import ly_pkg::*;
+#(
+    parameter int unsigned FAIL_DEPTH = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    ly_cb_if.dst staged,
+    ly_cb_if.dst loaded,
+    ly_result_if.src fail,
+    ly_stat_if.sched stat,
+
+    input logic [2:0] buf_state_bits[STAGE_BUFFERS],
+    input cb_t buf_rec[STAGE_BUFFERS],
+    input logic buf_expired[STAGE_BUFFERS],
+    input logic [1:0] ctx_state_bits[CONTEXTS],
+    input cb_t ctx_rec[CONTEXTS],
+    input logic ctx_expired[CONTEXTS],
+    input logic ctx_abort[CONTEXTS],
+    input logic pool_valid[CONTEXTS],
+    input cb_t pool_rec[CONTEXTS],
+    input logic pool_expired[CONTEXTS],
+    input logic release_valid,
+    input logic [CTX_W-1:0] release_ctx,
+    input logic evict_go,
+
+    input logic step_request,
+    input logic [UE_W-1:0] step_ue,
+    input logic [TAG_W-1:0] step_tag,
+    input logic [C_W-1:0] step_cb,
+
+    output logic staged_take,
+    output logic loaded_take,
+    output logic step,
+    output logic pool_flush,
+    output logic [CTX_W-1:0] flush_index,
+    output logic stale_drop,
+    output logic stale_buf,
+    output logic [$clog2(FAIL_DEPTH+1)-1:0] fail_level
+);
+
+  localparam int unsigned EVENT_W = 4;
+  localparam logic [2:0] BUF_STAGED = 3'd3;
+  localparam logic [1:0] CTX_RESIDENT = 2'd3;
+  localparam logic [SYND_W-1:0] NO_WEIGHT = '1;
+
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic [UE_W-1:0] ue;
+    logic [C_W-1:0] cb;
+    logic loaded;
+    err_e err;
+  } fail_t;
+
+  function automatic logic memory_error(input err_e err);
+    return (err == ERR_LLR_READ) || (err == ERR_SB_READ) || (err == ERR_SB_WRITE);
+  endfunction
+
+  logic  fail_in_ready;
+  logic  fail_push;
+  fail_t fail_in;
+  fail_t fail_out;
+  logic  fail_out_valid;
+
+  assign loaded.ready = fail_in_ready;
+  assign staged.ready = fail_in_ready && !loaded.valid;
+  assign loaded_take  = loaded.valid && loaded.ready;
+  assign staged_take  = staged.valid && staged.ready;
+
+  always_comb begin
+    logic busy;
+    busy = (loaded_take && loaded.err != ERR_NONE) || (staged_take && (staged.err != ERR_NONE || buf_expired[staged.buffer]));
+    step = !busy && fail_in_ready && step_request;
+    busy = busy || step;
+    pool_flush = 1'b0;
+    flush_index = '0;
+    for (int r = CONTEXTS - 1; r >= 0; r--) begin
+      if (pool_valid[r] && pool_expired[r]) begin
+        pool_flush  = 1'b1;
+        flush_index = CTX_W'(r);
+      end
+    end
+    pool_flush = pool_flush && !busy && fail_in_ready;
+    busy = busy || pool_flush;
+    stale_drop = 1'b0;
+    stale_buf = '0;
+    for (int b = STAGE_BUFFERS - 1; b >= 0; b--) begin
+      if (buf_state_bits[b] == BUF_STAGED && buf_expired[b] && !(staged_take && staged.buffer == 1'(b))) begin
+        stale_drop = 1'b1;
+        stale_buf  = 1'(b);
+      end
+    end
+    stale_drop = stale_drop && !busy && fail_in_ready;
+
+    fail_push = 1'b1;
+    fail_in.loaded = 1'b0;
+    fail_in.err = ERR_DEADLINE;
+    if (loaded_take && loaded.err != ERR_NONE) begin
+      fail_in.tag = ctx_rec[loaded.ctx].tag;
+      fail_in.ue = ctx_rec[loaded.ctx].ue;
+      fail_in.cb = ctx_rec[loaded.ctx].cb;
+      fail_in.loaded = 1'b1;
+      fail_in.err = loaded.err;
+    end else if (staged_take && (staged.err != ERR_NONE || buf_expired[staged.buffer])) begin
+      fail_in.tag = buf_rec[staged.buffer].tag;
+      fail_in.ue  = buf_rec[staged.buffer].ue;
+      fail_in.cb  = buf_rec[staged.buffer].cb;
+      fail_in.err = (staged.err != ERR_NONE) ? staged.err : ERR_DEADLINE;
+    end else if (step) begin
+      fail_in.tag = step_tag;
+      fail_in.ue  = step_ue;
+      fail_in.cb  = step_cb;
+    end else if (pool_flush) begin
+      fail_in.tag = pool_rec[flush_index].tag;
+      fail_in.ue = pool_rec[flush_index].ue;
+      fail_in.cb = pool_rec[flush_index].cb;
+      fail_in.loaded = 1'b1;
+    end else begin
+      fail_in.tag = buf_rec[stale_buf].tag;
+      fail_in.ue  = buf_rec[stale_buf].ue;
+      fail_in.cb  = buf_rec[stale_buf].cb;
+      fail_push   = stale_drop;
+    end
+  end
+
+  ly_fifo #(
+      .WIDTH($bits(fail_t)),
+      .DEPTH(FAIL_DEPTH)
+  ) u_fail (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(fail_push),
+      .in_ready(fail_in_ready),
+      .in_data(fail_in),
+      .out_valid(fail_out_valid),
+      .out_ready(fail.ready),
+      .out_data(fail_out),
+      .level(fail_level)
+  );
+
+  assign fail.valid = fail_out_valid;
+  assign fail.tag = fail_out.tag;
+  assign fail.ue = fail_out.ue;
+  assign fail.cb = fail_out.cb;
+  assign fail.loaded = fail_out.loaded;
+  assign fail.result.pass = 1'b0;
+  assign fail.result.crc24b_ok = 1'b0;
+  assign fail.result.combined = 1'b0;
+  assign fail.result.flush_warn = 1'b0;
+  assign fail.result.iterations = '0;
+  assign fail.result.syndrome = NO_WEIGHT;
+  assign fail.result.error = fail_out.err;
+
+  // Events. Deadline stops are counted as they happen and paced out one a cycle.
+  logic [EVENT_W-1:0] deadline_events;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      deadline_events  <= '0;
+      stat.ev_eviction <= 1'b0;
+      stat.ev_mem_err  <= 1'b0;
+    end else begin
+      logic [EVENT_W-1:0] added;
+      added = (fail_push && fail_in_ready && fail_in.err == ERR_DEADLINE) ? EVENT_W'(1) : '0;
+      for (int k = 0; k < CONTEXTS; k++) begin
+        if (!ctx_abort[k] && (ctx_state_bits[k] == CTX_RESIDENT) && ctx_expired[k] && !(release_valid && release_ctx == CTX_W'(k))) added = added + 1'b1;
+      end
+      deadline_events  <= deadline_events + added - ((deadline_events != '0) ? EVENT_W'(1) : '0);
+      stat.ev_eviction <= evict_go;
+      stat.ev_mem_err  <= (loaded_take && memory_error(loaded.err)) || (staged_take && memory_error(staged.err));
+    end
+  end
+
+  assign stat.ev_deadline_abort = (deadline_events != '0);
+
+endmodule

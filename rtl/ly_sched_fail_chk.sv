@@ -1,0 +1,77 @@
+// Assertions for ly_sched_fail
+module ly_sched_fail_chk
+  import ly_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic loaded_valid,
+    input err_e loaded_err,
+    input logic staged_valid,
+    input logic staged_ready,
+    input err_e staged_err,
+    input logic staged_buffer,
+    input logic staged_take,
+    input logic loaded_take,
+    input logic step,
+    input logic pool_flush,
+    input logic [CTX_W-1:0] flush_index,
+    input logic stale_drop,
+    input logic stale_buf,
+    input logic [2:0] buf_state_bits[STAGE_BUFFERS],
+    input logic buf_expired[STAGE_BUFFERS],
+    input logic pool_valid[CONTEXTS],
+    input logic pool_expired[CONTEXTS],
+    input logic fail_valid,
+    input logic fail_ready,
+    input err_e fail_error,
+    input logic [TAG_W-1:0] fail_tag
+);
+
+  localparam logic [2:0] BUF_STAGED = 3'd3;
+
+  logic report_record;
+  assign report_record = (loaded_take && loaded_err != ERR_NONE) || (staged_take && (staged_err != ERR_NONE || buf_expired[staged_buffer]));
+
+  // Loaded reports go first, and one record enters the queue a cycle
+  loaded_first :
+  assert property (@(posedge clk) disable iff (!rst_n) staged_ready |-> !loaded_valid);
+  one_record :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({report_record, step, pool_flush, stale_drop}));
+
+  // Records only for what has really ended
+  flush_expired :
+  assert property (@(posedge clk) disable iff (!rst_n) pool_flush |-> pool_valid[flush_index] && pool_expired[flush_index]);
+  stale_expired :
+  assert property (@(posedge clk) disable iff (!rst_n) stale_drop |-> buf_state_bits[stale_buf] == BUF_STAGED && buf_expired[stale_buf]);
+  record_has_error :
+  assert property (@(posedge clk) disable iff (!rst_n) fail_valid |-> fail_error != ERR_NONE);
+  fail_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) fail_valid && !fail_ready |=> fail_valid && $stable(fail_tag) && $stable(fail_error));
+
+endmodule
+
+bind ly_sched_fail ly_sched_fail_chk u_ly_sched_fail_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .loaded_valid(loaded.valid),
+    .loaded_err(loaded.err),
+    .staged_valid(staged.valid),
+    .staged_ready(staged.ready),
+    .staged_err(staged.err),
+    .staged_buffer(staged.buffer),
+    .staged_take(staged_take),
+    .loaded_take(loaded_take),
+    .step(step),
+    .pool_flush(pool_flush),
+    .flush_index(flush_index),
+    .stale_drop(stale_drop),
+    .stale_buf(stale_buf),
+    .buf_state_bits(buf_state_bits),
+    .buf_expired(buf_expired),
+    .pool_valid(pool_valid),
+    .pool_expired(pool_expired),
+    .fail_valid(fail.valid),
+    .fail_ready(fail.ready),
+    .fail_error(fail.result.error),
+    .fail_tag(fail.tag)
+);

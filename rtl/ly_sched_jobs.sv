@@ -1,0 +1,267 @@
+// Scheduler jobs: per-UE queues of accepted jobs in descriptor order, the head
+// job of every UE with its code-block cursor, the job table, and the deadline
+// scan. A head moves on when its last code block is dispatched or failed, and
+// the next queued tag refills it a cycle later.
+module ly_sched_jobs
+  import ly_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic [DEADLINE_W-1:0] cycle,
+    ly_job_if.dst job,
+    ly_tag_if.dst tag_free,
+
+    input logic commit,
+    input logic [UE_W-1:0] commit_ue,
+    output logic [TAG_W-1:0] commit_tag,
+    output logic [C_W-1:0] commit_cb,
+    output desc_t table_desc,
+    output ue_snap_t table_snap,
+    output logic [TAG_W-1:0] table_tag,
+    output logic [UE_W-1:0] table_ue,
+
+    input logic step,
+    output logic step_request,
+    output logic [UE_W-1:0] step_ue,
+    output logic [TAG_W-1:0] step_tag,
+    output logic [C_W-1:0] step_cb,
+
+    output logic head_ready[UES],
+    output logic has_job[UES],
+    output logic tag_expired[JOBS]
+);
+
+  localparam int unsigned QUEUE_W = $clog2(TAGS_PER_UE);
+  localparam int unsigned COUNT_W = 3;
+
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic [UE_W-1:0] ue;
+    desc_t desc;
+    ue_snap_t snap;
+  } table_t;
+
+  // Per-tag state
+  logic tag_live[JOBS];
+  logic tag_started[JOBS];
+  logic [UE_W-1:0] tag_ue[JOBS];
+  logic [HARQ_W-1:0] tag_harq[JOBS];
+  logic [C_W-1:0] tag_c[JOBS];
+  logic [DEADLINE_W-1:0] tag_deadline[JOBS];
+  logic [TAG_W-1:0] scan_tag;
+
+  // Per-UE queues and head cache
+  logic [TAG_W-1:0] queue_tag[UES][TAGS_PER_UE];
+  logic [QUEUE_W-1:0] queue_rd[UES];
+  logic [COUNT_W-1:0] queue_count[UES];
+  logic [TAG_W-1:0] head_tag[UES];
+  logic [C_W-1:0] head_c[UES];
+  logic [HARQ_W-1:0] head_harq[UES];
+  logic head_expired[UES];
+  logic head_started[UES];
+  logic [C_W-1:0] cursor[UES];
+  logic [HARQ_PROCS-1:0] harq_busy[UES];
+  logic head_stale[UES];
+  logic head_startable[UES];
+  logic head_expired_ready[UES];
+  logic head_last[UES];
+
+  always_comb begin
+    for (int u = 0; u < UES; u++) begin
+      head_startable[u] = (queue_count[u] != '0) && !head_stale[u] && (head_started[u] || !harq_busy[u][head_harq[u]]);
+      head_ready[u] = head_startable[u] && !head_expired[u];
+      head_expired_ready[u] = head_startable[u] && head_expired[u];
+      head_last[u] = (cursor[u] + 1'b1 == head_c[u]);
+      has_job[u] = (queue_count[u] != '0);
+    end
+  end
+
+  assign commit_tag = head_tag[commit_ue];
+  assign commit_cb  = cursor[commit_ue];
+
+  // Deadline fail steps of a head job, searched a cycle ahead
+  logic step_found;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      step_found <= 1'b0;
+      step_ue <= '0;
+    end else begin
+      step_found <= 1'b0;
+      for (int u = UES - 1; u >= 0; u--) begin
+        if (head_expired_ready[u]) begin
+          step_found <= 1'b1;
+          step_ue <= UE_W'(u);
+        end
+      end
+    end
+  end
+
+  assign step_request = step_found && head_expired_ready[step_ue] && !commit;
+  assign step_tag = head_tag[step_ue];
+  assign step_cb = cursor[step_ue];
+
+  // Job table
+  table_t table_data;
+  table_t table_in;
+
+  ly_ram_1r1w #(
+      .WIDTH($bits(table_t)),
+      .DEPTH(JOBS)
+  ) u_job_table (
+      .clk(clk),
+      .rd_en(commit),
+      .rd_addr(head_tag[commit_ue]),
+      .rd_data(table_data),
+      .wr_en(job.valid && job.ready),
+      .wr_addr(job.job.tag),
+      .wr_data(table_in)
+  );
+
+  assign table_in.tag = job.job.tag;
+  assign table_in.ue = job.job.ue;
+  assign table_in.desc = job.job.desc;
+  assign table_in.snap = job.job.snap;
+  assign table_desc = table_data.desc;
+  assign table_snap = table_data.snap;
+  assign table_tag = table_data.tag;
+  assign table_ue = table_data.ue;
+
+  //--------------------------------------------------------------------------
+  // Queues, heads and deadlines
+  //--------------------------------------------------------------------------
+  logic job_ready_q;
+  logic job_take;
+  logic head_action;
+  logic [UE_W-1:0] action_ue;
+  logic action_pop;
+  logic scan_hit;
+  logic refill_q;
+  logic [UE_W-1:0] refill_ue_q;
+  logic [TAG_W-1:0] refill_tag_q;
+
+  assign job.ready = job_ready_q;
+  assign job_take = job.valid && job.ready;
+  assign head_action = commit || step;
+  assign action_ue = commit ? commit_ue : step_ue;
+  assign action_pop = head_action && head_last[action_ue];
+
+  // Deadline scan, one tag a cycle over two stages. A tag freed or taken while
+  // in the scan is dropped, so an old deadline never marks a new job.
+  logic scan_valid_q;
+  logic [TAG_W-1:0] scan_tag_q;
+  logic [UE_W-1:0] scan_ue_q;
+  logic [DEADLINE_W-1:0] scan_deadline_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scan_valid_q <= 1'b0;
+    end else begin
+      scan_valid_q <= tag_live[scan_tag] && !tag_expired[scan_tag] && !(tag_free.valid && tag_free.tag == scan_tag) && !(job_take && job.job.tag == scan_tag);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    scan_tag_q <= scan_tag;
+    scan_ue_q <= tag_ue[scan_tag];
+    scan_deadline_q <= tag_deadline[scan_tag];
+  end
+
+  assign scan_hit = scan_valid_q && !(tag_free.valid && tag_free.tag == scan_tag_q) && ($signed(scan_deadline_q - cycle) < 0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_ready_q <= 1'b0;
+      scan_tag <= '0;
+      for (int t = 0; t < JOBS; t++) begin
+        tag_live[t] <= 1'b0;
+        tag_expired[t] <= 1'b0;
+        tag_started[t] <= 1'b0;
+      end
+      for (int u = 0; u < UES; u++) begin
+        queue_rd[u] <= '0;
+        queue_count[u] <= '0;
+        cursor[u] <= '0;
+        head_expired[u] <= 1'b0;
+        head_started[u] <= 1'b0;
+        head_stale[u] <= 1'b0;
+        harq_busy[u] <= '0;
+      end
+      refill_q <= 1'b0;
+    end else begin
+      job_ready_q <= 1'b1;
+      scan_tag <= (scan_tag == TAG_W'(JOBS - 1)) ? '0 : scan_tag + 1'b1;
+
+      // Completion frees the tag and its HARQ process
+      if (tag_free.valid) begin
+        tag_live[tag_free.tag] <= 1'b0;
+        tag_expired[tag_free.tag] <= 1'b0;
+        tag_started[tag_free.tag] <= 1'b0;
+        if (tag_started[tag_free.tag]) harq_busy[tag_free.ue][tag_harq[tag_free.tag]] <= 1'b0;
+      end
+
+      // Deadline scan
+      if (scan_hit) begin
+        tag_expired[scan_tag_q] <= 1'b1;
+        if (queue_count[scan_ue_q] != '0 && head_tag[scan_ue_q] == scan_tag_q) head_expired[scan_ue_q] <= 1'b1;
+      end
+
+      // Head action: a dispatch or a deadline fail step
+      if (head_action) begin
+        cursor[action_ue] <= action_pop ? '0 : cursor[action_ue] + 1'b1;
+        tag_started[head_tag[action_ue]] <= 1'b1;
+        head_started[action_ue] <= 1'b1;
+        harq_busy[action_ue][head_harq[action_ue]] <= 1'b1;
+      end
+
+      // Queue push and pop; the head cache follows the queue
+      for (int u = 0; u < UES; u++) begin
+        logic push;
+        logic pop;
+        push = job_take && (job.job.ue == UE_W'(u));
+        pop  = action_pop && (action_ue == UE_W'(u));
+        if (push) queue_tag[u][QUEUE_W'(queue_rd[u]+QUEUE_W'(queue_count[u]))] <= job.job.tag;
+        if (pop) queue_rd[u] <= queue_rd[u] + 1'b1;
+        queue_count[u] <= queue_count[u] + (push ? COUNT_W'(1) : '0) - (pop ? COUNT_W'(1) : '0);
+        if (push && (queue_count[u] == '0 || (pop && queue_count[u] == COUNT_W'(1)))) begin
+          head_tag[u] <= job.job.tag;
+          head_c[u] <= job.job.desc.c;
+          head_harq[u] <= job.job.desc.harq;
+          head_expired[u] <= 1'b0;
+          head_started[u] <= 1'b0;
+        end else if (pop && queue_count[u] > COUNT_W'(1)) begin
+          head_stale[u] <= 1'b1;
+        end
+      end
+
+      // Refill of a popped head from the next queued tag, a cycle later
+      refill_q <= action_pop && (queue_count[action_ue] > COUNT_W'(1));
+      refill_ue_q <= action_ue;
+      refill_tag_q <= queue_tag[action_ue][queue_rd[action_ue]+1'b1];
+      if (refill_q) begin
+        head_stale[refill_ue_q] <= 1'b0;
+        head_tag[refill_ue_q] <= refill_tag_q;
+        head_c[refill_ue_q] <= tag_c[refill_tag_q];
+        head_harq[refill_ue_q] <= tag_harq[refill_tag_q];
+        head_expired[refill_ue_q] <= tag_expired[refill_tag_q] || (scan_hit && scan_tag_q == refill_tag_q);
+        head_started[refill_ue_q] <= 1'b0;
+      end
+
+      if (job_take) begin
+        tag_live[job.job.tag] <= 1'b1;
+        tag_expired[job.job.tag] <= 1'b0;
+        tag_started[job.job.tag] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_take) begin
+      tag_ue[job.job.tag] <= job.job.ue;
+      tag_harq[job.job.tag] <= job.job.desc.harq;
+      tag_c[job.job.tag] <= job.job.desc.c;
+      tag_deadline[job.job.tag] <= job.job.desc.deadline;
+    end
+  end
+
+endmodule

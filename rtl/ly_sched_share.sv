@@ -1,0 +1,104 @@
+// Scheduler engine share: deficit round-robin over decoded layers. Every UE
+// has a signed credit counter that the engine's layer reports charge, and
+// when no backlogged UE has credit left every counter gains the UE's weight
+// times the quantum. The contexts of UEs out of credit are held, so the
+// engine gives them only the turns that no other context can use.
+module ly_sched_share
+  import ly_pkg::*;
+#(
+    // Quantum of 32 layers per unit of weight
+    parameter int unsigned QUANTUM_SHIFT = 5
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [WEIGHT_W-1:0] weight[UES],
+    input logic layer_valid,
+    input logic [CTX_W-1:0] layer_ctx,
+    input logic [1:0] ctx_state_bits[CONTEXTS],
+    input logic [UE_W-1:0] ctx_ue[CONTEXTS],
+    input logic ctx_abort[CONTEXTS],
+    input logic ctx_evict[CONTEXTS],
+    input logic ctx_expired[CONTEXTS],
+    input logic backlogged_q[UES],
+    output logic in_credit[UES],
+    output logic hold[CONTEXTS]
+);
+
+  localparam int unsigned CREDIT_W = WEIGHT_W + QUANTUM_SHIFT + 3;
+  localparam logic [1:0] CTX_RESIDENT = 2'd3;
+
+  // Packed, so that every tool keeps the counters as plain registers
+  logic [UES-1:0][CREDIT_W-1:0] credit;
+  logic charge_q;
+  logic [UE_W-1:0] charge_ue_q;
+  logic refill_q;
+
+  always_comb begin
+    for (int u = 0; u < UES; u++) in_credit[u] = !credit[u][CREDIT_W-1];
+  end
+
+  // Charge of a layer to the UE that holds its context
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      charge_q <= 1'b0;
+      charge_ue_q <= '0;
+    end else begin
+      charge_q <= layer_valid;
+      charge_ue_q <= ctx_ue[layer_ctx];
+    end
+  end
+
+  // Refill once no backlogged UE is in credit. The refill takes a cycle to
+  // show in the counters, so two never come back to back.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refill_q <= 1'b0;
+    end else begin
+      logic any_backlogged;
+      logic any_in_credit;
+      any_backlogged = 1'b0;
+      any_in_credit  = 1'b0;
+      for (int u = 0; u < UES; u++) begin
+        any_backlogged = any_backlogged || backlogged_q[u];
+        any_in_credit  = any_in_credit || (backlogged_q[u] && in_credit[u]);
+      end
+      refill_q <= any_backlogged && !any_in_credit && !refill_q;
+    end
+  end
+
+  // Counters, between minus two quanta and one quantum, and never above zero
+  // while the UE has nothing in the block
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      credit <= '0;
+    end else begin
+      for (int u = 0; u < UES; u++) begin
+        logic signed [CREDIT_W-1:0] quantum;
+        logic signed [CREDIT_W-1:0] lowest;
+        logic signed [CREDIT_W-1:0] step;
+        logic signed [CREDIT_W-1:0] next;
+        quantum = $signed(CREDIT_W'((weight[u] == '0) ? WEIGHT_W'(1) : weight[u]) << QUANTUM_SHIFT);
+        lowest = -(quantum <<< 1);
+        step = refill_q ? quantum : '0;
+        if (charge_q && charge_ue_q == UE_W'(u)) step = step - $signed(CREDIT_W'(1));
+        next = $signed(credit[u]) + step;
+        if (next > quantum) next = quantum;
+        else if (next < lowest) next = lowest;
+        if (!backlogged_q[u] && next > $signed(CREDIT_W'(0))) next = '0;
+        credit[u] <= next;
+      end
+    end
+  end
+
+  // Hold of the resident contexts of UEs out of credit, except while they stop
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int k = 0; k < CONTEXTS; k++) hold[k] <= 1'b0;
+    end else begin
+      for (int k = 0; k < CONTEXTS; k++) begin
+        hold[k] <= (ctx_state_bits[k] == CTX_RESIDENT) && !in_credit[ctx_ue[k]] && !ctx_abort[k] && !ctx_evict[k] && !ctx_expired[k];
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,142 @@
+// Assertions for ly_sched_share
+module ly_sched_share_chk
+  import ly_pkg::*;
+#(
+    parameter int unsigned QUANTUM_SHIFT = 5,
+    parameter int unsigned CREDIT_W = 16
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [WEIGHT_W-1:0] weight[UES],
+    input logic [UES-1:0][CREDIT_W-1:0] credit,
+    input logic in_credit[UES],
+    input logic backlogged_q[UES],
+    input logic refill_q,
+    input logic charge_q,
+    input logic [UE_W-1:0] charge_ue_q,
+    input logic hold[CONTEXTS],
+    input logic [1:0] ctx_state_bits[CONTEXTS],
+    input logic [UE_W-1:0] ctx_ue[CONTEXTS],
+    input logic ctx_abort[CONTEXTS],
+    input logic ctx_evict[CONTEXTS],
+    input logic ctx_expired[CONTEXTS]
+);
+
+  localparam logic [1:0] CTX_RESIDENT = 2'd3;
+
+  function automatic int quantum_of(input logic [WEIGHT_W-1:0] w);
+    return ((w == '0) ? 1 : int'(w)) << QUANTUM_SHIFT;
+  endfunction
+
+  // Refills
+  logic any_backlogged;
+  logic any_in_credit;
+
+  always_comb begin
+    any_backlogged = 1'b0;
+    any_in_credit  = 1'b0;
+    for (int u = 0; u < UES; u++) begin
+      any_backlogged = any_backlogged || backlogged_q[u];
+      any_in_credit  = any_in_credit || (backlogged_q[u] && in_credit[u]);
+    end
+  end
+
+  refill_only_when_spent :
+  assert property (@(posedge clk) disable iff (!rst_n) refill_q |-> $past(any_backlogged && !any_in_credit));
+  refill_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) any_backlogged && !any_in_credit && !refill_q |=> refill_q);
+  refill_spaced :
+  assert property (@(posedge clk) disable iff (!rst_n) refill_q |=> !refill_q);
+
+  // Counters
+  generate
+    for (genvar u = 0; u < UES; u++) begin : g_ue
+      logic charged;
+      logic [1:0] dry_refills;
+      logic [WEIGHT_W-1:0] weight_u;
+      logic [CREDIT_W-1:0] credit_u;
+      assign charged  = charge_q && charge_ue_q == UE_W'(u);
+      assign weight_u = weight[u];
+      assign credit_u = credit[u];
+
+      // Refills seen while out of credit without a charge
+      always_ff @(posedge clk) begin
+        if (!rst_n || in_credit[u] || charged) dry_refills <= '0;
+        else if (refill_q && dry_refills != '1) dry_refills <= dry_refills + 1'b1;
+      end
+
+      credit_in_range :
+      assert property (@(posedge clk) disable iff (!rst_n) $stable(
+          weight_u
+      ) && $past(
+          $stable(weight_u)
+      ) |-> int'($signed(
+          credit_u
+      )) <= quantum_of(
+          weight_u
+      ) && int'($signed(
+          credit_u
+      )) >= -2 * quantum_of(
+          weight_u
+      ));
+      idle_without_credit :
+      assert property (@(posedge clk) disable iff (!rst_n) !backlogged_q[u] |=> $signed(credit_u) <= 0);
+      unchanged_without_cause :
+      assert property (@(posedge clk) disable iff (!rst_n) !refill_q && !charged && backlogged_q[u] && $stable(weight_u) |=> $stable(credit_u));
+      charge_takes_one :
+      assert property (@(posedge clk) disable iff (!rst_n) charged && !refill_q && backlogged_q[u] && $stable(
+          weight_u
+      ) && int'($signed(
+          credit_u
+      )) > -2 * quantum_of(
+          weight_u
+      ) |=> int'($signed(
+          credit_u
+      )) == int'($signed(
+          $past(credit_u)
+      )) - 1);
+      back_in_credit :
+      assert property (@(posedge clk) disable iff (!rst_n) dry_refills <= 2'd2);
+    end
+  endgenerate
+
+  // Holds
+  generate
+    for (genvar k = 0; k < CONTEXTS; k++) begin : g_ctx
+      logic due;
+      logic stopping;
+      assign due = ctx_state_bits[k] == CTX_RESIDENT && !in_credit[ctx_ue[k]];
+      assign stopping = ctx_abort[k] || ctx_evict[k] || ctx_expired[k];
+
+      hold_out_of_credit :
+      assert property (@(posedge clk) disable iff (!rst_n) hold[k] |-> $past(due));
+      hold_never_stopping :
+      assert property (@(posedge clk) disable iff (!rst_n) hold[k] |-> !$past(stopping));
+      hold_when_due :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        ctx_state_bits[k] == CTX_RESIDENT && !in_credit[ctx_ue[k]] && !ctx_abort[k] && !ctx_evict[k] && !ctx_expired[k] |=> hold[k]);
+    end
+  endgenerate
+
+endmodule
+
+bind ly_sched_share ly_sched_share_chk #(
+    .QUANTUM_SHIFT(QUANTUM_SHIFT),
+    .CREDIT_W(CREDIT_W)
+) u_ly_sched_share_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .weight(weight),
+    .credit(credit),
+    .in_credit(in_credit),
+    .backlogged_q(backlogged_q),
+    .refill_q(refill_q),
+    .charge_q(charge_q),
+    .charge_ue_q(charge_ue_q),
+    .hold(hold),
+    .ctx_state_bits(ctx_state_bits),
+    .ctx_ue(ctx_ue),
+    .ctx_abort(ctx_abort),
+    .ctx_evict(ctx_evict),
+    .ctx_expired(ctx_expired)
+);
