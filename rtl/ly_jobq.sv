@@ -131,26 +131,37 @@ module ly_jobq
     end
   end
 
-  // Round-robin pick
+  // Lowest set bit of a UE vector, found by a tree of pairs
+  function automatic logic [UE_W:0] lowest(input logic [UES-1:0] bits);
+    logic [ UES-1:0] node_found;
+    logic [UE_W-1:0] node_index [UES];
+    for (int u = 0; u < UES; u++) begin
+      node_found[u] = bits[u];
+      node_index[u] = UE_W'(u);
+    end
+    for (int level = 1; level <= UE_W; level++) begin
+      for (int n = 0; n < (UES >> level); n++) begin
+        node_index[n] = node_found[2*n] ? node_index[2*n] : node_index[2*n+1];
+        node_found[n] = node_found[2*n] || node_found[2*n+1];
+      end
+    end
+    return {node_found[0], node_index[0]};
+  endfunction
+
+  // Round-robin pick: the lowest candidate from rr_next up, else the lowest one
   always_comb begin
+    logic [UES-1:0] candidates;
+    logic [UES-1:0] upper;
     logic found_high;
     logic found_low;
     logic [UE_W-1:0] high_ue;
     logic [UE_W-1:0] low_ue;
-    found_high = 1'b0;
-    found_low = 1'b0;
-    high_ue = '0;
-    low_ue = '0;
-    for (int u = UES - 1; u >= 0; u--) begin
-      if (eligible[u] && cfg.ue_enable[u]) begin
-        low_ue = UE_W'(u);
-        found_low = 1'b1;
-        if (UE_W'(u) >= rr_next) begin
-          high_ue = UE_W'(u);
-          found_high = 1'b1;
-        end
-      end
+    for (int u = 0; u < UES; u++) begin
+      candidates[u] = eligible[u] && cfg.ue_enable[u];
+      upper[u] = candidates[u] && UE_W'(u) >= rr_next;
     end
+    {found_high, high_ue} = lowest(upper);
+    {found_low, low_ue} = lowest(candidates);
     pick_ue = found_high ? high_ue : low_ue;
     pick = cfg.enable && (found_high || found_low) && !pick_q && !ar_valid_q && (slots_used < SLOT_W'(SLOTS)) && free_tag_valid;
   end
@@ -232,8 +243,11 @@ module ly_jobq
         give   = tag_free.valid && (tag_free.ue == UE_W'(u));
         accept = commit_valid && commit_accept && (commit_ue == UE_W'(u));
         finish = give && tag_accepted[tag_free.tag];
-        tags_held[u] <= tags_held[u] + (take ? HELD_W'(1) : '0) - (give ? HELD_W'(1) : '0);
-        accepted_held[u] <= accepted_held[u] + (accept ? HELD_W'(1) : '0) - (finish ? HELD_W'(1) : '0);
+        // The late pick and check results only select between counts formed ahead
+        if (take && !give) tags_held[u] <= tags_held[u] + 1'b1;
+        else if (give && !take) tags_held[u] <= tags_held[u] - 1'b1;
+        if (accept && !finish) accepted_held[u] <= accepted_held[u] + 1'b1;
+        else if (finish && !accept) accepted_held[u] <= accepted_held[u] - 1'b1;
         if (accept) latest_deadline[u] <= commit_deadline;
       end
 
@@ -242,6 +256,20 @@ module ly_jobq
       // Software may reuse a ring entry once its descriptor has been read
       if (pop) desc_cons[info_out.ue] <= (info_out.slot + 1'b1 == cfg.desc_size[info_out.ue]) ? '0 : info_out.slot + 1'b1;
     end
+  end
+
+  // Descriptor address, base plus 64 bytes a slot. The slot is added to the
+  // low part while both values of the high part are formed beside it, so the
+  // carry only picks one.
+  logic [ADDR_W-1:0] ring_base;
+  logic ring_carry;
+  logic [RING_W-1:0] ring_low;
+  logic [ADDR_W-RING_W-7:0] ring_high;
+
+  always_comb begin
+    ring_base = cfg.desc_base[pick_ue_q];
+    {ring_carry, ring_low} = (RING_W + 1)'(ring_base[RING_W+5:6]) + (RING_W + 1)'(pick_slot_q);
+    ring_high = ring_carry ? ring_base[ADDR_W-1:RING_W+6] + 1'b1 : ring_base[ADDR_W-1:RING_W+6];
   end
 
   // Read request
@@ -262,7 +290,7 @@ module ly_jobq
       pick_tag_q  <= free_tag;
       pick_slot_q <= fetch_next[pick_ue];
     end
-    if (pick_q) ar_addr_q <= cfg.desc_base[pick_ue_q] + (ADDR_W'(pick_slot_q) << 6);
+    if (pick_q) ar_addr_q <= {ring_high, ring_low, ring_base[5:0]};
   end
 
   assign rd.ar_valid = ar_valid_q;

@@ -85,11 +85,14 @@ module ly_ldpc_cnu
     t4_slot <= t3_slot;
   end
 
-  // Rotation into row order
+  // Rotation into row order. The first stage only selects the context's word
+  // and masks it, because it starts at the APP RAMs of all contexts.
   logic [LANES-1:0][APP_W-1:0] rotated;
 
   ly_shifter #(
-      .WIDTH(APP_W)
+      .WIDTH(APP_W),
+      .FIRST_LEVELS(0),
+      .LAST_LEVELS(4)
   ) u_rotate (
       .clk(clk),
       .in_data(bank.app_rd_data),
@@ -123,6 +126,29 @@ module ly_ldpc_cnu
     end
   end
 
+  // Old check message of each edge, formed in T3 for the subtraction in T4, so
+  // that the finder and the record write in T4 start from a register. The
+  // first edge of a pass, always at position 0, takes it from the record being
+  // read, and later edges from the registered record. A read-only pass needs
+  // none.
+  logic [LANES-1:0][APP_W-1:0] t4_message;
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < LANES; i++) begin
+      logic [APP_W-1:0] size;
+      logic sign;
+      if (t3_tag.edge_first) begin
+        sign = ^bank.cn_rd_data[i].signs ^ bank.cn_rd_data[i].signs[0];
+        size = APP_W'((bank.cn_rd_data[i].index == '0) ? decrement(bank.cn_rd_data[i].min2) : decrement(bank.cn_rd_data[i].min1));
+      end else begin
+        sign = old_parity[i] ^ old_signs[i][t3_tag.pos];
+        size = APP_W'((t3_tag.pos == old_index[i]) ? old_mag2[i] : old_mag1[i]);
+      end
+      if (t3_tag.first_iter || t3_tag.readonly) t4_message[i] <= '0;
+      else t4_message[i] <= sign ? -size : size;
+    end
+  end
+
   // Stage T4: variable-to-check messages and the minimum finder
   logic [LANES-1:0][APP_W-1:0] v2c;
   logic [LANES-1:0][CN_MAG_W-1:0] magnitude;
@@ -134,13 +160,8 @@ module ly_ldpc_cnu
       app_t value;
       app_t message;
       app_t absolute;
-      logic [APP_W-1:0] size;
-      logic sign;
       value = app_t'(rotated[i]);
-      sign  = old_parity[i] ^ old_signs[i][t4_tag.pos];
-      size  = APP_W'((t4_tag.pos == old_index[i]) ? old_mag2[i] : old_mag1[i]);
-      if (t4_tag.first_iter) message = '0;
-      else message = sign ? -app_t'(size) : app_t'(size);
+      message = app_t'(t4_message[i]);
       v2c[i] = saturate((APP_W + 2)'(value) - (APP_W + 2)'(message));
       absolute = v2c[i][APP_W-1] ? -app_t'(v2c[i]) : app_t'(v2c[i]);
       magnitude[i] = (absolute > app_t'(CN_MAX)) ? CN_MAG_W'(CN_MAX) : CN_MAG_W'(absolute);

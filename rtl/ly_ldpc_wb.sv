@@ -98,12 +98,15 @@ module ly_ldpc_wb
     end
   end
 
-  // Rotation back into column order, started in the same stage as the add.
-  // The last shifter stage drives the APP write directly.
+  // Rotation back into column order. The add after the RAM reads takes the
+  // first stage alone, and the last stage, which drives the APP write
+  // directly, does one level, so that both RAM paths stay short.
   logic [LANES-1:0][APP_W-1:0] restored;
 
   ly_shifter #(
       .WIDTH(APP_W),
+      .FIRST_LEVELS(0),
+      .LAST_LEVELS(1),
       .OUTPUT_REG(1'b0)
   ) u_restore (
       .clk(clk),

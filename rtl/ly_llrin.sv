@@ -70,6 +70,7 @@ module ly_llrin
   logic in_err;
   logic head_aborted;
   logic [OFFSET_W-1:0] offset;
+  logic [SCALE_W-1:0] head_scale;
   logic need_next;
   logic out_free;
   logic emit;
@@ -208,7 +209,6 @@ module ly_llrin
 
   // Output side: aligned beats of the head entry
   assign head_aborted = entry_aborted[out_index];
-  assign offset = entry_cb[out_index].llr_addr[OFFSET_W-1:0];
   assign need_next = (offset != '0) && (out_left > E_W'(BEAT_BYTES - offset));
   assign out_free = !out_valid || llr.ready;
   assign drain_done = entry_req_done[out_index] && (head_received == entry_issued[out_index]);
@@ -230,7 +230,7 @@ module ly_llrin
   assign aligned = DATA_W'({in_data, prev_data} >> {offset, 3'b000});
 
   always_comb begin
-    for (int j = 0; j < LLRS_PER_CYCLE; j++) scaled[j] = scale_llr(aligned[j], entry_cb[out_index].scale);
+    for (int j = 0; j < LLRS_PER_CYCLE; j++) scaled[j] = scale_llr(aligned[j], head_scale);
   end
 
   always_ff @(posedge clk) begin
@@ -239,6 +239,8 @@ module ly_llrin
       head_started <= 1'b0;
       head_received <= '0;
       out_left <= '0;
+      offset <= '0;
+      head_scale <= '0;
       first_sent <= 1'b0;
       err_seen <= 1'b0;
       have_prev <= 1'b0;
@@ -249,6 +251,8 @@ module ly_llrin
           head_started <= 1'b1;
           head_received <= '0;
           out_left <= entry_cb[out_index].e;
+          offset <= entry_cb[out_index].llr_addr[OFFSET_W-1:0];
+          head_scale <= entry_cb[out_index].scale;
           first_sent <= 1'b0;
           err_seen <= 1'b0;
           have_prev <= 1'b0;

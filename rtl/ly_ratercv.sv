@@ -106,7 +106,7 @@ module ly_ratercv
   logic [WORD_W-1:0] push_word[STREAMS];
   logic [STREAMS-1:0][LLRS_PER_CYCLE-1:0][CH_W-1:0] push_data;
   logic [2:0] first_lane[STREAMS];
-  logic [STREAMS-1:0][5:0] share;
+  logic [STREAMS-1:0][5:0] share_next;
   logic [STAMP_W-1:0] stamp;
 
   // Banks
@@ -301,9 +301,10 @@ module ly_ratercv
     end
   end
 
-  // Share of a full beat per lane. We register it at load and at the end of
-  // every beat, so that the lanes' end-of-beat test starts from a flop instead
-  // of the Qm decode, which was too slow on the path into the input queue.
+  // Share of a full beat per lane, which each lane loads at the start of the
+  // code block and at the end of every beat. The lanes' end-of-beat test then
+  // starts from a flop instead of the Qm decode, which is too slow on the path
+  // into the input queue.
   function automatic logic [5:0] full_share(input logic [3:0] order, input logic [2:0] beat_phase, input int unsigned lane);
     logic [2:0] first;
     full_share = '0;
@@ -322,13 +323,9 @@ module ly_ratercv
     endcase
   endfunction
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int s = 0; s < STREAMS; s++) share[s] <= '0;
-    end else if (load) begin
-      for (int s = 0; s < STREAMS; s++) share[s] <= full_share(next_cb.qm, '0, s);
-    end else if (beat_done) begin
-      for (int s = 0; s < STREAMS; s++) share[s] <= full_share(qm, phase_next, s);
+  always_comb begin
+    for (int s = 0; s < STREAMS; s++) begin
+      share_next[s] = load ? full_share(next_cb.qm, '0, s) : full_share(qm, phase_next, s);
     end
   end
 
@@ -371,7 +368,7 @@ module ly_ratercv
         .wrap_distance(wrap_distance),
         .wrap_in_head(wrap_in_head),
         .beat_llr(lane_llr),
-        .beat_share(share[s]),
+        .next_share(share_next[s]),
         .step(step),
         .beat_done(beat_done),
         .lane_done(lane_done[s]),

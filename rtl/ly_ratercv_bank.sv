@@ -54,7 +54,6 @@ module ly_ratercv_bank
 
   logic pick_valid;
   logic [STREAM_W-1:0] pick;
-  logic [STAMP_W-1:0] pick_age;
   logic pick_buffer;
   logic [BANK_ROW_W-1:0] pick_row;
 
@@ -102,20 +101,28 @@ module ly_ratercv_bank
     assign full[s] = !queue_ready[s];
   end
 
-  // Oldest head first, then the lowest sub-stream
+  // Oldest head first, then the lowest sub-stream. Pairs are compared in a
+  // tree, and the right one wins only when it is strictly older.
   always_comb begin
-    logic [STAMP_W-1:0] age;
-    pick_valid = 1'b0;
-    pick = '0;
-    pick_age = '0;
+    logic [STREAMS-1:0] node_valid;
+    logic [STAMP_W-1:0] node_age[STREAMS];
+    logic [STREAM_W-1:0] node_index[STREAMS];
     for (int s = 0; s < STREAMS; s++) begin
-      age = stamp - queue_head[s][WORD_BITS+:STAMP_W];
-      if (queue_valid[s] && (!pick_valid || age > pick_age)) begin
-        pick_valid = 1'b1;
-        pick = STREAM_W'(s);
-        pick_age = age;
+      node_valid[s] = queue_valid[s];
+      node_age[s]   = stamp - queue_head[s][WORD_BITS+:STAMP_W];
+      node_index[s] = STREAM_W'(s);
+    end
+    for (int level = 1; level <= STREAM_W; level++) begin
+      for (int n = 0; n < (STREAMS >> level); n++) begin
+        logic take_right;
+        take_right = node_valid[2*n+1] && (!node_valid[2*n] || node_age[2*n+1] > node_age[2*n]);
+        node_valid[n] = node_valid[2*n] || node_valid[2*n+1];
+        node_age[n] = take_right ? node_age[2*n+1] : node_age[2*n];
+        node_index[n] = take_right ? node_index[2*n+1] : node_index[2*n];
       end
     end
+    pick_valid = node_valid[0];
+    pick = node_index[0];
     queue_pop = '0;
     queue_pop[pick] = pick_valid;
     pick_buffer = queue_head[pick][ENTRY_W-1];

@@ -59,7 +59,7 @@ module ly_ratercv_chk
   count_bound_1 :
   assert property (@(posedge clk) disable iff (!rst_n) in_flight_1 <= 7'd64);
 
-  // Registered beat shares against the Qm and phase in force
+  // Beat shares, open plus taken in each lane, against the Qm and phase in force
   logic [7:0][5:0] expected_share;
   always_comb begin
     for (int s = 0; s < 8; s++) begin
@@ -125,5 +125,14 @@ bind ly_ratercv ly_ratercv_chk u_ly_ratercv_chk (
     .bank_rmw_buffer({g_bank[1].u_bank.pick_buffer, g_bank[0].u_bank.pick_buffer}),
     .qm(qm),
     .phase(phase),
-    .share(share)
+    .share({
+      g_lane[7].u_lane.available + g_lane[7].u_lane.taken,
+      g_lane[6].u_lane.available + g_lane[6].u_lane.taken,
+      g_lane[5].u_lane.available + g_lane[5].u_lane.taken,
+      g_lane[4].u_lane.available + g_lane[4].u_lane.taken,
+      g_lane[3].u_lane.available + g_lane[3].u_lane.taken,
+      g_lane[2].u_lane.available + g_lane[2].u_lane.taken,
+      g_lane[1].u_lane.available + g_lane[1].u_lane.taken,
+      g_lane[0].u_lane.available + g_lane[0].u_lane.taken
+    })
 );

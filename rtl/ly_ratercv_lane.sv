@@ -25,7 +25,7 @@ module ly_ratercv_lane
 
     // Beat
     input logic [SHARE_MAX-1:0][CH_W-1:0] beat_llr,
-    input logic [5:0] beat_share,
+    input logic [5:0] next_share,
     input logic step,
     input logic beat_done,
     output logic lane_done,
@@ -45,11 +45,15 @@ module ly_ratercv_lane
   logic in_head;
   logic [E_W-1:0] remaining;
   logic [5:0] taken;
+  logic [5:0] available;
   logic flush_pending;
   logic [WORD_W-1:0] flush_word;
   logic [SLOTS-1:0][CH_W-1:0] window;
 
   logic [5:0] left;
+  logic cut_by_remaining;
+  logic cut_by_distance;
+  logic left_closes;
   logic [5:0] length;
   logic [4:0] offset;
   logic [6:0] segment_end;
@@ -62,11 +66,16 @@ module ly_ratercv_lane
   logic [SLOTS-1:0][CH_W-1:0] placed;
   logic [SLOTS-1:0][CH_W-1:0] merged;
 
-  // LLRs of this sub-stream left in the beat, cut at the region end
+  // LLRs of this sub-stream left in the beat, cut at the region end. The open
+  // share of the beat has a register of its own, and the distance is compared
+  // with both bounds at once, because the end-of-beat test is the long path
+  // into the input queue.
   always_comb begin
-    left = beat_share - taken;
-    if (remaining < E_W'(left)) left = 6'(remaining);
-    length = (distance < NCB_W'(left)) ? 6'(distance) : left;
+    cut_by_remaining = remaining < E_W'(available);
+    left = cut_by_remaining ? 6'(remaining) : available;
+    if (cut_by_remaining) cut_by_distance = E_W'(distance) < remaining;
+    else cut_by_distance = distance < NCB_W'(available);
+    length = cut_by_distance ? 6'(distance) : left;
   end
 
   assign offset = position[4:0];
@@ -97,10 +106,14 @@ module ly_ratercv_lane
   assign push_word  = flush_pending ? flush_word : position[NCB_W-1:5];
   assign push_data  = flush_pending ? window[LLRS_PER_CYCLE-1:0] : merged[LLRS_PER_CYCLE-1:0];
 
+  // A step that takes all that is left ends the lane's beat, unless it jumps or
+  // ends with the second word touched, which needs a flush step. Length equals
+  // left there, so the jump, last and overflow tests use left.
   always_comb begin
+    left_closes = (left != '0) && (NCB_W'(left) == distance || E_W'(left) == remaining) && 7'(offset) + 7'(left) > 7'(LLRS_PER_CYCLE);
     if (!active) lane_done = 1'b1;
     else if (flush_pending) lane_done = (left == '0);
-    else lane_done = (length == left) && !((jump || last) && second_touched);
+    else lane_done = !cut_by_distance && !left_closes;
   end
 
   always_ff @(posedge clk) begin
@@ -111,6 +124,7 @@ module ly_ratercv_lane
       in_head <= 1'b0;
       remaining <= '0;
       taken <= '0;
+      available <= '0;
       flush_pending <= 1'b0;
       flush_word <= '0;
       window <= '0;
@@ -121,6 +135,7 @@ module ly_ratercv_lane
       in_head <= start_in_head;
       remaining <= start_count;
       taken <= '0;
+      available <= next_share;
       flush_pending <= 1'b0;
       window <= '0;
     end else if (step && active) begin
@@ -131,6 +146,7 @@ module ly_ratercv_lane
       end else if (segment) begin
         remaining <= remaining - E_W'(length);
         taken <= taken + length;
+        available <= available - length;
 
         if (jump) begin
           position <= in_head ? filler_end : wrap_position;
@@ -157,9 +173,13 @@ module ly_ratercv_lane
           window <= merged;
         end
       end
-      if (beat_done) taken <= '0;
+      if (beat_done) begin
+        taken <= '0;
+        available <= next_share;
+      end
     end else if (step && beat_done) begin
       taken <= '0;
+      available <= next_share;
     end
   end
 

@@ -83,6 +83,8 @@ module ly_ratercv_setup
   logic [5:0] rv_factor;
   logic [6:0] columns;
   logic [E_W-1:0] quotient_e;
+  logic [E_W+7:0] third_high;
+  logic [E_W+7:0] third_low;
 
   assign info_end  = bg2 ? (ZC_W + 5)'(zc) << 3 : ((ZC_W + 5)'(zc) << 4) + ((ZC_W + 5)'(zc) << 2);
   assign graph_end = NCB_W'(info_end);
@@ -102,12 +104,14 @@ module ly_ratercv_setup
     columns = bg2 ? 7'd50 : 7'd66;
   end
 
-  // E / Qm, with E / 6 as a multiply by the reciprocal of 3
+  // E / Qm, with E / 6 as a multiply by the reciprocal of 3. The factor
+  // 21846 is split into its high and low byte, whose products are registered
+  // a step ahead of the sum.
   always_comb begin
     case (qm)
       4'd2: quotient_e = e >> 1;
       4'd4: quotient_e = e >> 2;
-      4'd6: quotient_e = E_W'(((E_W + 16)'(e >> 1) * (E_W + 16)'(21846)) >> 16);
+      4'd6: quotient_e = E_W'((((E_W + 16)'(third_high) << 8) + (E_W + 16)'(third_low)) >> 16);
       4'd8: quotient_e = e >> 3;
       default: quotient_e = e;
     endcase
@@ -187,13 +191,14 @@ module ly_ratercv_setup
         has_filler <= (filler != '0);
         numerator  <= NUM_W'(ncb) * NUM_W'(rv_factor);
         for (int d = 1; d <= DIGITS; d++) multiple[d-1] <= (NUM_W'(zc) * NUM_W'(columns) * NUM_W'(d)) << DIGIT_W;
-        count <= quotient_e;
+        third_high <= (E_W + 8)'(e >> 1) * (E_W + 8)'(8'h55);
+        third_low  <= (E_W + 8)'(e >> 1) * (E_W + 8)'(8'h56);
       end
 
       if (step == STEP_W'(1)) begin
         payload <= ncb - filler_length;
-        for (int i = 0; i < STREAMS; i++) offset[i] <= E_W'(i) * count;
-        wrap_in_head  <= has_filler && (head_end != '0);
+        count <= quotient_e;
+        wrap_in_head <= has_filler && (head_end != '0);
         wrap_position <= (has_filler && head_end == '0) ? filler_end : '0;
       end
 
@@ -208,6 +213,7 @@ module ly_ratercv_setup
       end
 
       if (step == STEP_W'(2)) begin
+        for (int i = 0; i < STREAMS; i++) offset[i] <= E_W'(i) * count;
         wrap_distance <= wrap_in_head ? head_end : ncb - wrap_position;
         shift <= shift_needed;
       end

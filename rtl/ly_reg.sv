@@ -226,27 +226,43 @@ module ly_reg
   assign unused_byte_offsets = ^{s_axil_awaddr[1:0], s_axil_araddr[1:0]};
 
   logic [REG_ADDR_W-1:0] wr_word;
-  logic [REG_ADDR_W-1:0] wr_ue_offset;
+  logic [REG_ADDR_W-1:0] aw_word;
+  logic [REG_ADDR_W-1:0] aw_ue_offset;
   logic wr_ue_hit;
   logic [UE_W-1:0] wr_ue;
   logic [6:0] wr_reg;
   logic [REG_ADDR_W-1:0] rd_word;
-  logic [REG_ADDR_W-1:0] rd_ue_offset;
+  logic [REG_ADDR_W-1:0] ar_word;
+  logic [REG_ADDR_W-1:0] ar_ue_offset;
   logic rd_ue_hit;
   logic [UE_W-1:0] rd_ue;
   logic [6:0] rd_reg;
 
+  // The per-UE decode of an address is registered with the address, so the
+  // read mux, the write merge and its range checks start from flops.
   assign wr_word = {aw_addr, 2'b00};
-  assign wr_ue_offset = wr_word - ADDR_UE_BASE;
-  assign wr_ue_hit = (wr_word >= ADDR_UE_BASE) && (32'(wr_ue_offset >> UE_STRIDE_SHIFT) < UES);
-  assign wr_ue = wr_ue_offset[UE_STRIDE_SHIFT+:UE_W];
-  assign wr_reg = wr_ue_offset[6:0];
+  assign aw_word = {s_axil_awaddr[REG_ADDR_W-1:2], 2'b00};
+  assign aw_ue_offset = aw_word - ADDR_UE_BASE;
+
+  always_ff @(posedge clk) begin
+    if (s_axil_awvalid && s_axil_awready) begin
+      wr_ue_hit <= (aw_word >= ADDR_UE_BASE) && (32'(aw_ue_offset >> UE_STRIDE_SHIFT) < UES);
+      wr_ue <= aw_ue_offset[UE_STRIDE_SHIFT+:UE_W];
+      wr_reg <= aw_ue_offset[6:0];
+    end
+  end
 
   assign rd_word = {ar_addr, 2'b00};
-  assign rd_ue_offset = rd_word - ADDR_UE_BASE;
-  assign rd_ue_hit = (rd_word >= ADDR_UE_BASE) && (32'(rd_ue_offset >> UE_STRIDE_SHIFT) < UES);
-  assign rd_ue = rd_ue_offset[UE_STRIDE_SHIFT+:UE_W];
-  assign rd_reg = rd_ue_offset[6:0];
+  assign ar_word = {s_axil_araddr[REG_ADDR_W-1:2], 2'b00};
+  assign ar_ue_offset = ar_word - ADDR_UE_BASE;
+
+  always_ff @(posedge clk) begin
+    if (s_axil_arvalid && s_axil_arready) begin
+      rd_ue_hit <= (ar_word >= ADDR_UE_BASE) && (32'(ar_ue_offset >> UE_STRIDE_SHIFT) < UES);
+      rd_ue <= ar_ue_offset[UE_STRIDE_SHIFT+:UE_W];
+      rd_reg <= ar_ue_offset[6:0];
+    end
+  end
 
   // Byte-strobe merge
   logic [31:0] strobe_mask;
@@ -347,6 +363,8 @@ module ly_reg
   logic write_global;
   logic write_ue;
   logic [31:0] write_ue_value;
+  logic [15:0] write_prod_value;
+  logic [15:0] write_read_value;
   logic irq_clear_cpl_err;
   logic [IRQ_BITS-1:0] irq_clear;
   logic counter_clear[COUNTERS];
@@ -354,6 +372,11 @@ module ly_reg
   assign write_global = write_go && !wr_ue_hit;
   assign write_ue = write_go && wr_ue_hit;
   assign write_ue_value = merge(view[VIEW_WRITE], w_data, strobe_mask);
+
+  // The two ring indexes are also merged from their own registers, which keeps
+  // the full register view off the path of their range checks.
+  assign write_prod_value = 16'(merge(32'(desc_prod[wr_ue]), w_data, strobe_mask));
+  assign write_read_value = 16'(merge(32'(cpl_read[wr_ue]), w_data, strobe_mask));
 
   always_comb begin
     irq_clear = '0;
@@ -384,13 +407,20 @@ module ly_reg
     end
   end
 
-  // Free-running cycle counter; the high word is captured when the low word is read
+  // Free-running cycle counter. The high word is captured when the low word is
+  // read. The carry into the high word is registered a cycle ahead, when the low
+  // word is one short of wrapping, to keep a 64-bit add out of one cycle.
+  logic cycle_carry;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cycle <= '0;
+      cycle_carry <= 1'b0;
       cycle_hi_latch <= '0;
     end else begin
-      cycle <= cycle + 1'b1;
+      cycle[31:0]  <= cycle[31:0] + 1'b1;
+      cycle[63:32] <= cycle[63:32] + 32'(cycle_carry);
+      cycle_carry  <= cycle[31:0] == 32'hFFFF_FFFE;
       if (read_go && rd_word == ADDR_CYCLE_LO) cycle_hi_latch <= cycle[63:32];
     end
   end
@@ -506,11 +536,11 @@ module ly_reg
         DESC_BASE_LO: if (!ring_locked) desc_base[wr_ue][31:0] <= {write_ue_value[31:6], 6'b0};
         DESC_BASE_HI: if (!ring_locked) desc_base[wr_ue][ADDR_W-1:32] <= write_ue_value[ADDR_W-33:0];
         DESC_SIZE: if (!ring_locked) desc_size[wr_ue] <= write_ue_value[15:0];
-        DESC_PROD: if (write_ue_value[15:0] < desc_size[wr_ue]) desc_prod[wr_ue] <= write_ue_value[15:0];
+        DESC_PROD: if (write_prod_value < desc_size[wr_ue]) desc_prod[wr_ue] <= write_prod_value;
         CPL_BASE_LO: if (!ring_locked) cpl_base[wr_ue][31:0] <= {write_ue_value[31:5], 5'b0};
         CPL_BASE_HI: if (!ring_locked) cpl_base[wr_ue][ADDR_W-1:32] <= write_ue_value[ADDR_W-33:0];
         CPL_SIZE: if (!ring_locked) cpl_size[wr_ue] <= write_ue_value[15:0];
-        CPL_READ: if (write_ue_value[15:0] < cpl_size[wr_ue]) cpl_read[wr_ue] <= write_ue_value[15:0];
+        CPL_READ: if (write_read_value < cpl_size[wr_ue]) cpl_read[wr_ue] <= write_read_value;
         SB_BASE_LO: sb_base[wr_ue][31:0] <= {write_ue_value[31:5], 5'b0};
         SB_BASE_HI: sb_base[wr_ue][ADDR_W-1:32] <= write_ue_value[ADDR_W-33:0];
         SB_LIMIT_LO: sb_limit[wr_ue][31:0] <= {write_ue_value[31:5], 5'b0};

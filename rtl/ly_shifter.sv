@@ -1,12 +1,16 @@
-// Cyclic lane rotation for any size from 2 to LANES, three levels a stage.
+// Cyclic lane rotation for any size from 2 to LANES, in three register stages.
 // Lane i of the output takes input lane (i + shift) mod size. We build it from
 // two plain barrel shifts, one down by shift and one up by size - shift, that
 // never overlap once the lanes at and above size are masked, and OR them. The
-// output is registered, or left as the third stage's logic when OUTPUT_REG is 0.
+// levels are split over the stages by FIRST_LEVELS and LAST_LEVELS, so that a
+// stage that starts at a RAM or ends at one can be left light. The output is
+// registered, or left as the third stage's logic when OUTPUT_REG is 0.
 module ly_shifter
   import ly_pkg::*;
 #(
     parameter int unsigned WIDTH = APP_W,
+    parameter int FIRST_LEVELS = 3,
+    parameter int LAST_LEVELS = 3,
     parameter bit OUTPUT_REG = 1'b1
 ) (
     input logic clk,
@@ -18,7 +22,7 @@ module ly_shifter
 );
 
   localparam int unsigned LEVELS = ZC_W;
-  localparam int unsigned STAGE_LEVELS = 3;
+  localparam int MIDDLE_END = int'(LEVELS) - LAST_LEVELS;
 
   typedef logic [LANES-1:0][WIDTH-1:0] word_t;
 
@@ -40,6 +44,10 @@ module ly_shifter
     return result;
   endfunction
 
+  if (FIRST_LEVELS + LAST_LEVELS > LEVELS) begin : g_levels_check
+    $error("shifter stages take more levels than the shift has");
+  end
+
   word_t low_down;
   word_t low_up;
   word_t mid_down;
@@ -57,11 +65,11 @@ module ly_shifter
   word_t high_down;
   word_t high_up;
 
-  // Levels 0 to 2
+  // First stage levels
   always_comb begin
     low_down = masked(in_data, lane_mask);
     low_up   = low_down;
-    for (int level = 0; level < STAGE_LEVELS; level++) begin
+    for (int level = 0; level < FIRST_LEVELS; level++) begin
       if (down[level]) low_down = move_down(low_down, 1 << level);
       if (up[level]) low_up = move_up(low_up, 1 << level);
     end
@@ -75,11 +83,11 @@ module ly_shifter
     stage1_mask <= lane_mask;
   end
 
-  // Levels 3 to 5
+  // Middle stage levels
   always_comb begin
     mid_down = stage1_down;
     mid_up   = stage1_up;
-    for (int level = STAGE_LEVELS; level < 2 * STAGE_LEVELS; level++) begin
+    for (int level = FIRST_LEVELS; level < MIDDLE_END; level++) begin
       if (stage1_down_amount[level]) mid_down = move_down(mid_down, 1 << level);
       if (stage1_up_amount[level]) mid_up = move_up(mid_up, 1 << level);
     end
@@ -93,11 +101,11 @@ module ly_shifter
     stage2_mask <= stage1_mask;
   end
 
-  // Levels 6 to 8, merge and output mask
+  // Last stage levels, merge and output mask
   always_comb begin
     high_down = stage2_down;
     high_up   = stage2_up;
-    for (int level = 2 * STAGE_LEVELS; level < LEVELS; level++) begin
+    for (int level = MIDDLE_END; level < LEVELS; level++) begin
       if (stage2_down_amount[level]) high_down = move_down(high_down, 1 << level);
       if (stage2_up_amount[level]) high_up = move_up(high_up, 1 << level);
     end

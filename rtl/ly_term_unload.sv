@@ -143,7 +143,7 @@ module ly_term_unload
   logic capture_valid;
   logic [FOLD_W-1:0] capture_part;
   logic [FOLD_MAX-1:0][LANES-1:0] gathered;
-  logic [K_W-1:0] appended;
+  logic [K_W-1:0] bits_left;
 
   // Packing
   logic [PACK_W-1:0] packed_bits;
@@ -181,7 +181,6 @@ module ly_term_unload
   logic [K_W-1:0] column_count;
 
   always_comb begin
-    logic [K_W-1:0] remaining;
     logic [COLUMN_W-1:0] natural;
     natural = '0;
     for (int q = 0; q < COLUMN_W; q++) begin
@@ -192,8 +191,7 @@ module ly_term_unload
         default: natural[q] = (q / 4 < LANES && FOLD_MAX > 3) ? gathered[(q%4)%FOLD_MAX][(q/4)%LANES] : 1'b0;
       endcase
     end
-    remaining = kp - appended;
-    column_count = (remaining < K_W'(zc)) ? remaining : K_W'(zc);
+    column_count = (bits_left < K_W'(zc)) ? bits_left : K_W'(zc);
     for (int q = 0; q < COLUMN_W; q++) column_bits[COLUMN_W-1-q] = (K_W'(q) < column_count) ? natural[q] : 1'b0;
   end
 
@@ -287,7 +285,7 @@ module ly_term_unload
         end
         CAPTURE: state <= APPEND;
         APPEND: begin
-          if (append) state <= (appended + column_count == kp) ? DRAIN : READ;
+          if (append) state <= (column_count == bits_left) ? DRAIN : READ;
         end
         DRAIN: begin
           if (fill_after_emit == '0) state <= FLUSH;
@@ -338,7 +336,7 @@ module ly_term_unload
       beats_total <= (K_W'(8'(-unload.cb[job_ctx].kp)) + unload.cb[job_ctx].kp) >> 8;
       column <= '0;
       part <= '0;
-      appended <= '0;
+      bits_left <= unload.cb[job_ctx].kp;
       packed_bits <= '0;
       fill <= FILL_W'(8'(-unload.cb[job_ctx].kp));
       beats_sent <= '0;
@@ -369,8 +367,8 @@ module ly_term_unload
         fill <= fill_after_emit + (append ? FILL_W'(column_count) : '0);
       end
       if (append) begin
-        appended <= appended + column_count;
-        column   <= column + 1'b1;
+        bits_left <= bits_left - column_count;
+        column <= column + 1'b1;
       end
       if (emit) begin
         beats_sent <= beats_sent + 1'b1;
@@ -412,12 +410,13 @@ module ly_term_unload
 
   always_ff @(posedge clk) begin
     if (state == READ) capture_part <= part;
-    if (state == IDLE && job_valid) begin
-      unique case (unload.cfg[job_ctx].fold)
-        2'd0: lanes_used <= unload.cfg[job_ctx].zc;
-        2'd1: lanes_used <= unload.cfg[job_ctx].zc >> 1;
-        2'd2: lanes_used <= ZC_W'((20'(unload.cfg[job_ctx].zc) * 20'd683) >> 11);
-        default: lanes_used <= unload.cfg[job_ctx].zc >> 2;
+    // From the job's registered fields, in time for the first capture
+    if (state == READ) begin
+      unique case (fold)
+        2'd0: lanes_used <= zc;
+        2'd1: lanes_used <= zc >> 1;
+        2'd2: lanes_used <= ZC_W'((20'(zc) * 20'd683) >> 11);
+        default: lanes_used <= zc >> 2;
       endcase
     end
   end
