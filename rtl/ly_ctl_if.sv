@@ -17,10 +17,12 @@ interface ly_ctl_if;
 
   // Engine share. A held context gives its layer turn to any ready context that
   // is not held, unless that context would only wait for its own write-back.
-  // The engine reports each layer it starts.
+  // The engine reports each layer it starts with its cost in circulants, the
+  // row's edges times the passes.
   logic hold[CONTEXTS];
   logic layer_valid;
   logic [CTX_W-1:0] layer_ctx;
+  logic [LAYER_COST_W-1:0] layer_cost;
 
   modport sched(
       output abort,
@@ -32,9 +34,10 @@ interface ly_ctl_if;
       input release_evicted,
       input resident,
       input layer_valid,
-      input layer_ctx
+      input layer_ctx,
+      input layer_cost
   );
-  modport engine(input hold, output layer_valid, output layer_ctx);
+  modport engine(input hold, output layer_valid, output layer_ctx, output layer_cost);
   modport core(input abort, input evict, output release_valid, output release_ctx, output release_evicted, output resident);
   modport load(input abort_stage);
 endinterface

@@ -691,14 +691,29 @@ module ly_ldpc
     end
   end
 
-  // Layer starts, for the scheduler's share accounting
+  // Layer starts, for the scheduler's share accounting. The report waits a
+  // cycle and takes the layer from the generator's registers, so the cost does
+  // not hang off the pick.
+  logic layer_started;
+  logic [LAYER_COST_W-1:0] layer_edges;
+
+  assign layer_edges = LAYER_COST_W'(gen_row_end - gen_row_start);
+
   always_ff @(posedge clk) begin
-    if (!rst_n) ctl.layer_valid <= 1'b0;
-    else ctl.layer_valid <= decide;
+    if (!rst_n) begin
+      layer_started   <= 1'b0;
+      ctl.layer_valid <= 1'b0;
+    end else begin
+      layer_started   <= decide;
+      ctl.layer_valid <= layer_started;
+    end
   end
 
   always_ff @(posedge clk) begin
-    if (decide) ctl.layer_ctx <= pick;
+    if (layer_started) begin
+      ctl.layer_ctx  <= gen_tag.ctx;
+      ctl.layer_cost <= layer_edges * (LAYER_COST_W'(gen_fold) + 1'b1);
+    end
   end
 
   // Utilization events

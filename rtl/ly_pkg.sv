@@ -95,6 +95,7 @@ package ly_pkg;
   localparam int unsigned LLRS_PER_CYCLE = 32;
   localparam int unsigned SCALE_W = 3;
   localparam int unsigned WEIGHT_W = 8;
+  localparam int unsigned LAYER_COST_W = $clog2(ROW_DEGREE_MAX * (1 << FOLD_W) + 1);
 
   // Compressed check-node record
   typedef struct packed {

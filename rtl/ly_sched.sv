@@ -3,12 +3,12 @@
 // their code blocks go one at a time into a free staging buffer
 // (ly_sched_dispatch) and take a context when their second load phase starts
 // (ly_sched_ctx). Code blocks that end without a decode get a fail record
-// (ly_sched_fail). Credit counters charged by the engine's layers
+// (ly_sched_fail). Credit counters charged with the engine's circulants
 // (ly_sched_share) order the UEs and hold contexts of UEs over their share.
 module ly_sched
   import ly_pkg::*;
 #(
-    parameter int unsigned QUANTUM_SHIFT = 5
+    parameter int unsigned QUANTUM_SHIFT = 9 + $clog2(FOLD_MAX)
 ) (
     input logic clk,
     input logic rst_n,
@@ -103,6 +103,7 @@ module ly_sched
   logic release_evicted;
   logic layer_valid;
   logic [CTX_W-1:0] layer_ctx;
+  logic [LAYER_COST_W-1:0] layer_cost;
   logic [WEIGHT_W-1:0] weight[UES];
   logic [DEADLINE_W-1:0] cycle;
   logic staged_buffer;
@@ -117,6 +118,7 @@ module ly_sched
   assign release_evicted = ctl.release_evicted;
   assign layer_valid = ctl.layer_valid;
   assign layer_ctx = ctl.layer_ctx;
+  assign layer_cost = ctl.layer_cost;
   assign cycle = cfg.cycle[DEADLINE_W-1:0];
   assign staged_buffer = staged.buffer;
   assign staged_err = staged.err;
@@ -296,6 +298,7 @@ module ly_sched
       .weight(weight),
       .layer_valid(layer_valid),
       .layer_ctx(layer_ctx),
+      .layer_cost(layer_cost),
       .ctx_state_bits(ctx_state_bits),
       .ctx_ue(ctx_ue),
       .ctx_abort(ctx_abort),

@@ -77,14 +77,17 @@ module ly_sched_ctx_chk
       assert property (@(posedge clk) disable iff (!rst_n) ctx_abort[k] || ctx_evict[k] |-> ctx_state_bits[k] == CTX_RESIDENT);
     end
     for (genvar u = 0; u < UES; u++) begin : g_ue
-      logic credit_u;
-      assign credit_u = in_credit[u];
+      // A register of our own rather than $past, which the two simulators
+      // sample differently for a wire of a generate block
+      logic credit_q;
+
+      always_ff @(posedge clk) credit_q <= in_credit[u];
 
       eligible_fresh :
       assert property (@(posedge clk) disable iff (!rst_n) eligible_q[u] |-> fresh_q[u]);
       // The key's top bit is the credit seen a cycle earlier, except for a reservation
       key_credit :
-      assert property (@(posedge clk) disable iff (!rst_n) key_q[u][KEY_W-1] == !$past(credit_u));
+      assert property (@(posedge clk) disable iff (!rst_n) key_q[u][KEY_W-1] == !credit_q);
     end
   endgenerate
 

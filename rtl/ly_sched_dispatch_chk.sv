@@ -41,13 +41,16 @@ module ly_sched_dispatch_chk
 
   generate
     for (genvar u = 0; u < UES; u++) begin : g_ue
-      logic eligible_u;
-      logic [KEY_W-1:0] key_u;
-      assign eligible_u = eligible_q[u];
-      assign key_u = key_q[u];
+      logic eligible_last;
+      logic [KEY_W-1:0] key_last;
+
+      always_ff @(posedge clk) begin
+        eligible_last <= eligible_q[u];
+        key_last <= key_q[u];
+      end
 
       best_is_lowest :
-      assert property (@(posedge clk) disable iff (!rst_n) $past(eligible_u) |-> best_key_q <= $past(key_u));
+      assert property (@(posedge clk) disable iff (!rst_n) eligible_last |-> best_key_q <= key_last);
     end
   endgenerate
 

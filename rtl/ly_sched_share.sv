@@ -1,19 +1,22 @@
-// Scheduler engine share: deficit round-robin over decoded layers. Every UE
-// has a signed credit counter that the engine's layer reports charge, and
-// when no backlogged UE has credit left every counter gains the UE's weight
-// times the quantum. The contexts of UEs out of credit are held, so the
-// engine gives them only the turns that no other context can use.
+// Scheduler engine share: deficit round-robin over engine cycles. Every UE
+// has a signed credit counter that the engine's layer reports charge with the
+// layer's circulants, and when no backlogged UE has credit left every counter
+// gains the UE's weight times the quantum. The contexts of UEs out of credit
+// are held, so the engine gives them only the turns that no other context can
+// use.
 module ly_sched_share
   import ly_pkg::*;
 #(
-    // Quantum of 32 layers per unit of weight
-    parameter int unsigned QUANTUM_SHIFT = 5
+    // Quantum per unit of weight of 512 circulants times the widest fold,
+    // about 32 of the densest layers at the largest lifting size
+    parameter int unsigned QUANTUM_SHIFT = 9 + $clog2(FOLD_MAX)
 ) (
     input logic clk,
     input logic rst_n,
     input logic [WEIGHT_W-1:0] weight[UES],
     input logic layer_valid,
     input logic [CTX_W-1:0] layer_ctx,
+    input logic [LAYER_COST_W-1:0] layer_cost,
     input logic [1:0] ctx_state_bits[CONTEXTS],
     input logic [UE_W-1:0] ctx_ue[CONTEXTS],
     input logic ctx_abort[CONTEXTS],
@@ -29,8 +32,9 @@ module ly_sched_share
 
   // Packed, so that every tool keeps the counters as plain registers
   logic [UES-1:0][CREDIT_W-1:0] credit;
-  logic charge_q;
-  logic [UE_W-1:0] charge_ue_q;
+  logic [LAYER_COST_W-1:0] charge_cost_q;
+  logic charge_hit[UES];
+  logic [CREDIT_W-1:0] quantum_q[UES];
   logic refill_q;
 
   always_comb begin
@@ -39,12 +43,23 @@ module ly_sched_share
 
   // Charge of a layer to the UE that holds its context
   always_ff @(posedge clk) begin
+    if (!rst_n) charge_cost_q <= '0;
+    else charge_cost_q <= layer_cost;
+  end
+
+  // The owner compare and the quantum are registered beside the charge, so the
+  // counter update starts from registers in every UE's slice.
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
-      charge_q <= 1'b0;
-      charge_ue_q <= '0;
+      for (int u = 0; u < UES; u++) charge_hit[u] <= 1'b0;
     end else begin
-      charge_q <= layer_valid;
-      charge_ue_q <= ctx_ue[layer_ctx];
+      for (int u = 0; u < UES; u++) charge_hit[u] <= layer_valid && ctx_ue[layer_ctx] == UE_W'(u);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int u = 0; u < UES; u++) begin
+      quantum_q[u] <= CREDIT_W'((weight[u] == '0) ? WEIGHT_W'(1) : weight[u]) << QUANTUM_SHIFT;
     end
   end
 
@@ -77,10 +92,10 @@ module ly_sched_share
         logic signed [CREDIT_W-1:0] lowest;
         logic signed [CREDIT_W-1:0] step;
         logic signed [CREDIT_W-1:0] next;
-        quantum = $signed(CREDIT_W'((weight[u] == '0) ? WEIGHT_W'(1) : weight[u]) << QUANTUM_SHIFT);
+        quantum = $signed(quantum_q[u]);
         lowest = -(quantum <<< 1);
         step = refill_q ? quantum : '0;
-        if (charge_q && charge_ue_q == UE_W'(u)) step = step - $signed(CREDIT_W'(1));
+        if (charge_hit[u]) step = step - $signed(CREDIT_W'(charge_cost_q));
         next = $signed(credit[u]) + step;
         if (next > quantum) next = quantum;
         else if (next < lowest) next = lowest;

@@ -2,7 +2,7 @@
 module ly_sched_share_chk
   import ly_pkg::*;
 #(
-    parameter int unsigned QUANTUM_SHIFT = 5,
+    parameter int unsigned QUANTUM_SHIFT = 9 + $clog2(FOLD_MAX),
     parameter int unsigned CREDIT_W = 16
 ) (
     input logic clk,
@@ -12,8 +12,9 @@ module ly_sched_share_chk
     input logic in_credit[UES],
     input logic backlogged_q[UES],
     input logic refill_q,
-    input logic charge_q,
-    input logic [UE_W-1:0] charge_ue_q,
+    input logic layer_valid,
+    input logic [CTX_W-1:0] layer_ctx,
+    input logic [LAYER_COST_W-1:0] charge_cost_q,
     input logic hold[CONTEXTS],
     input logic [1:0] ctx_state_bits[CONTEXTS],
     input logic [UE_W-1:0] ctx_ue[CONTEXTS],
@@ -27,6 +28,15 @@ module ly_sched_share_chk
   function automatic int quantum_of(input logic [WEIGHT_W-1:0] w);
     return ((w == '0) ? 1 : int'(w)) << QUANTUM_SHIFT;
   endfunction
+
+  // Layer charges, as the counters see them a cycle after the report
+  logic charge_q;
+  logic [UE_W-1:0] charge_ue_q;
+
+  always_ff @(posedge clk) begin
+    charge_q <= rst_n && layer_valid;
+    charge_ue_q <= ctx_ue[layer_ctx];
+  end
 
   // Refills
   logic any_backlogged;
@@ -55,9 +65,27 @@ module ly_sched_share_chk
       logic [1:0] dry_refills;
       logic [WEIGHT_W-1:0] weight_u;
       logic [CREDIT_W-1:0] credit_u;
+      logic [WEIGHT_W-1:0] weight_last;
+      logic [WEIGHT_W-1:0] weight_before;
+      logic [CREDIT_W-1:0] credit_last;
+      logic [LAYER_COST_W-1:0] cost_last;
+      logic weight_steady;
       assign charged  = charge_q && charge_ue_q == UE_W'(u);
       assign weight_u = weight[u];
       assign credit_u = credit[u];
+
+      // Registers of our own rather than $past and $stable, which the two
+      // simulators sample differently for a wire of a generate block. The
+      // counter follows a weight change two cycles later, through the
+      // registered quantum.
+      always_ff @(posedge clk) begin
+        weight_last <= weight_u;
+        weight_before <= weight_last;
+        credit_last <= credit_u;
+        cost_last <= charge_cost_q;
+      end
+
+      assign weight_steady = weight_u == weight_last && weight_last == weight_before;
 
       // Refills seen while out of credit without a charge
       always_ff @(posedge clk) begin
@@ -66,35 +94,17 @@ module ly_sched_share_chk
       end
 
       credit_in_range :
-      assert property (@(posedge clk) disable iff (!rst_n) $stable(
-          weight_u
-      ) && $past(
-          $stable(weight_u)
-      ) |-> int'($signed(
-          credit_u
-      )) <= quantum_of(
-          weight_u
-      ) && int'($signed(
-          credit_u
-      )) >= -2 * quantum_of(
-          weight_u
-      ));
+      assert property (@(posedge clk) disable iff (!rst_n) weight_steady |->
+        int'($signed(credit_u)) <= quantum_of(weight_u) && int'($signed(credit_u)) >= -2 * quantum_of(weight_u));
       idle_without_credit :
       assert property (@(posedge clk) disable iff (!rst_n) !backlogged_q[u] |=> $signed(credit_u) <= 0);
       unchanged_without_cause :
-      assert property (@(posedge clk) disable iff (!rst_n) !refill_q && !charged && backlogged_q[u] && $stable(weight_u) |=> $stable(credit_u));
-      charge_takes_one :
-      assert property (@(posedge clk) disable iff (!rst_n) charged && !refill_q && backlogged_q[u] && $stable(
-          weight_u
-      ) && int'($signed(
-          credit_u
-      )) > -2 * quantum_of(
-          weight_u
-      ) |=> int'($signed(
-          credit_u
-      )) == int'($signed(
-          $past(credit_u)
-      )) - 1);
+      assert property (@(posedge clk) disable iff (!rst_n) !refill_q && !charged && backlogged_q[u] && weight_steady |=> credit_u == credit_last);
+      charge_takes_cost :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        charged && !refill_q && backlogged_q[u] && weight_steady
+          && int'($signed(credit_u)) - int'(charge_cost_q) >= -2 * quantum_of(weight_u)
+        |=> int'($signed(credit_u)) == int'($signed(credit_last)) - int'(cost_last));
       back_in_credit :
       assert property (@(posedge clk) disable iff (!rst_n) dry_refills <= 2'd2);
     end
@@ -105,13 +115,20 @@ module ly_sched_share_chk
     for (genvar k = 0; k < CONTEXTS; k++) begin : g_ctx
       logic due;
       logic stopping;
+      logic due_last;
+      logic stopping_last;
       assign due = ctx_state_bits[k] == CTX_RESIDENT && !in_credit[ctx_ue[k]];
       assign stopping = ctx_abort[k] || ctx_evict[k] || ctx_expired[k];
 
+      always_ff @(posedge clk) begin
+        due_last <= due;
+        stopping_last <= stopping;
+      end
+
       hold_out_of_credit :
-      assert property (@(posedge clk) disable iff (!rst_n) hold[k] |-> $past(due));
+      assert property (@(posedge clk) disable iff (!rst_n) hold[k] |-> due_last);
       hold_never_stopping :
-      assert property (@(posedge clk) disable iff (!rst_n) hold[k] |-> !$past(stopping));
+      assert property (@(posedge clk) disable iff (!rst_n) hold[k] |-> !stopping_last);
       hold_when_due :
       assert property (@(posedge clk) disable iff (!rst_n)
         ctx_state_bits[k] == CTX_RESIDENT && !in_credit[ctx_ue[k]] && !ctx_abort[k] && !ctx_evict[k] && !ctx_expired[k] |=> hold[k]);
@@ -131,8 +148,9 @@ bind ly_sched_share ly_sched_share_chk #(
     .in_credit(in_credit),
     .backlogged_q(backlogged_q),
     .refill_q(refill_q),
-    .charge_q(charge_q),
-    .charge_ue_q(charge_ue_q),
+    .layer_valid(layer_valid),
+    .layer_ctx(layer_ctx),
+    .charge_cost_q(charge_cost_q),
     .hold(hold),
     .ctx_state_bits(ctx_state_bits),
     .ctx_ue(ctx_ue),

@@ -2,7 +2,8 @@
 // dispatched within BOUND cycles and before 2 * UES dispatches of other UEs,
 // as the scheduler's checker states it. A UE out of credit is in credit again after
 // two refills that charge it nothing, and a refill follows once no backlogged
-// UE has credit. The engine share runs at one layer per unit of weight.
+// UE has credit. The quantum is one circulant per unit of weight, and every
+// layer costs the engine from one circulant to the most a layer can take.
 module sched_formal
   import ly_pkg::*;
 #(
@@ -29,7 +30,8 @@ module sched_formal
     input logic fail_ready,
     input logic [ACTIVE_UES-1:0] free_go,
     input logic layer_go,
-    input logic [CTX_W-1:0] layer_pick
+    input logic [CTX_W-1:0] layer_pick,
+    input logic [LAYER_COST_W-1:0] layer_cost
 );
 
   localparam int unsigned SLOTS = 2;
@@ -212,6 +214,7 @@ module sched_formal
     end
     ctl.layer_valid = rst_n && layer_go && decoding[layer_pick] && (!ctl.hold[layer_pick] || !any_unheld);
     ctl.layer_ctx = layer_pick;
+    ctl.layer_cost = layer_cost;
   end
 
   logic hold_last;
@@ -401,6 +404,7 @@ module sched_formal
       assume (phase2_ready || phase2_ready_last);
       assume (fail_ready || fail_ready_last);
       assume (ctl.layer_valid || !layer_idle_last || !any_decoding);
+      assume (layer_cost != '0 && layer_cost <= LAYER_COST_W'(ROW_DEGREE_MAX * FOLD_MAX));
     end
 `ifdef SCHED_COVER
     // The covers search a narrower environment, so every trace they find is

@@ -213,6 +213,14 @@ def main():
     lanes, fold_max, contexts = build["lanes"], build["fold_max"], build["contexts"]
     rng = np.random.default_rng(20261220)
     manifest = []
+
+    # Circulants per row of each graph, for the layer cost check
+    sizes_text = ""
+    for graph in (1, 2):
+        degrees = [int(np.count_nonzero(row >= 0)) for row in basegraph.base_matrix(graph, 0)]
+        sizes_text += f"{len(degrees)} " + " ".join(str(degree) for degree in degrees) + "\n"
+    (out / "row_sizes.txt").write_text(sizes_text)
+
     index = 0
 
     def add(block, kind=KIND_NORMAL, trigger=0, target=manifest):

@@ -203,6 +203,7 @@ module tb_core;
     slots[ctx].zero_switch = 1'b0;
     slots[ctx].ended_early = 1'b0;
     slots[ctx].last_layer = -1;
+    report_layer[ctx] = 0;
     load.done = 1'b1;
     load.ctx = CTX_W'(ctx);
     load.cfg = '{bg2: item.bg2, zc: ZC_W'(item.zc), fold: FOLD_W'(item.fold), layers: ROW_W'(item.layers), iter_cap: ITER_W'(item.cap)};
@@ -323,6 +324,50 @@ module tb_core;
       end
     end
   endtask
+
+  // Layer costs for the share accounting, against the model's row sizes
+  int row_size[2][$];
+  int report_layer[CONTEXTS];
+  longint reports = 0;
+  longint decides = 0;
+
+  task automatic read_row_sizes();
+    int handle;
+    handle = $fopen({dir, "/row_sizes.txt"}, "r");
+    if (handle == 0) begin
+      $display("FAIL cannot open row_sizes.txt");
+      $fatal(1);
+    end
+    for (int graph = 0; graph < 2; graph++) begin
+      int rows;
+      void'($fscanf(handle, "%d", rows));
+      for (int row = 0; row < rows; row++) begin
+        int size;
+        void'($fscanf(handle, "%d", size));
+        row_size[graph].push_back(size);
+      end
+    end
+    $fclose(handle);
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && u_ldpc.decide) decides++;
+    if (rst_n && ctl.layer_valid) begin
+      int c;
+      int expected;
+      c = int'(ctl.layer_ctx);
+      reports++;
+      if (!slots[c].busy) begin
+        fail($sformatf("layer report for context %0d, which holds no block", c));
+      end else begin
+        expected = row_size[int'(slots[c].cb.bg2)][report_layer[c]] * (slots[c].cb.fold + 1);
+        if (int'(ctl.layer_cost) != expected)
+          fail($sformatf("case %0d layer %0d: cost %0d, the row has %0d circulants in %0d passes", slots[c].cb.id, report_layer[c],
+                         ctl.layer_cost, expected, slots[c].cb.fold + 1));
+        report_layer[c] = (report_layer[c] + 1) % slots[c].cb.layers;
+      end
+    end
+  end
 
   // Layer decisions per context, as the model counts layer boundaries
   always @(posedge clk) begin
@@ -538,6 +583,7 @@ module tb_core;
       $fatal(1);
     end
     read_cases("cases.txt", functional);
+    read_row_sizes();
     read_cases("util.txt", utilization);
     read_cases("util_short.txt", short_layers);
     if ($value$plusargs("only=%d", only)) begin
@@ -642,6 +688,9 @@ module tb_core;
       if (multi_cycles == 0) fail("no cycles with two resident BG2 blocks");
     end
 
+    // Reports lag the decision by two cycles, and every block has ended by now
+    $display("layer cost reports: %0d checked against the model's rows, %0d layer decisions", reports, decides);
+    if (reports == 0 || reports != decides) fail($sformatf("%0d layer reports for %0d layer decisions", reports, decides));
     $display("layer boundaries that switched context as a layer finished: %0d", early_switches);
     $display("context switches in the cycle a syndrome reached zero: %0d, in %0d blocks that matched the model", zero_switches, zero_switch_blocks);
     $display("blocks ending at the first possible layer: %0d, blocks failing at the cap after a late flip: %0d", first_blocks, cap_flip_blocks);

@@ -2,7 +2,8 @@
 module tb_sched;
   import ly_pkg::*;
 
-  localparam int WATCHDOG = 2000000;
+  // The share windows grow with the quantum, which is four times longer in the small build
+  localparam int WATCHDOG = 2000000 * FOLD_MAX;
   localparam int SCAN_SLACK = JOBS + 40;
   localparam int EVICT_WINDOW = 1000;
 
@@ -35,6 +36,14 @@ module tb_sched;
       .ctl(ctl),
       .fail(fail)
   );
+
+  // Circulants of one refill at weight 1. The share windows below are counted
+  // in these, so they cover the same number of refills in both builds.
+  localparam int unsigned QUANTUM = 512 * FOLD_MAX;
+
+  initial begin
+    if (QUANTUM != 1 << dut.QUANTUM_SHIFT) $fatal(1, "FAIL: the testbench's quantum %0d is not the scheduler's", QUANTUM);
+  end
 
   int errors = 0;
   int cycle_count = 0;
@@ -440,17 +449,19 @@ module tb_sched;
   end
   always_comb for (int k = 0; k < CONTEXTS; k++) ctl.resident[k] = core_busy[k];
 
-  // Engine stub: one layer every layer_cycles cycles for a resident context
-  // that is not stopping, round-robin, and a held one only when no other can
-  // take the turn. With layer_decode set, a code block ends after its job's
-  // decode count of layers instead of cycles.
-  int layer_cycles = 4;
+  // Engine stub: one layer at a time for a resident context that is not
+  // stopping, round-robin, and a held one only when no other can take the
+  // turn. A layer costs its UE's circulants and takes one cycle for each. With
+  // layer_decode set, a code block ends after its job's decode count of layers
+  // instead of cycles.
+  int layer_cost_of_ue[UES];
   bit layer_decode = 0;
   int layer_wait;
   int layer_last;
   int layers_done[CONTEXTS];
   int layers_of_ue[UES];
-  int held_layers_of_ue[UES];
+  int cycles_of_ue[UES];
+  int held_cycles_of_ue[UES];
 
   always @(posedge clk) begin
     int pick;
@@ -458,6 +469,7 @@ module tb_sched;
     if (!rst_n) begin
       ctl.layer_valid <= 1'b0;
       ctl.layer_ctx <= '0;
+      ctl.layer_cost <= '0;
       layer_wait = 0;
       layer_last = 0;
     end else begin
@@ -475,11 +487,13 @@ module tb_sched;
       end else if (pick >= 0) begin
         ctl.layer_valid <= 1'b1;
         ctl.layer_ctx <= CTX_W'(pick);
+        ctl.layer_cost <= LAYER_COST_W'(layer_cost_of_ue[core_cb[pick].ue]);
         layer_last = pick;
-        layer_wait = layer_cycles - 1;
+        layer_wait = layer_cost_of_ue[core_cb[pick].ue] - 1;
         layers_done[pick]++;
         layers_of_ue[core_cb[pick].ue]++;
-        if (ctl.hold[pick]) held_layers_of_ue[core_cb[pick].ue]++;
+        cycles_of_ue[core_cb[pick].ue] += layer_cost_of_ue[core_cb[pick].ue];
+        if (ctl.hold[pick]) held_cycles_of_ue[core_cb[pick].ue] += layer_cost_of_ue[core_cb[pick].ue];
         if (layer_decode && layers_done[pick] >= jobs[core_cb[pick].tag].decode) core_due[pick] = cycle_count;
       end
     end
@@ -675,8 +689,10 @@ module tb_sched;
       open_tags[u].delete();
       dispatches[u] = 0;
       phase2_starts[u] = 0;
+      layer_cost_of_ue[u] = 4;
       layers_of_ue[u] = 0;
-      held_layers_of_ue[u] = 0;
+      cycles_of_ue[u] = 0;
+      held_cycles_of_ue[u] = 0;
     end
     layer_decode = 0;
     evictions_seen = 0;
@@ -892,8 +908,8 @@ module tb_sched;
 
   // Test 4: engine share by weight. Four UEs keep jobs queued for the whole
   // run, and each code block ends after a fixed number of layers. The model
-  // of the rule gives every backlogged UE w / W of the layers, with weight 0
-  // counting as 1, and the specification allows 20% either way.
+  // of the rule gives every backlogged UE w / W of the engine cycles, with
+  // weight 0 counting as 1, and the specification allows 20% either way.
   bit keep_sending;
   semaphore send_lock = new(1);
 
@@ -914,13 +930,16 @@ module tb_sched;
     return (weight[ue] == 0) ? 1 : weight[ue];
   endfunction
 
-  task automatic check_shares(string name, int decode[4], int weights[4], int window);
+  task automatic check_shares(string name, int decode[4], int weights[4], int costs[4], int quanta);
+    int window;
     int base[4];
     int got[4];
     int total;
     int weight_sum;
+    window = quanta * QUANTUM;
     do_reset();
     for (int u = 0; u < 4; u++) weight[u] = weights[u];
+    for (int u = 0; u < 4; u++) layer_cost_of_ue[u] = costs[u];
     layer_decode = 1;
     keep_sending = 1;
     for (int u = 0; u < 4; u++) begin
@@ -930,27 +949,28 @@ module tb_sched;
         feed(ue, layers);
       join_none
     end
-    // Settle first, then count a window of layers while every UE is backlogged
-    while (layers_of_ue[0] + layers_of_ue[1] + layers_of_ue[2] + layers_of_ue[3] < window / 4) @(posedge clk);
-    for (int u = 0; u < 4; u++) base[u] = layers_of_ue[u];
+    // Settle first, then count a window of engine cycles while every UE is backlogged
+    while (cycles_of_ue[0] + cycles_of_ue[1] + cycles_of_ue[2] + cycles_of_ue[3] < window / 4) @(posedge clk);
+    for (int u = 0; u < 4; u++) base[u] = cycles_of_ue[u];
     total = 0;
     while (total < window) begin
       @(posedge clk);
       total = 0;
-      for (int u = 0; u < 4; u++) total += layers_of_ue[u] - base[u];
+      for (int u = 0; u < 4; u++) total += cycles_of_ue[u] - base[u];
     end
     weight_sum = 0;
     for (int u = 0; u < 4; u++) weight_sum += model_weight(u);
     for (int u = 0; u < 4; u++) begin
       real share;
       real target;
-      got[u] = layers_of_ue[u] - base[u];
+      got[u] = cycles_of_ue[u] - base[u];
       share = real'(got[u]) / real'(total);
       target = real'(model_weight(u)) / real'(weight_sum);
-      $display("%s: UE %0d weight %0d got %0d of %0d layers (%0d while held), %.1f%% against %.1f%%", name, u, weight[u], got[u], total,
-               held_layers_of_ue[u], 100.0 * share, 100.0 * target);
+      $display("%s: UE %0d weight %0d cost %0d got %0d of %0d engine cycles (%0d while held), %.1f%% against %.1f%%", name, u, weight[u],
+               costs[u], got[u], total, held_cycles_of_ue[u], 100.0 * share, 100.0 * target);
       if (share < 0.8 * target || share > 1.2 * target) begin
-        $display("FAIL: %s: UE %0d has %.1f%% of the layers, outside 20%% of its share %.1f%%", name, u, 100.0 * share, 100.0 * target);
+        $display("FAIL: %s: UE %0d has %.1f%% of the engine cycles, outside 20%% of its share %.1f%%", name, u, 100.0 * share,
+                 100.0 * target);
         errors++;
       end
     end
@@ -963,13 +983,17 @@ module tb_sched;
   // set the pace, so every UE in credit has a context ready to decode
   task automatic test_weights();
     // Weights 1 to 4 and code blocks of the same length
-    check_shares("weights", '{24, 24, 24, 24}, '{1, 2, 3, 4}, 6000);
+    check_shares("weights", '{24, 24, 24, 24}, '{1, 2, 3, 4}, '{4, 4, 4, 4}, 190);
     // Weight 0 counts as 1, and one UE decodes eight times as long, as at the
     // iteration cap: it still gets no more than its quarter
-    check_shares("cap beside short blocks", '{12, 12, 12, 96}, '{0, 1, 1, 1}, 6000);
+    check_shares("cap beside short blocks", '{12, 12, 12, 96}, '{0, 1, 1, 1}, '{4, 4, 4, 4}, 190);
+    // Layers of 7 circulants beside a UE at the cap with layers of 16, as
+    // rate 1/3 beside rate 0.9 in BG1. Counted in layers, the last UE would
+    // take 43% of the engine.
+    check_shares("circulants", '{12, 12, 12, 96}, '{1, 1, 1, 1}, '{7, 7, 7, 16}, 160);
     // Short code blocks, so the load stubs set the pace and the engine has
     // turns to spare: the weights now act through the dispatch order
-    check_shares("weights, load-bound", '{6, 6, 6, 6}, '{1, 2, 3, 4}, 4000);
+    check_shares("weights, load-bound", '{6, 6, 6, 6}, '{1, 2, 3, 4}, '{4, 4, 4, 4}, 125);
   endtask
 
   // Test 4c: a weight written while the UE is backlogged takes effect at once.
@@ -993,10 +1017,10 @@ module tb_sched;
     @(negedge clk);
     weight[0] = 1;
     // One refill of weight 255 at most can still be spent after the write
-    while (layers_of_ue[1] + layers_of_ue[2] + layers_of_ue[3] < 1200) @(posedge clk);
+    while (layers_of_ue[1] + layers_of_ue[2] + layers_of_ue[3] < 75 * QUANTUM / 8) @(posedge clk);
     for (int u = 0; u < 4; u++) base[u] = layers_of_ue[u];
     total = 0;
-    while (total < 4000) begin
+    while (total < 125 * QUANTUM / 4) begin
       @(posedge clk);
       total = 0;
       for (int u = 0; u < 4; u++) total += layers_of_ue[u] - base[u];

@@ -353,8 +353,9 @@ module tb_sched_mut;
   end
   always_comb for (int k = 0; k < CONTEXTS; k++) ctl.resident[k] = core_busy[k];
 
-  // Engine stub: a layer every fourth cycle for a resident context that is
-  // not stopping, round-robin, and a held one only when no other can take it
+  // Engine stub: a layer of four circulants every fourth cycle for a resident
+  // context that is not stopping, round-robin, and a held one only when no
+  // other can take it
   int layer_wait;
   int layer_last;
 
@@ -364,6 +365,7 @@ module tb_sched_mut;
     if (!rst_n) begin
       ctl.layer_valid <= 1'b0;
       ctl.layer_ctx <= '0;
+      ctl.layer_cost <= '0;
       layer_wait = 0;
       layer_last = 0;
     end else begin
@@ -381,6 +383,7 @@ module tb_sched_mut;
       end else if (pick >= 0) begin
         ctl.layer_valid <= 1'b1;
         ctl.layer_ctx <= CTX_W'(pick);
+        ctl.layer_cost <= LAYER_COST_W'(4);
         layer_last = pick;
         layer_wait = 3;
       end
