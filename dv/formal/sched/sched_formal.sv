@@ -456,7 +456,7 @@ module sched_formal
           if (credit_age[u] != '1) credit_age[u] <= credit_age[u] + 1'b1;
           if (dispatch.valid && dispatch.ready && credit_passed[u] != '1) credit_passed[u] <= credit_passed[u] + 1'b1;
         end
-        if (dut.in_credit[u] || (dut.u_share.charge_q && dut.u_share.charge_ue_q == UE_W'(u))) dry_refills[u] <= '0;
+        if (dut.in_credit[u] || dut.u_share.charge_hit[u]) dry_refills[u] <= '0;
         else if (dut.u_share.refill_q && dry_refills[u] != '1) dry_refills[u] <= dry_refills[u] + 1'b1;
       end
     end
