@@ -2,8 +2,9 @@
 // job looks up its process in the pointer table, then every block streams its
 // positions 32 a cycle: staged values are added to the stored soft buffer,
 // written back, and cut into context columns. A reloaded block streams from
-// its soft buffer alone. The table takes the new fill length only after the
-// job's last block and every soft-buffer write of the job came back clean.
+// its soft buffer alone. The table takes the new fill length once the job's
+// last block and every soft-buffer write of the job came back clean, and the
+// writer's end of the job empties the entry when any record of it has an error.
 module ly_harq
   import ly_pkg::*;
 (
@@ -37,7 +38,7 @@ module ly_harq
     logic [ZC_W-1:0] zc;
     logic [C_W-1:0] c;
     logic [NCB_W-1:0] ncb;
-    logic [31:0] sb_offset;
+    logic [ADDR_W-6:0] sb_start;
     logic [NCB_W-1:0] fill;
   } entry_t;
 
@@ -54,6 +55,7 @@ module ly_harq
   typedef enum logic [3:0] {
     IDLE,
     LOOKUP,
+    LOOKUP_HOLD,
     LOOKUP_DATA,
     SIZE,
     LAYERS,
@@ -77,8 +79,13 @@ module ly_harq
   logic combined_flag;
   logic flush_flag;
 
+  // The shape holds where the soft buffer starts, window base included, so a window moved
+  // between two jobs of a process makes the later one new data
+  logic [ADDR_W-6:0] sb_start;
+
   // Job state, indexed by tag. A job is open from its first block in phase 2
-  // to its last one; next is the block index expected after the latest.
+  // to its last one or to its end from the writer, whichever comes first; next
+  // is the block index expected after the latest.
   logic job_open[JOBS];
   logic [C_W-1:0] job_next[JOBS];
   logic job_ok[JOBS];
@@ -98,8 +105,8 @@ module ly_harq
   logic [NCB_W-1:0] app_positions;
   logic [NCB_W-1:0] filler_lo;
   logic [NCB_W-1:0] filler_hi;
-  logic [WORDS_W-1:0] words_old;
-  logic [WORDS_W-1:0] words_new;
+  logic [WORDS_W-1:0] words_read;
+  logic [WORDS_W-1:0] words_write;
   logic [WORDS_W-1:0] words_app;
   logic [WORDS_W-1:0] issue_word;
 
@@ -123,6 +130,23 @@ module ly_harq
   assign table_rd = (state == LOOKUP) && first;
   assign table_clear = (state == LOOKUP_DATA) && first;
 
+  // Job ends from the writer
+  logic end_valid;
+  logic [TAG_W-1:0] end_tag;
+  logic [INDEX_W-1:0] end_index;
+  logic end_clean;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) end_valid <= 1'b0;
+    else end_valid <= sbdone.end_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    end_tag   <= sbdone.end_tag;
+    end_index <= {sbdone.end_ue, sbdone.end_harq};
+    end_clean <= sbdone.end_clean;
+  end
+
   ly_harq_table #(
       .ENTRY_W($bits(entry_t))
   ) u_table (
@@ -134,6 +158,8 @@ module ly_harq
       .rd_entry(table_entry),
       .clear(table_clear),
       .clear_index(cb_index),
+      .drop(end_valid && !end_clean),
+      .drop_index(end_index),
       .wr_en(table_wr),
       .wr_index(table_wr_index),
       .wr_entry(table_wr_entry)
@@ -145,11 +171,22 @@ module ly_harq
   logic shape_flush;
   logic [NCB_W-1:0] lookup_old;
 
-  assign same_shape = (table_entry.bg2 == cb.bg2) && (table_entry.zc == cb.zc) && (table_entry.c == cb.c) && (table_entry.ncb == cb.ncb)
-      && (table_entry.sb_offset == cb.sb_offset);
-  assign retransmission = table_valid && (table_entry.ndi == cb.ndi) && same_shape;
-  assign shape_flush = table_valid && (table_entry.ndi == cb.ndi) && !same_shape;
-  assign lookup_old = retransmission ? table_entry.fill : '0;
+  // The entry is registered as it leaves the RAM, whose read data comes late in the cycle
+  logic stored_valid;
+  entry_t stored_entry;
+
+  always_ff @(posedge clk) begin
+    if (state == LOOKUP_HOLD) begin
+      stored_valid <= table_valid;
+      stored_entry <= table_entry;
+    end
+  end
+
+  assign same_shape = (stored_entry.bg2 == cb.bg2) && (stored_entry.zc == cb.zc) && (stored_entry.c == cb.c) && (stored_entry.ncb == cb.ncb)
+      && (stored_entry.sb_start == sb_start);
+  assign retransmission = stored_valid && (stored_entry.ndi == cb.ndi) && same_shape;
+  assign shape_flush = stored_valid && (stored_entry.ndi == cb.ndi) && !same_shape;
+  assign lookup_old = retransmission ? stored_entry.fill : '0;
 
   logic [NCB_W-1:0] lookup_new;
 
@@ -193,14 +230,14 @@ module ly_harq
   assign window_lo = cb.sb_base[ADDR_W-1:5];
   assign window_hi = cb.sb_limit[ADDR_W-1:5];
   assign stop = (err != ERR_NONE);
-  assign engines_start = (state == START) && rd_idle && wr_idle && !col_busy;
+  assign engines_start = (state == START) && !ctl.abort_stage[buffer] && rd_idle && wr_idle && !col_busy;
 
   ly_harq_rd u_rd (
       .clk(clk),
       .rst_n(rst_n),
       .start(engines_start),
       .base(cb.sb_addr[ADDR_W-1:5]),
-      .words(cb.reload ? words_new : words_old),
+      .words(words_read),
       .window_lo(window_lo),
       .window_hi(window_hi),
       .stop(stop),
@@ -223,7 +260,7 @@ module ly_harq
       .rst_n(rst_n),
       .start(engines_start),
       .base(cb.sb_addr[ADDR_W-1:5]),
-      .words(cb.reload ? '0 : words_new),
+      .words(words_write),
       .window_lo(window_lo),
       .window_hi(window_hi),
       .stop(stop),
@@ -304,15 +341,14 @@ module ly_harq
   logic valid1;
   logic valid2;
   logic [WORDS_W-1:0] word1;
-  logic [WORDS_W-1:0] word2;
   logic sb1;
   logic sb2;
   logic stage2;
   logic stage1;
   logic [DATA_W-1:0] sb_data2;
 
-  assign need_sb = cb.reload ? (issue_word < words_new) : (issue_word < words_old);
-  assign need_stage = !cb.reload && (issue_word < words_new);
+  assign need_sb = (issue_word < words_read);
+  assign need_stage = (issue_word < words_write);
   assign in_flight = 2'(valid1) + 2'(valid2);
   assign issue = (state == STREAM) && !stop && (issue_word < words_app) && (!need_sb || ready_beats != '0)
       && ((COL_QUEUE - 32'(col_level)) > 32'(in_flight)) && (32'(wr_free) > 32'(in_flight));
@@ -337,7 +373,6 @@ module ly_harq
     word1 <= issue_word;
     sb1 <= need_sb;
     stage1 <= need_stage;
-    word2 <= word1;
     sb2 <= sb1;
     stage2 <= stage1;
     sb_data2 <= sb_data;
@@ -358,9 +393,12 @@ module ly_harq
   logic [WORD-1:0][APP_W-1:0] combined;
   logic [WORD-1:0][APP_W-1:0] app_word;
 
-  assign old_mask = below(word2, fill_old);
-  assign new_mask = below(word2, fill_new);
-  assign filler_mask = below(word2, filler_hi) & ~below(word2, filler_lo);
+  // Masks are formed a stage ahead, so that the fill compares stay off the path into the column queue
+  always_ff @(posedge clk) begin
+    old_mask <= below(word1, fill_old);
+    new_mask <= below(word1, fill_new);
+    filler_mask <= below(word1, filler_hi) & ~below(word1, filler_lo);
+  end
 
   always_comb begin
     for (int unsigned k = 0; k < WORD; k++) begin
@@ -407,15 +445,19 @@ module ly_harq
         job_open[t] <= 1'b0;
       end
     end else begin
+      if (end_valid) job_open[end_tag] <= 1'b0;
+
       case (state)
         IDLE: begin
-          if (phase2.valid) begin
+          if (phase2.valid && phase2.ready) begin
             state <= LOOKUP;
             err   <= phase2.err;
           end
         end
 
-        LOOKUP: state <= LOOKUP_DATA;
+        LOOKUP: state <= LOOKUP_HOLD;
+
+        LOOKUP_HOLD: state <= LOOKUP_DATA;
 
         LOOKUP_DATA: begin
           if (first) begin
@@ -481,17 +523,21 @@ module ly_harq
     end
   end
 
-  assign phase2.ready = rst_n && (state == IDLE);
+  // A first load waits for room in the writer's pairing table, a reload never does
+  assign phase2.ready = rst_n && (state == IDLE) && (phase2.cb.reload || sbdone.room);
+  assign sbdone.start = phase2.valid && phase2.ready && !phase2.cb.reload && (phase2.err == ERR_NONE);
 
-  // A block starts a new job unless it follows the latest block of an open job
-  // on its tag. Blocks of a job arrive in index order, and those that failed
-  // in phase 1 never arrive, so a skipped index means the job can't be stored.
+  // A block starts a new job unless its tag has a job open. Blocks of a job
+  // arrive in index order and those lost in phase 1 never arrive, so a skipped
+  // index means the job can't be stored. A job that lost its last block stays
+  // open until the writer ends it, which is before its tag can be reused.
   logic arrive_first;
 
-  assign arrive_first = !job_open[phase2.cb.tag] || (phase2.cb.cb < job_next[phase2.cb.tag]);
+  assign arrive_first = !job_open[phase2.cb.tag];
 
   always_ff @(posedge clk) begin
-    if (state == IDLE && phase2.valid) begin
+    if (state == IDLE && phase2.valid && phase2.ready) begin
+      sb_start <= phase2.cb.sb_base[ADDR_W-1:5] + (ADDR_W - 5)'(phase2.cb.sb_offset[31:5]);
       cb <= phase2.cb;
       buffer <= phase2.buffer;
       ctx <= phase2.ctx;
@@ -549,8 +595,9 @@ module ly_harq
       app_positions <= NCB_W'((32'(info_cols) + 32'(layers) - 2) * 32'(cb.zc));
       filler_lo <= NCB_W'(cb.kp) - NCB_W'(2 * 32'(cb.zc));
       filler_hi <= NCB_W'((32'(info_cols) - 2) * 32'(cb.zc));
-      words_old <= WORDS_W'((32'(fill_old) + WORD - 1) >> 5);
-      words_new <= WORDS_W'((32'(fill_new) + WORD - 1) >> 5);
+      // A reload reads its whole new fill and writes nothing
+      words_read <= WORDS_W'((32'(cb.reload ? fill_new : fill_old) + WORD - 1) >> 5);
+      words_write <= cb.reload ? '0 : WORDS_W'((32'(fill_new) + WORD - 1) >> 5);
     end
     if (state == START) words_app <= WORDS_W'((32'(app_positions) + WORD - 1) >> 5);
     if (engines_start) issue_word <= '0;
@@ -578,18 +625,48 @@ module ly_harq
           tag: cb.tag,
           cb: cb.cb,
           index: cb_index,
-          entry: '{ndi: cb.ndi, bg2: cb.bg2, zc: cb.zc, c: cb.c, ncb: cb.ncb, sb_offset: cb.sb_offset, fill: fill_new}
+          entry: '{ndi: cb.ndi, bg2: cb.bg2, zc: cb.zc, c: cb.c, ncb: cb.ncb, sb_start: sb_start, fill: fill_new}
       };
 
-  // Soft-buffer done reports and table updates, in block order
-  assign sbdone.valid = rst_n && done_valid && done_data.report;
-  assign sbdone.tag = done_data.tag;
-  assign sbdone.cb = done_data.cb;
-  assign sbdone.err = done_write_err ? ERR_SB_WRITE : ERR_NONE;
-  assign done_ready = !done_data.report || sbdone.ready;
+  // Soft-buffer done reports and table updates, in block order. The report is registered and
+  // takes no new one in the cycle it is taken, so that neither the writer's pairing nor the table
+  // store sees the other's logic. Reports come at most one per block, so the lost cycle is free.
+  logic report_valid;
+  logic report_room;
 
-  assign table_wr = done_valid && done_ready && done_data.last && done_data.ok && !done_write_err && job_ok[done_data.tag];
-  assign table_wr_index = done_data.index;
-  assign table_wr_entry = done_data.entry;
+  assign report_room  = !report_valid;
+  assign done_ready   = !done_data.report || report_room;
+  assign sbdone.valid = rst_n && report_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) report_valid <= 1'b0;
+    else if (report_room) report_valid <= done_valid && done_data.report;
+    else if (sbdone.ready) report_valid <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (report_room && done_valid) begin
+      sbdone.tag <= done_data.tag;
+      sbdone.cb  <= done_data.cb;
+      sbdone.err <= done_write_err ? ERR_SB_WRITE : ERR_NONE;
+    end
+  end
+
+  // The table stores a cycle after the job's last report leaves the write-back
+  logic store;
+
+  assign store = done_valid && done_ready && done_data.last && done_data.ok && !done_write_err && job_ok[done_data.tag];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) table_wr <= 1'b0;
+    else table_wr <= store;
+  end
+
+  always_ff @(posedge clk) begin
+    if (store) begin
+      table_wr_index <= done_data.index;
+      table_wr_entry <= done_data.entry;
+    end
+  end
 
 endmodule

@@ -55,10 +55,24 @@ module ly_harq_chk
     input logic wr_push,
     input logic [5:0] wr_free,
 
-    // Pointer table update
-    input logic table_wr,
+    // Pointer table update, as decided and as written a cycle later
+    input logic table_store,
     input logic [TAG_W-1:0] table_tag,
-    input logic table_write_err
+    input logic table_write_err,
+    input logic table_wr,
+    input logic [UE_W+HARQ_W-1:0] table_wr_index,
+
+    // Job state and job ends from the writer
+    input logic pair_room,
+    input logic arrive_open,
+    input logic [C_W-1:0] arrive_next,
+    input logic block_busy,
+    input logic table_rd,
+    input logic [UE_W+HARQ_W-1:0] lookup_index,
+    input logic end_valid,
+    input logic [TAG_W-1:0] end_tag,
+    input logic end_drop,
+    input logic [UE_W+HARQ_W-1:0] end_index
 );
 
   localparam int unsigned PAGE_BYTES = 4096;
@@ -180,7 +194,52 @@ module ly_harq_chk
   sbdone_after_responses :
   assert property (@(posedge clk) disable iff (!rst_n) sbdone_valid |-> !block_open);
   table_after_responses :
-  assert property (@(posedge clk) disable iff (!rst_n) table_wr |-> (!job_open && !table_write_err));
+  assert property (@(posedge clk) disable iff (!rst_n) table_store |-> (!job_open && !table_write_err));
+
+  // A first load needs room to pair its report, and continues its tag's open job in index order
+  logic first_load;
+
+  assign first_load = phase2_valid && phase2_ready && !phase2_cb.reload;
+
+  first_load_room :
+  assert property (@(posedge clk) disable iff (!rst_n) first_load |-> pair_room);
+  job_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) first_load && arrive_open |-> phase2_cb.cb >= arrive_next);
+
+  // A job ends after its last block left phase 2, and before another job can use its process
+  end_after_phase2 :
+  assert property (@(posedge clk) disable iff (!rst_n) end_valid |-> !(block_busy && block_tag == end_tag));
+  end_apart_from_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) end_drop |-> !(table_rd && lookup_index == end_index));
+  end_apart_from_store :
+  assert property (@(posedge clk) disable iff (!rst_n) end_drop |-> !(table_wr && table_wr_index == end_index));
+
+  // No job looks up a process while an earlier job on it, under another tag, has not been ended
+  logic looked_up[JOBS];
+  logic [UE_W+HARQ_W-1:0] looked_up_index[JOBS];
+  logic process_unended;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int t = 0; t < JOBS; t++) looked_up[t] <= 1'b0;
+    end else begin
+      if (end_valid) looked_up[end_tag] <= 1'b0;
+      if (table_rd) begin
+        looked_up[block_tag] <= 1'b1;
+        looked_up_index[block_tag] <= lookup_index;
+      end
+    end
+  end
+
+  always_comb begin
+    process_unended = 1'b0;
+    for (int t = 0; t < JOBS; t++) begin
+      if (looked_up[t] && looked_up_index[t] == lookup_index && TAG_W'(t) != block_tag) process_unended = 1'b1;
+    end
+  end
+
+  lookup_after_end :
+  assert property (@(posedge clk) disable iff (!rst_n) table_rd |-> !process_unended);
 
   // Read data is always taken: the return buffer never holds more than it reserved
   logic [$clog2(RETURN_BEATS+1)-1:0] held;
@@ -250,7 +309,19 @@ bind ly_harq ly_harq_chk u_ly_harq_chk (
     .col_room(col_room_unused),
     .wr_push(wr_push),
     .wr_free(wr_free),
-    .table_wr(table_wr),
+    .table_store(store),
     .table_tag(done_data.tag),
-    .table_write_err(done_write_err)
+    .table_write_err(done_write_err),
+    .table_wr(table_wr),
+    .table_wr_index(table_wr_index),
+    .pair_room(sbdone.room),
+    .arrive_open(job_open[phase2.cb.tag]),
+    .arrive_next(job_next[phase2.cb.tag]),
+    .block_busy(state != IDLE && !cb.reload),
+    .table_rd(table_rd),
+    .lookup_index(cb_index),
+    .end_valid(end_valid),
+    .end_tag(end_tag),
+    .end_drop(end_valid && !end_clean),
+    .end_index(end_index)
 );

@@ -49,15 +49,15 @@ module ly_harq_rd
   // last beat is a boundary or the block's last beat, so no adder sits in
   // front of the window and overlap compares.
   //
-  // We register the planned burst so that the window and overlap compares
-  // start from flops. The plan is stale for one cycle after start or issue.
+  // We plan the next burst a cycle ahead and register its length with the
+  // answers of the window check and of the writer's overlap check, so issue
+  // starts from flops. The plan is stale for one cycle after start or issue.
   // After an issue that cycle is free, since the burst's AR is still pending.
   logic [4:0] to_boundary;
   logic to_boundary_only;
   logic [4:0] plan_beats;
   logic [BEAT_ADDR_W:0] plan_last;
   logic [4:0] burst_beats;
-  logic [BEAT_ADDR_W:0] burst_last;
   logic burst_planned;
   logic room;
   logic in_window;
@@ -73,18 +73,22 @@ module ly_harq_rd
   assign want = burst_planned && !ar_pending && !start && (left != '0) && !stop && !err_window && !err_read;
   assign issue = want && in_window && room && !overlap;
   assign check_lo = next_beat;
-  assign check_hi = burst_last[BEAT_ADDR_W-1:0];
-  assign in_window = (next_beat >= window_lo_beat) && (burst_last < {1'b0, window_hi_beat});
+  assign check_hi = plan_last[BEAT_ADDR_W-1:0];
 
   always_ff @(posedge clk) begin
     burst_beats <= plan_beats;
-    burst_last  <= plan_last;
+    in_window   <= (next_beat >= window_lo_beat) && (plan_last < {1'b0, window_hi_beat});
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) burst_planned <= 1'b0;
     else burst_planned <= !start && !issue;
   end
+
+  // Both outcomes of the reservation are summed ahead, so that issue only selects
+  logic [8:0] reserved_returned;
+
+  assign reserved_returned = reserved - (rd.r_valid ? 9'd1 : 9'd0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -107,7 +111,7 @@ module ly_harq_rd
         left <= left - NCB_W'(burst_beats);
       end
       if (rd.r_valid && rd.r_err) err_read <= 1'b1;
-      reserved <= reserved + (issue ? 9'(burst_beats) : 9'd0) - (rd.r_valid ? 9'd1 : 9'd0);
+      reserved <= issue ? reserved_returned + 9'(burst_beats) : reserved_returned;
     end
   end
 

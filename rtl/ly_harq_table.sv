@@ -1,5 +1,6 @@
 // HARQ pointer table, one entry per UE and process. Entries live in a RAM
-// and their valid bits in flops, so reset empties the table.
+// and their valid bits in flops, so reset empties the table. A job's first
+// block clears its entry and the end of a job that failed drops it.
 module ly_harq_table
   import ly_pkg::*;
 #(
@@ -15,6 +16,9 @@ module ly_harq_table
 
     input logic clear,
     input logic [UE_W+HARQ_W-1:0] clear_index,
+
+    input logic drop,
+    input logic [UE_W+HARQ_W-1:0] drop_index,
 
     input logic wr_en,
     input logic [UE_W+HARQ_W-1:0] wr_index,
@@ -33,6 +37,7 @@ module ly_harq_table
     end else begin
       if (wr_en) valid[wr_index] <= 1'b1;
       if (clear) valid[clear_index] <= 1'b0;
+      if (drop) valid[drop_index] <= 1'b0;
       if (rd_en) valid_q <= valid[rd_index];
     end
   end

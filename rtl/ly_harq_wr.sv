@@ -177,6 +177,10 @@ module ly_harq_wr
 
   assign wr.aw_valid = rst_n && aw_pending;
 
+  // The planned end of a burst goes with its request, so the list of bursts in flight takes it
+  // without an adder
+  logic [BEAT_ADDR_W-1:0] aw_last;
+
   always_ff @(posedge clk) begin
     if (start) begin
       next_beat <= base;
@@ -186,6 +190,7 @@ module ly_harq_wr
     end else if (issue) begin
       wr.aw_addr <= {next_beat, 5'd0};
       wr.aw_len  <= LEN_W'(burst_beats - 1'b1);
+      aw_last    <= burst_last[BEAT_ADDR_W-1:0];
       next_beat  <= next_beat + BEAT_ADDR_W'(burst_beats);
     end
   end
@@ -273,7 +278,7 @@ module ly_harq_wr
         list_valid[tail] <= 1'b1;
         list_group[tail] <= group;
         list_lo[tail] <= wr.aw_addr[ADDR_W-1:5];
-        list_hi[tail] <= wr.aw_addr[ADDR_W-1:5] + BEAT_ADDR_W'(wr.aw_len);
+        list_hi[tail] <= aw_last;
         tail <= tail + 1'b1;
       end
       if (wr.b_valid) begin
@@ -291,12 +296,21 @@ module ly_harq_wr
     end
   end
 
-  // A read must not pass a write to the same beats
+  // A read must not pass a write to the same beats. The answer is registered, so it misses a burst
+  // whose AW is taken in the same cycle, and such a cycle answers yes to stay safe. The reader's
+  // plan does not change in the cycle after it asked.
+  logic overlap_now;
+
   always_comb begin
-    overlap = 1'b0;
+    overlap_now = 1'b0;
     for (int unsigned i = 0; i < LIST; i++) begin
-      if (list_valid[i] && list_lo[i] <= check_hi && check_lo <= list_hi[i]) overlap = 1'b1;
+      if (list_valid[i] && list_lo[i] <= check_hi && check_lo <= list_hi[i]) overlap_now = 1'b1;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) overlap <= 1'b0;
+    else overlap <= overlap_now || aw_take;
   end
 
   // Marks

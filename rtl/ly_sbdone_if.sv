@@ -1,13 +1,51 @@
-// Every soft-buffer write of a code block's first load has its response
+// Soft-buffer reports from the loader to the result writer, and job ends back
 interface ly_sbdone_if;
   import ly_pkg::*;
 
+  // Every soft-buffer write of a code block's first load has its response
   logic valid;
   logic ready;
   logic [TAG_W-1:0] tag;
   logic [C_W-1:0] cb;
   err_e err;
 
-  modport src(output valid, output tag, output cb, output err, input ready);
-  modport dst(input valid, input tag, input cb, input err, output ready);
+  // A first load enters phase 2, which it may only do while the writer has room to pair its report
+  logic start;
+  logic room;
+
+  // Every record of a job is formed; clean when none of them carries an error
+  logic end_valid;
+  logic [TAG_W-1:0] end_tag;
+  logic [UE_W-1:0] end_ue;
+  logic [HARQ_W-1:0] end_harq;
+  logic end_clean;
+
+  modport src(
+      output valid,
+      output tag,
+      output cb,
+      output err,
+      output start,
+      input ready,
+      input room,
+      input end_valid,
+      input end_tag,
+      input end_ue,
+      input end_harq,
+      input end_clean
+  );
+  modport dst(
+      input valid,
+      input tag,
+      input cb,
+      input err,
+      input start,
+      output ready,
+      output room,
+      output end_valid,
+      output end_tag,
+      output end_ue,
+      output end_harq,
+      output end_clean
+  );
 endinterface

@@ -57,7 +57,13 @@ module ly_wr_chk
     // Tag release
     input logic             free_valid,
     input logic [TAG_W-1:0] free_tag,
-    input logic [ UE_W-1:0] free_ue
+    input logic [ UE_W-1:0] free_ue,
+
+    // Pairing table: loads started, and an event that needs a new entry
+    input logic sb_start,
+    input logic sb_room,
+    input logic entry_wanted,
+    input logic entry_free
 );
 
   // Shadow of the result windows and of the completion order
@@ -231,6 +237,12 @@ module ly_wr_chk
   hd_one_cb :
   assert property (@(posedge clk) disable iff (!rst_n) hd_valid && hd_inside |-> hd_tag == hd_open_tag && hd_cb == hd_open_cb);
 
+  // The loader starts a first load only with room, so an event never finds the table full
+  start_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n) sb_start |-> sb_room);
+  pair_entry_found :
+  assert property (@(posedge clk) disable iff (!rst_n) entry_wanted |-> entry_free);
+
   // Nothing is taken or offered in reset
   quiet_in_reset :
   assert property (@(posedge clk) !rst_n |-> !aw_valid && !w_valid && !job_ready && !dec_ready && !fail_ready && !sb_ready && !hd_ready);
@@ -282,5 +294,9 @@ bind ly_wr ly_wr_chk u_ly_wr_chk (
     .grant_drop(u_port.chosen.drop),
     .free_valid(tag_free.valid),
     .free_tag(tag_free.tag),
-    .free_ue(tag_free.ue)
+    .free_ue(tag_free.ue),
+    .sb_start(sbdone.start),
+    .sb_room(sbdone.room),
+    .entry_wanted(u_status.event_valid && u_status.event_pairs && !u_status.hit),
+    .entry_free(u_status.free_found)
 );

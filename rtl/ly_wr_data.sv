@@ -2,7 +2,7 @@
 // address is looked up and computed in three cycles at the first beat of a code block, then input
 // beats are rotated onto aligned memory beats at one a cycle. Beats are grouped into bursts that
 // end at a 512-byte block boundary or at the end of the code block, and a burst's header is
-// queued with its last beat, so the port never sees an address before all its data is held.
+// queued a cycle after its last beat, so the port never sees an address before all its data is held.
 module ly_wr_data
   import ly_pkg::*;
   import ly_wr_pkg::*;
@@ -48,6 +48,32 @@ module ly_wr_data
     S_FLUSH
   } state_e;
 
+  // Input register, so that the rotation and the window check start from flops
+  logic in_valid;
+  logic in_ready;
+  logic [TAG_W-1:0] in_tag;
+  logic [C_W-1:0] in_cb;
+  logic [BEAT_BYTES-1:0][7:0] in_data;
+  logic [$clog2(BEAT_BYTES+1)-1:0] in_bytes;
+  logic in_last;
+
+  assign hd.ready = rst_n && (!in_valid || in_ready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) in_valid <= 1'b0;
+    else if (hd.ready) in_valid <= hd.valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (hd.valid && hd.ready) begin
+      in_tag   <= hd.tag;
+      in_cb    <= hd.cb;
+      in_data  <= hd.data;
+      in_bytes <= hd.bytes;
+      in_last  <= hd.last;
+    end
+  end
+
   // Job fields by tag
   job_fields_t lookup;
   logic lookup_read;
@@ -58,7 +84,7 @@ module ly_wr_data
   ) u_job_ram (
       .clk(clk),
       .rd_en(lookup_read),
-      .rd_addr(hd.tag),
+      .rd_addr(in_tag),
       .rd_data(lookup),
       .wr_en(job_write),
       .wr_addr(job_tag),
@@ -71,8 +97,8 @@ module ly_wr_data
   logic beat_in_ready;
   logic burst_push;
   burst_t burst_in;
-  logic burst_in_ready;
-  logic [$clog2(BURST_DEPTH+1)-1:0] burst_level_unused;
+  logic [$clog2(BURST_DEPTH+1)-1:0] burst_level;
+  logic burst_room_unused;
 
   ly_wr_beat_fifo #(
       .DEPTH(BEAT_DEPTH)
@@ -94,12 +120,12 @@ module ly_wr_data
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(burst_push),
-      .in_ready(burst_in_ready),
+      .in_ready(burst_room_unused),
       .in_data(burst_in),
       .out_valid(burst_valid),
       .out_ready(burst_ready),
       .out_data(burst),
-      .level(burst_level_unused)
+      .level(burst_level)
   );
 
   // Code-block setup
@@ -113,10 +139,13 @@ module ly_wr_data
   logic room;
   logic take;
 
-  assign room = beat_in_ready && burst_in_ready;
-  assign lookup_read = (state == S_IDLE) && hd.valid;
-  assign hd.ready = rst_n && (state == S_STREAM) && room;
-  assign take = hd.valid && hd.ready;
+  logic header_valid;
+
+  // A header still to be queued holds a place, so the one it makes room for always fits
+  assign room = beat_in_ready && ((32'(burst_level) + 32'(header_valid)) < BURST_DEPTH);
+  assign lookup_read = (state == S_IDLE) && in_valid;
+  assign in_ready = (state == S_STREAM) && room;
+  assign take = in_valid && in_ready;
 
   // Memory beat being filled
   logic [ADDR_W-1:0] beat_addr;
@@ -142,11 +171,11 @@ module ly_wr_data
     for (int j = 0; j < BEAT_BYTES; j++) begin
       logic [LANE_W-1:0] source;
       source = LANE_W'(j) - lane;
-      rotated[8*j+:8] = hd.data[source];
+      rotated[8*j+:8] = in_data[source];
     end
   end
 
-  assign lane_end = {1'b0, lane} + (LANE_W + 1)'(hd.bytes);
+  assign lane_end = {1'b0, lane} + (LANE_W + 1)'(in_bytes);
   assign fills = lane_end >= (LANE_W + 1)'(BEAT_BYTES);
   assign spills = lane_end > (LANE_W + 1)'(BEAT_BYTES);
 
@@ -177,8 +206,8 @@ module ly_wr_data
         if (here_mask[j]) emit_data[8*j+:8] = rotated[8*j+:8];
       end
       emit_strb = fill_strb | here_mask;
-      emit = fills || hd.last;
-      emit_final = hd.last && !spills;
+      emit = fills || in_last;
+      emit_final = in_last && !spills;
     end
   end
 
@@ -202,15 +231,38 @@ module ly_wr_data
 
   assign beat_push = emit;
   assign beat_in = '{data: emit_data, strb: emit_strb, last: closes};
-  assign burst_push = emit && closes;
+
+  // The header is queued a cycle after its last beat, and the window check is done from flops
+  burst_t header;
+  logic [ADDR_W-1:0] header_first;
+  logic [ADDR_W-1:0] header_last;
+  logic [ADDR_W-1:0] header_base;
+  logic [ADDR_W-1:0] header_limit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) header_valid <= 1'b0;
+    else header_valid <= emit && closes;
+  end
+
+  always_ff @(posedge clk) begin
+    if (emit && closes) begin
+      header <= '0;
+      header.addr <= burst_open ? burst_addr : beat_addr;
+      header.len <= burst_open ? burst_beats : '0;
+      header.tag <= tag;
+      header.cb_end <= emit_final;
+      header_first <= emit_first;
+      header_last <= emit_last;
+      header_base <= res_base;
+      header_limit <= res_limit;
+    end
+  end
+
+  assign burst_push = header_valid;
 
   always_comb begin
-    burst_in = '0;
-    burst_in.addr = burst_open ? burst_addr : beat_addr;
-    burst_in.len = burst_open ? burst_beats : '0;
-    burst_in.tag = tag;
-    burst_in.drop = !in_window(emit_first, emit_last, res_base, res_limit);
-    burst_in.cb_end = emit_final;
+    burst_in = header;
+    burst_in.drop = !in_window(header_first, header_last, header_base, header_limit);
   end
 
   // Sequencing
@@ -224,10 +276,10 @@ module ly_wr_data
       burst_open <= 1'b0;
     end else begin
       case (state)
-        S_IDLE:   if (hd.valid) state <= S_LOOKUP;
+        S_IDLE:   if (in_valid) state <= S_LOOKUP;
         S_LOOKUP: state <= S_OFFSET;
         S_OFFSET: state <= S_STREAM;
-        S_STREAM: if (take && hd.last) state <= spills ? S_FLUSH : S_IDLE;
+        S_STREAM: if (take && in_last) state <= spills ? S_FLUSH : S_IDLE;
         S_FLUSH:  if (room) state <= S_IDLE;
         default:  state <= S_IDLE;
       endcase
@@ -239,8 +291,8 @@ module ly_wr_data
   always_ff @(posedge clk) begin
     case (state)
       S_IDLE: begin
-        tag <= hd.tag;
-        cb  <= hd.cb;
+        tag <= in_tag;
+        cb  <= in_cb;
       end
       S_LOOKUP: begin
         out_addr  <= lookup.out_addr;
@@ -262,7 +314,7 @@ module ly_wr_data
         fill_data <= rotated;
         fill_strb <= next_mask;
         beat_addr <= beat_addr + ADDR_W'(BEAT_BYTES);
-      end else if (!hd.last) begin
+      end else if (!in_last) begin
         fill_data <= emit_data;
         fill_strb <= emit_strb;
       end

@@ -12,6 +12,12 @@ module ly_wr_fv_chk
     input logic [UE_W-1:0] job_ue,
     input logic [15:0] job_slot,
     input logic [31:0] job_sw_tag,
+    input logic [HARQ_W-1:0] job_harq,
+
+    input logic end_valid,
+    input logic [TAG_W-1:0] end_tag,
+    input logic [UE_W-1:0] end_ue,
+    input logic [HARQ_W-1:0] end_harq,
 
     input logic free_valid,
     input logic [TAG_W-1:0] free_tag,
@@ -175,6 +181,20 @@ module ly_wr_fv_chk
   entry_ring_position :
   assert property (@(posedge clk) disable iff (!rst_n) entry_done |-> entry_burst.addr == head_addr);
 
+  // A job end names the job's own UE and process
+  logic [  UE_W-1:0] tag_ue  [JOBS];
+  logic [HARQ_W-1:0] tag_harq[JOBS];
+
+  always_ff @(posedge clk) begin
+    if (job_take) begin
+      tag_ue[job_tag]   <= job_ue;
+      tag_harq[job_tag] <= job_harq;
+    end
+  end
+
+  end_names_job :
+  assert property (@(posedge clk) disable iff (!rst_n) end_valid |-> end_ue == tag_ue[end_tag] && end_harq == tag_harq[end_tag]);
+
 endmodule
 
 bind ly_wr_track ly_wr_fv_chk u_ly_wr_fv_chk (
@@ -186,6 +206,11 @@ bind ly_wr_track ly_wr_fv_chk u_ly_wr_fv_chk (
     .job_ue(job.job.ue),
     .job_slot(job.job.slot),
     .job_sw_tag(job.job.desc.sw_tag),
+    .job_harq(job.job.desc.harq),
+    .end_valid(end_valid),
+    .end_tag(end_tag),
+    .end_ue(end_ue),
+    .end_harq(end_harq),
     .free_valid(tag_free.valid),
     .free_tag(tag_free.tag),
     .burst_valid(burst_valid),

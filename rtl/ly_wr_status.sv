@@ -1,5 +1,6 @@
 // CB status record writer. Results from the core and the scheduler meet the loader's soft-buffer
-// done reports in a small associative table, because either can come first. A record is formed
+// done reports in a small associative table, because either can come first. The loader starts a
+// first load only while the table has room for it, so the table never overflows. A record is formed
 // once both halves are in (or at once for a CB that never reached phase 2), one a cycle, and
 // records that are contiguous in the job's status buffer are packed into one burst. A burst
 // closes at a 512-byte block boundary, at a record that does not follow on, or when no record
@@ -34,10 +35,13 @@ module ly_wr_status
     output beat_t  beat
 );
 
-  // Half-reported CBs are those in phase 2, resident, evicted, or with soft-buffer writes in
-  // flight. The table is sized above what the contexts and the soft-buffer write quota allow.
-  // When it is full, an event that needs a new entry waits.
+  // One entry per half-reported CB. A CB counts as open from the start of its first phase 2 to
+  // its record and holds at most one entry meanwhile, and the loader starts no first load while
+  // PENDING CBs are open. The only open CBs that need the loader to make progress are evicted
+  // ones waiting for a reload, at most one per context, so holding back first loads never stalls
+  // the table.
   localparam int unsigned PENDING = 32;
+  localparam int unsigned OPEN_W = $clog2(PENDING + 1);
   localparam int unsigned PENDING_W = $clog2(PENDING);
   localparam int unsigned BEAT_DEPTH = BURST_MAX;
   localparam int unsigned BURST_DEPTH = 4;
@@ -62,20 +66,74 @@ module ly_wr_status
   cb_result_t pend_result[PENDING];
   err_e pend_sb_err[PENDING];
 
+  // Results from the scheduler and the core pass a two-entry queue each, so that no ready
+  // crosses back into those units' queues and a batch of fail results still comes one a cycle
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic [C_W-1:0] cb;
+    logic loaded;
+    cb_result_t result;
+  } result_t;
+
+  logic fail_valid;
+  logic fail_room;
+  result_t fail_head;
+  logic dec_valid;
+  logic dec_room;
+  result_t dec_head;
+  logic fail_take;
+  logic dec_take;
+  logic [1:0] fail_level_unused;
+  logic [1:0] dec_level_unused;
+
+  assign fail_result.ready = rst_n && fail_room;
+  assign dec_result.ready  = rst_n && dec_room;
+
+  ly_fifo #(
+      .WIDTH($bits(result_t)),
+      .DEPTH(2)
+  ) u_fail_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(fail_result.valid),
+      .in_ready(fail_room),
+      .in_data({fail_result.tag, fail_result.cb, fail_result.loaded, fail_result.result}),
+      .out_valid(fail_valid),
+      .out_ready(fail_take),
+      .out_data(fail_head),
+      .level(fail_level_unused)
+  );
+
+  // A decoded code block always had a phase 2, so its result always pairs
+  ly_fifo #(
+      .WIDTH($bits(result_t)),
+      .DEPTH(2)
+  ) u_dec_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(dec_result.valid),
+      .in_ready(dec_room),
+      .in_data({dec_result.tag, dec_result.cb, 1'b1, dec_result.result}),
+      .out_valid(dec_valid),
+      .out_ready(dec_take),
+      .out_data(dec_head),
+      .level(dec_level_unused)
+  );
+
   // Inputs side by side
   logic in_valid[INPUT_SLOTS];
   logic [TAG_W-1:0] in_tag[INPUT_SLOTS];
   logic [C_W-1:0] in_cb[INPUT_SLOTS];
   logic in_needs_pair[INPUT_SLOTS];
 
-  assign in_valid[IN_FAIL] = fail_result.valid;
-  assign in_tag[IN_FAIL] = fail_result.tag;
-  assign in_cb[IN_FAIL] = fail_result.cb;
-  assign in_needs_pair[IN_FAIL] = fail_result.loaded;
-  assign in_valid[IN_DEC] = dec_result.valid;
-  assign in_tag[IN_DEC] = dec_result.tag;
-  assign in_cb[IN_DEC] = dec_result.cb;
-  assign in_needs_pair[IN_DEC] = 1'b1;
+  assign in_valid[IN_FAIL] = fail_valid;
+  assign in_tag[IN_FAIL] = fail_head.tag;
+  assign in_cb[IN_FAIL] = fail_head.cb;
+  assign in_needs_pair[IN_FAIL] = fail_head.loaded;
+  assign in_valid[IN_DEC] = dec_valid;
+  assign in_tag[IN_DEC] = dec_head.tag;
+  assign in_cb[IN_DEC] = dec_head.cb;
+  assign in_needs_pair[IN_DEC] = dec_head.loaded;
   assign in_valid[IN_SB] = sbdone.valid;
   assign in_tag[IN_SB] = sbdone.tag;
   assign in_cb[IN_SB] = sbdone.cb;
@@ -85,22 +143,85 @@ module ly_wr_status
   assign in_cb[INPUT_SLOTS-1] = '0;
   assign in_needs_pair[INPUT_SLOTS-1] = 1'b0;
 
-  // Lookups
-  logic hit[INPUT_SLOTS];
-  logic [PENDING_W-1:0] hit_index[INPUT_SLOTS];
-  logic free_found;
-  logic [PENDING_W-1:0] free_index;
-  logic can_go[INPUT_SLOTS];
+  // Round-robin choice of one event a cycle. Every event can go on, because one that needs a
+  // table entry always finds one: the loader starts no more first loads than the table holds.
+  logic [1:0] last_pick;
+  logic [1:0] pick;
+  logic pick_valid;
+  logic pick_fire;
+  logic event_room;
 
   always_comb begin
-    for (int k = 0; k < INPUT_SLOTS; k++) begin
-      hit[k] = 1'b0;
-      hit_index[k] = '0;
-      for (int e = PENDING - 1; e >= 0; e--) begin
-        if (pend_valid[e] && pend_tag[e] == in_tag[k] && pend_cb[e] == in_cb[k]) begin
-          hit[k] = 1'b1;
-          hit_index[k] = PENDING_W'(e);
-        end
+    pick = last_pick;
+    pick_valid = 1'b0;
+    for (int step = INPUTS; step >= 1; step--) begin
+      logic [1:0] k;
+      k = rotate(last_pick, 2'(step), 3'(INPUTS));
+      if (in_valid[k]) begin
+        pick = k;
+        pick_valid = 1'b1;
+      end
+    end
+  end
+
+  assign pick_fire = rst_n && pick_valid && event_room;
+  assign fail_take = pick_fire && (pick == 2'(IN_FAIL));
+  assign dec_take = pick_fire && (pick == 2'(IN_DEC));
+  assign sbdone.ready = pick_fire && (pick == 2'(IN_SB));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) last_pick <= 2'(INPUTS - 1);
+    else if (pick_fire) last_pick <= pick;
+  end
+
+  // Picked event, matched against the table in the next cycle
+  logic event_valid;
+  logic [TAG_W-1:0] event_tag;
+  logic [C_W-1:0] event_cb;
+  logic event_pairs;
+  logic event_is_sb;
+  logic event_decoded;
+  cb_result_t event_result;
+  err_e event_sb_err;
+  logic match_fire;
+  logic s1_ready;
+
+  assign event_room = !event_valid || match_fire;
+  assign match_fire = event_valid && s1_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) event_valid <= 1'b0;
+    else if (event_room) event_valid <= pick_fire;
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_fire) begin
+      event_tag <= in_tag[pick];
+      event_cb <= in_cb[pick];
+      event_pairs <= in_needs_pair[pick];
+      event_is_sb <= (pick == 2'(IN_SB));
+      event_decoded <= (pick == 2'(IN_DEC));
+      event_result <= (pick == 2'(IN_DEC)) ? dec_head.result : fail_head.result;
+      event_sb_err <= sbdone.err;
+    end
+  end
+
+  // Lookup
+  logic hit;
+  logic [PENDING_W-1:0] hit_index;
+  logic [PENDING_W-1:0] free_index;
+  // Read by the checker only, which asserts that an event needing an entry finds one
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic free_found;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    hit = 1'b0;
+    hit_index = '0;
+    for (int e = PENDING - 1; e >= 0; e--) begin
+      if (pend_valid[e] && pend_tag[e] == event_tag && pend_cb[e] == event_cb) begin
+        hit = 1'b1;
+        hit_index = PENDING_W'(e);
       end
     end
     free_found = 1'b0;
@@ -111,99 +232,80 @@ module ly_wr_status
         free_index = PENDING_W'(e);
       end
     end
-    for (int k = 0; k < INPUT_SLOTS; k++) can_go[k] = in_valid[k] && (!in_needs_pair[k] || hit[k] || free_found);
-  end
-
-  // Round-robin choice of one event a cycle
-  logic [1:0] last_pick;
-  logic [1:0] pick;
-  logic pick_valid;
-  logic s0_fire;
-  logic s1_ready;
-
-  always_comb begin
-    pick = last_pick;
-    pick_valid = 1'b0;
-    for (int step = INPUTS; step >= 1; step--) begin
-      logic [1:0] k;
-      k = rotate(last_pick, 2'(step), 3'(INPUTS));
-      if (can_go[k]) begin
-        pick = k;
-        pick_valid = 1'b1;
-      end
-    end
-  end
-
-  assign s0_fire = rst_n && pick_valid && s1_ready;
-  assign fail_result.ready = s0_fire && (pick == 2'(IN_FAIL));
-  assign dec_result.ready = s0_fire && (pick == 2'(IN_DEC));
-  assign sbdone.ready = s0_fire && (pick == 2'(IN_SB));
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) last_pick <= 2'(INPUTS - 1);
-    else if (s0_fire) last_pick <= pick;
   end
 
   // Pairing
-  logic pick_is_sb;
-  logic pick_hit;
-  logic [PENDING_W-1:0] pick_index;
-  logic pick_pairs;
-  logic pick_completes;
-  cb_result_t pick_result;
-  logic pick_decoded;
-  err_e pick_sb_err;
+  logic completes;
+  cb_result_t match_result;
+  logic match_decoded;
+  err_e match_sb_err;
   record_t formed;
 
-  assign pick_is_sb = (pick == 2'(IN_SB));
-  assign pick_hit = hit[pick];
-  assign pick_index = hit_index[pick];
-  assign pick_pairs = in_needs_pair[pick];
-  assign pick_completes = !pick_pairs || (pick_hit && (pend_is_sb[pick_index] != pick_is_sb));
+  assign completes = !event_pairs || (hit && (pend_is_sb[hit_index] != event_is_sb));
 
   always_comb begin
-    if (pick_is_sb) begin
-      pick_result  = pend_result[pick_index];
-      pick_decoded = pend_decoded[pick_index];
-      pick_sb_err  = sbdone.err;
+    if (event_is_sb) begin
+      match_result  = pend_result[hit_index];
+      match_decoded = pend_decoded[hit_index];
+      match_sb_err  = event_sb_err;
     end else begin
-      pick_result  = (pick == 2'(IN_DEC)) ? dec_result.result : fail_result.result;
-      pick_decoded = (pick == 2'(IN_DEC));
-      pick_sb_err  = (pick_pairs && pick_hit) ? pend_sb_err[pick_index] : ERR_NONE;
+      match_result  = event_result;
+      match_decoded = event_decoded;
+      match_sb_err  = (event_pairs && hit) ? pend_sb_err[hit_index] : ERR_NONE;
     end
   end
 
   always_comb begin
     formed = '0;
-    formed.tag = in_tag[pick];
-    formed.cb = in_cb[pick];
-    formed.decoded = pick_decoded;
-    formed.error = (pick_result.error != ERR_NONE) ? pick_result.error : pick_sb_err;
-    formed.pass = pick_result.pass && (formed.error == ERR_NONE);
-    formed.crc24b_ok = pick_result.crc24b_ok;
-    formed.combined = pick_result.combined;
-    formed.flush_warn = pick_result.flush_warn;
-    formed.iterations = pick_result.iterations;
-    formed.syndrome = pick_result.syndrome;
+    formed.tag = event_tag;
+    formed.cb = event_cb;
+    formed.decoded = match_decoded;
+    formed.error = (match_result.error != ERR_NONE) ? match_result.error : match_sb_err;
+    formed.pass = match_result.pass && (formed.error == ERR_NONE);
+    formed.crc24b_ok = match_result.crc24b_ok;
+    formed.combined = match_result.combined;
+    formed.flush_warn = match_result.flush_warn;
+    formed.iterations = match_result.iterations;
+    formed.syndrome = match_result.syndrome;
+  end
+
+  // Open CBs and the loader's room. A record lowers the count a cycle late, which only ever
+  // holds a first load back a cycle longer.
+  logic [OPEN_W-1:0] blocks_open;
+  logic [OPEN_W-1:0] blocks_open_next;
+  logic pair_done;
+
+  assign blocks_open_next = blocks_open + OPEN_W'(sbdone.start) - OPEN_W'(pair_done);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pair_done   <= 1'b0;
+      blocks_open <= '0;
+      sbdone.room <= 1'b1;
+    end else begin
+      pair_done   <= match_fire && event_pairs && completes;
+      blocks_open <= blocks_open_next;
+      sbdone.room <= (blocks_open_next < OPEN_W'(PENDING));
+    end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int e = 0; e < PENDING; e++) pend_valid[e] <= 1'b0;
-    end else if (s0_fire && pick_pairs) begin
-      if (pick_completes) pend_valid[pick_index] <= 1'b0;
-      else if (!pick_hit) pend_valid[free_index] <= 1'b1;
+    end else if (match_fire && event_pairs) begin
+      if (completes) pend_valid[hit_index] <= 1'b0;
+      else if (!hit) pend_valid[free_index] <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s0_fire && pick_pairs && !pick_hit) begin
-      pend_tag[free_index] <= in_tag[pick];
-      pend_cb[free_index] <= in_cb[pick];
-      pend_is_sb[free_index] <= pick_is_sb;
-      pend_result[free_index] <= pick_result;
-      pend_decoded[free_index] <= pick_decoded;
-      pend_sb_err[free_index] <= sbdone.err;
+    if (match_fire && event_pairs && !hit) begin
+      pend_tag[free_index] <= event_tag;
+      pend_cb[free_index] <= event_cb;
+      pend_is_sb[free_index] <= event_is_sb;
+      pend_result[free_index] <= match_result;
+      pend_decoded[free_index] <= match_decoded;
+      pend_sb_err[free_index] <= event_sb_err;
     end
   end
 
@@ -218,8 +320,8 @@ module ly_wr_status
       .DEPTH(JOBS)
   ) u_job_ram (
       .clk(clk),
-      .rd_en(s0_fire),
-      .rd_addr(in_tag[pick]),
+      .rd_en(match_fire),
+      .rd_addr(event_tag),
       .rd_data(fields),
       .wr_en(job_write),
       .wr_addr(job_tag),
@@ -230,11 +332,11 @@ module ly_wr_status
 
   always_ff @(posedge clk) begin
     if (!rst_n) s1_valid <= 1'b0;
-    else if (s1_ready) s1_valid <= s0_fire && pick_completes;
+    else if (s1_ready) s1_valid <= match_fire && completes;
   end
 
   always_ff @(posedge clk) begin
-    if (s0_fire && s1_ready) s1_record <= formed;
+    if (match_fire) s1_record <= formed;
   end
 
   // Stage 2: record address

@@ -3,7 +3,8 @@
 // ready once its counts are complete, and only the job at the head of its UE's order is a
 // candidate, so a single round-robin pick over the tags gives completions in descriptor order
 // per UE. The entry is built from the tag's counts, written as one beat, and the completion
-// index moves when that write retires, whatever its response.
+// index moves when that write retires, whatever its response. As the entry is built, the loader
+// is told that the job has ended and whether any of its records carries an error.
 module ly_wr_track
   import ly_pkg::*;
   import ly_wr_pkg::*;
@@ -16,6 +17,13 @@ module ly_wr_track
     ly_job_if.dst     job,
     ly_verdict_if.dst verdict,
     ly_tag_if.src     tag_free,
+
+    // Job end to the loader's HARQ table
+    output logic              end_valid,
+    output logic [ TAG_W-1:0] end_tag,
+    output logic [  UE_W-1:0] end_ue,
+    output logic [HARQ_W-1:0] end_harq,
+    output logic              end_clean,
 
     input logic    record_valid,
     input record_t record,
@@ -37,11 +45,13 @@ module ly_wr_track
   typedef struct packed {
     logic [31:0] sw_tag;
     logic [15:0] slot;
+    logic [HARQ_W-1:0] harq;
     logic [UE_W-1:0] ue;
   } cpl_fields_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     B_IDLE,
+    B_FETCH,
     B_READ,
     B_ADDRESS,
     B_SEND
@@ -250,7 +260,8 @@ module ly_wr_track
     end
   end
 
-  // Completion entry build
+  // Completion entry build. The job RAM is read a cycle after the pick, from the registered tag,
+  // because the round-robin search is too long to meet the RAM's address setup as well.
   cpl_fields_t fields;
 
   ly_ram_1r1w #(
@@ -258,12 +269,12 @@ module ly_wr_track
       .DEPTH(JOBS)
   ) u_job_ram (
       .clk(clk),
-      .rd_en(pick),
-      .rd_addr(pick_index),
+      .rd_en(build_state == B_FETCH),
+      .rd_addr(picked),
       .rd_data(fields),
       .wr_en(accept),
       .wr_addr(accept_tag),
-      .wr_data({job.job.desc.sw_tag, job.job.slot, job.job.ue})
+      .wr_data({job.job.desc.sw_tag, job.job.slot, job.job.desc.harq, job.job.ue})
   );
 
   err_e job_code;
@@ -296,10 +307,11 @@ module ly_wr_track
       case (build_state)
         B_IDLE: begin
           if (pick) begin
-            build_state <= B_READ;
+            build_state <= B_FETCH;
             last_picked <= pick_index;
           end
         end
+        B_FETCH: build_state <= B_READ;
         B_READ:  build_state <= B_ADDRESS;
         B_ADDRESS: begin
           build_state   <= B_SEND;
@@ -355,6 +367,21 @@ module ly_wr_track
   assign burst_valid = (build_state == B_SEND) && burst_pending;
   assign beat_valid = (build_state == B_SEND) && beat_pending;
   assign beat = '{data: entry, strb: '1, last: 1'b1};
+
+  // Job end, for every job that was not rejected
+  always_ff @(posedge clk) begin
+    if (!rst_n) end_valid <= 1'b0;
+    else end_valid <= (build_state == B_READ) && !rejected[picked];
+  end
+
+  always_ff @(posedge clk) begin
+    if (build_state == B_READ) begin
+      end_tag   <= picked;
+      end_ue    <= fields.ue;
+      end_harq  <= fields.harq;
+      end_clean <= !cb_error_valid[picked];
+    end
+  end
 
   // Events and tag release
   always_ff @(posedge clk) begin

@@ -15,6 +15,7 @@ module wr_formal
     input logic [TAG_W-1:0] job_tag,
     input logic [15:0] job_slot,
     input logic [31:0] job_sw_tag,
+    input logic [HARQ_W-1:0] job_harq,
     input logic job_reject,
     input logic [C_W-1:0] job_c,
     input logic record_valid,
@@ -50,6 +51,11 @@ module wr_formal
   burst_t burst;
   logic beat_valid;
   beat_t beat;
+  logic end_valid;
+  logic [TAG_W-1:0] end_tag;
+  logic [UE_W-1:0] end_ue;
+  logic [HARQ_W-1:0] end_harq;
+  logic end_clean;
 
   ly_wr_track dut (
       .clk(clk),
@@ -59,6 +65,11 @@ module wr_formal
       .job(job),
       .verdict(verdict),
       .tag_free(tag_free),
+      .end_valid(end_valid),
+      .end_tag(end_tag),
+      .end_ue(end_ue),
+      .end_harq(end_harq),
+      .end_clean(end_clean),
       .record_valid(record_valid),
       .record(record),
       .retire_valid(retire_valid),
@@ -120,6 +131,7 @@ module wr_formal
     job.job.ue = job_ue;
     job.job.slot = job_slot;
     job.job.desc.sw_tag = job_sw_tag;
+    job.job.desc.harq = job_harq;
     job.job.desc.c = job_c;
   end
 
@@ -217,9 +229,11 @@ module wr_formal
   logic [UE_W-1:0] tag_ue[JOBS];
   logic [15:0] tag_slot[JOBS];
   logic [31:0] tag_sw_tag[JOBS];
+  logic [HARQ_W-1:0] tag_harq[JOBS];
 
   always_ff @(posedge clk) begin
     if (job.valid && job.ready) begin
+      tag_harq[job_tag] <= job_harq;
       tag_ue[job_tag] <= job_ue;
       tag_slot[job_tag] <= job_slot;
       tag_sw_tag[job_tag] <= job_sw_tag;
@@ -326,10 +340,11 @@ module wr_formal
   localparam int unsigned ORDER_W = $clog2(TAGS_PER_UE);
 
   // States of the tracker's entry build
-  localparam logic [1:0] BUILD_IDLE = 2'd0;
-  localparam logic [1:0] BUILD_READ = 2'd1;
-  localparam logic [1:0] BUILD_ADDRESS = 2'd2;
-  localparam logic [1:0] BUILD_SEND = 2'd3;
+  localparam logic [2:0] BUILD_IDLE = 3'd0;
+  localparam logic [2:0] BUILD_FETCH = 3'd1;
+  localparam logic [2:0] BUILD_READ = 3'd2;
+  localparam logic [2:0] BUILD_ADDRESS = 3'd3;
+  localparam logic [2:0] BUILD_SEND = 3'd4;
 
   function automatic logic [15:0] ring_next(input logic [15:0] index, input logic [15:0] size);
     return (index + 16'd1 >= size) ? '0 : index + 16'd1;
@@ -340,9 +355,9 @@ module wr_formal
   logic queued[JOBS];
   logic retiring[JOBS];
   logic building;
-  logic [1:0] build_state;
+  logic [2:0] build_state;
 
-  assign build_state = 2'(dut.build_state);
+  assign build_state = 3'(dut.build_state);
   assign building = build_state != BUILD_IDLE;
 
   always_comb begin
@@ -442,9 +457,9 @@ module wr_formal
         assert ((dut.live[t] && dut.issued[t]) == ((building && dut.picked == TAG_W'(t)) || retiring[t]));
         if (dut.ready_tags[t]) begin
           assert (dut.live[t] && dut.is_head[t]);
-          assert (!dut.issued[t] || (build_state == BUILD_READ && dut.picked == TAG_W'(t)));
+          assert (!dut.issued[t] || (build_state == BUILD_FETCH && dut.picked == TAG_W'(t)));
         end
-        if (dut.live[t]) assert (dut.u_job_ram.mem[t] == {tag_sw_tag[t], tag_slot[t], tag_ue[t]});
+        if (dut.live[t]) assert (dut.u_job_ram.mem[t] == {tag_sw_tag[t], tag_slot[t], tag_harq[t], tag_ue[t]});
         if (t >= ACTIVE_TAGS) assert (!held[t]);
       end
 
@@ -456,13 +471,16 @@ module wr_formal
         assert (expect_count[ACTIVE_W'(tag_ue[dut.picked])] != '0);
         assert (expect_tag[ACTIVE_W'(tag_ue[dut.picked])][0] == dut.picked);
       end
-      if (build_state == BUILD_READ) assert (dut.fields == {tag_sw_tag[dut.picked], tag_slot[dut.picked], tag_ue[dut.picked]});
+      if (build_state == BUILD_READ) assert (dut.fields == {tag_sw_tag[dut.picked], tag_slot[dut.picked], tag_harq[dut.picked], tag_ue[dut.picked]});
       if (build_state == BUILD_ADDRESS || build_state == BUILD_SEND) begin
         assert (dut.build_ue == tag_ue[dut.picked]);
         assert (dut.build_slot == tag_slot[dut.picked]);
         assert (dut.entry[31:0] == tag_sw_tag[dut.picked]);
         assert (dut.entry[63:48] == tag_slot[dut.picked]);
       end
+      // The job end names the job being built, with its own UE and process
+      assert (end_valid == (build_state == BUILD_ADDRESS && !dut.rejected[dut.picked]));
+      if (end_valid) assert (end_tag == dut.picked && end_ue == tag_ue[end_tag] && end_harq == tag_harq[end_tag]);
       if (build_state == BUILD_SEND) begin
         assert (dut.burst_pending || dut.beat_pending);
         assert (dut.entry_addr == {ring_base[ACTIVE_W'(dut.build_ue)] + (ADDR_W - 5)'(dut.cpl_idx[ACTIVE_W'(dut.build_ue)]), 5'd0});

@@ -41,14 +41,15 @@ def sat(value):
 
 
 def shape_of(cb):
-    return (cb["bg2"], cb["zc"], cb["c"], cb["ncb"], cb["sb_offset"])
+    return (cb["bg2"], cb["zc"], cb["c"], cb["ncb"], cb["sb_base"] + cb["sb_offset"])
 
 
 class Model:
     """Pointer table and soft-buffer memory as the specification states them.
 
-    The generator says where each job starts (start_job) and which of its code
-    blocks never reach phase 2 (skip), because it knows the jobs it builds."""
+    The generator says where each job starts (start_job), which of its code
+    blocks never reach phase 2 (skip) and when its last record is out
+    (end_job), because it knows the jobs it builds."""
 
     def __init__(self, params):
         self.params = params
@@ -66,6 +67,13 @@ class Model:
             self.jobs[tag] = {"pending_skip": True}
         else:
             job["ok"] = False
+
+    def end_job(self, tag, ue, harq, clean):
+        """The job's last record is out. A job with a block that was not
+        loaded or not written leaves its process empty."""
+        self.jobs.pop(tag, None)
+        if not clean:
+            self.table.pop((ue, harq), None)
 
     def reset(self, lost_addresses):
         self.table = {}
@@ -188,12 +196,36 @@ def hex_bytes(values):
 
 class Writer:
     """Case file lines. Knob lines set the memory model: latency range, ready
-    percentage, extra write-response latency and response gap percentage."""
+    percentage, extra write-response latency and response gap percentage.
+    Jobs run one after another, and each one ends, as the result writer ends
+    it, before the next one starts."""
 
     def __init__(self, model):
         self.model = model
         self.lines = []
         self.open_processes = set()
+        self.current = None
+
+    def start_job(self, tag, ue=None, harq=None):
+        self.finish_job()
+        self.current = {"tag": tag, "ue": ue, "harq": harq, "clean": True}
+        self.model.start_job(tag)
+
+    def skip(self, tag):
+        self.current["clean"] = False
+        self.model.skip(tag)
+
+    def stop_after_load(self):
+        """A block of the job was stopped by its deadline while resident."""
+        self.current["clean"] = False
+
+    def finish_job(self):
+        job = self.current
+        self.current = None
+        if job is None or job["ue"] is None:
+            return
+        self.lines.append("end_job %x %x %x %x" % (job["tag"], job["ue"], job["harq"], int(job["clean"])))
+        self.model.end_job(job["tag"], job["ue"], job["harq"], job["clean"])
 
     def drain(self):
         self.lines.append("drain")
@@ -212,10 +244,17 @@ class Writer:
             self.open_processes.add(process)
         if reset_at:
             self.open_processes = set()
+            self.current = None
             result = {"err": 0, "layers": 0, "app": {}, "sbdone": False, "sbdone_err": 0, "combined": False,
                       "flush": False, "writes": {}}
         else:
             result = self.model.phase2(cb, staged, write_fail, window_fail, read_fail)
+            job = self.current
+            if job is not None and job["tag"] == cb["tag"] and not cb["reload"]:
+                if job["ue"] is None:
+                    job["ue"], job["harq"] = cb["ue"], cb["harq"]
+                if result["err"] != 0 or write_fail:
+                    job["clean"] = False
         self.lines.append("cb " + " ".join("%x" % cb[f] for f in CB_FIELDS) + " %x %x %x" % (measure, reset_at, overlap))
         words = {}
         for p, v in staged.items():
@@ -264,14 +303,14 @@ def main():
     # New data, then a retransmission of the same process that combines
     out.knob(0, 200, 60)
     written = []
-    model.start_job(tag)
+    out.start_job(tag)
     for index in range(2):
         cb = make_cb(rng, params, tag, 1, 3, 0, 1, mid_zc, 2, index, 0.55, base_ue1, 0x400)
         written += list(out.cb(cb, random_staged(rng, cb, cb["fill_end"]))["writes"].keys())
     out.check_memory(written)
     tag += 1
     written = []
-    model.start_job(tag)
+    out.start_job(tag)
     for index in range(2):
         cb = make_cb(rng, params, tag, 1, 3, 0, 1, mid_zc, 2, index, 1.0, base_ue1, 0x400)
         staged = random_staged(rng, cb, rng.randint(cb["ncb"] // 3, cb["ncb"]))
@@ -284,14 +323,14 @@ def main():
     tag += 1
 
     # Same process and NDI with another shape: flushed, and both blocks say so
-    model.start_job(tag)
+    out.start_job(tag)
     for index in range(2):
         cb = make_cb(rng, params, tag, 1, 3, 0, 1, 2 * mid_zc if 2 * mid_zc <= 384 else 96, 2, index, 0.7, base_ue1, 0x400)
         out.cb(cb, random_staged(rng, cb, cb["ncb"] // 2))
     tag += 1
 
     # SLVERR on one soft-buffer write, then a retransmission on that process starts clean
-    model.start_job(tag)
+    out.start_job(tag)
     cb = make_cb(rng, params, tag, 2, 0, 1, 0, big_zc, 1, 0, 0.6, base_ue2, 0)
     lines.append("err_add %x %x 1" % (cb["sb_addr"] + 600, cb["sb_addr"] + 1200))
     out.cb(cb, random_staged(rng, cb, cb["fill_end"]), write_fail=True)
@@ -299,7 +338,7 @@ def main():
     lines.append("err_clear")
     tag += 1
     # The retransmission runs once with an ideal memory to measure the stream rate
-    model.start_job(tag)
+    out.start_job(tag)
     cb = make_cb(rng, params, tag, 2, 0, 1, 0, big_zc, 1, 0, 1.0, base_ue2, 0)
     out.knob(0, 0, 100, gap_pct=0)
     result = out.cb(cb, random_staged(rng, cb, cb["ncb"]), measure=1)
@@ -309,42 +348,42 @@ def main():
     tag += 1
 
     # Soft buffer past the window: the block fails and the process is emptied
-    model.start_job(tag)
+    out.start_job(tag)
     cb = make_cb(rng, params, tag, 3, 1, 0, 1, mid_zc, 1, 0, 0.8, base_ue3, 0x40)
     cb["sb_limit"] = cb["sb_addr"] + (cb["fill_end"] // 2) // 32 * 32
     out.cb(cb, random_staged(rng, cb, cb["fill_end"]), window_fail=True)
     lines.append("guard %x %x" % (cb["sb_limit"], cb["sb_addr"] + cb["ncb"] + 32))
     tag += 1
-    model.start_job(tag)
+    out.start_job(tag)
     cb = make_cb(rng, params, tag, 3, 1, 0, 1, mid_zc, 1, 0, 0.8, base_ue3, 0x40)
     out.cb(cb, random_staged(rng, cb, cb["fill_end"]))
     tag += 1
 
     # Small lifting size, several columns in one 32-position word
     for zc in (20, 6):
-        model.start_job(tag)
+        out.start_job(tag)
         cb = make_cb(rng, params, tag, 4, 2, 0, 1, zc, 1, 0, 0.9, base_ue3 + 0x100000, 0)
         out.cb(cb, random_staged(rng, cb, cb["fill_end"]))
         tag += 1
 
     # Retransmission with a read error, then a deadline stop, then a phase-1 error
-    model.start_job(tag)
+    out.start_job(tag)
     cb = make_cb(rng, params, tag, 5, 4, 0, 1, mid_zc, 1, 0, 0.5, base_ue3 + 0x200000, 0)
     out.cb(cb, random_staged(rng, cb, cb["fill_end"]))
     tag += 1
-    model.start_job(tag)
+    out.start_job(tag)
     cb = make_cb(rng, params, tag, 5, 4, 0, 1, mid_zc, 1, 0, 0.9, base_ue3 + 0x200000, 0)
     out.drain()
     lines.append("err_add %x %x 0" % (cb["sb_addr"], cb["sb_addr"] + 1))
     out.cb(cb, random_staged(rng, cb, cb["fill_end"]), read_fail=True)
     lines.append("err_clear")
     tag += 1
-    model.start_job(tag)
+    out.start_job(tag)
     cb = make_cb(rng, params, tag, 5, 5, 0, 1, mid_zc, 1, 0, 0.9, base_ue3 + 0x300000, 0)
     cb["abort"] = 1
     out.cb(cb, random_staged(rng, cb, cb["fill_end"]))
     tag += 1
-    model.start_job(tag)
+    out.start_job(tag)
     cb = make_cb(rng, params, tag, 5, 6, 0, 1, mid_zc, 1, 0, 0.9, base_ue3 + 0x400000, 0)
     cb["err_in"] = 0x10
     out.cb(cb, {})
@@ -354,10 +393,10 @@ def main():
     # failed: its second block looks the process up and combines, and the
     # process ends up empty, so the next job on it does not combine.
     def job(job_tag, indexes, c, fraction, skipped=()):
-        model.start_job(job_tag)
+        out.start_job(job_tag, 6, 7)
         for index in range(c):
             if index in skipped:
-                model.skip(job_tag)
+                out.skip(job_tag)
             if index in indexes:
                 cb = make_cb(rng, params, job_tag, 6, 7, 1, 1, mid_zc, c, index, fraction, base_ue6, 0)
                 out.cb(cb, random_staged(rng, cb, cb["fill_end"]))
@@ -373,10 +412,64 @@ def main():
     job(tag + 2, (0, 1), 2, 0.5)
     tag += 3
 
+    # The same loss with a later job on the tag that lost its first two
+    # blocks. Its last block is the first to arrive, so it looks up its own
+    # process (a valid retransmission entry) and combines with it, and the
+    # process ends up empty because two blocks were never loaded. A job that
+    # lost every block empties its process too.
+    def job_on(job_tag, harq, indexes, c, fraction, skipped=()):
+        out.start_job(job_tag, 10, harq)
+        for index in range(c):
+            if index in skipped:
+                out.skip(job_tag)
+            if index in indexes:
+                cb = make_cb(rng, params, job_tag, 10, harq, 1, 1, mid_zc, c, index, fraction, base_ue6 + 0x800000 + harq * 0x40000, 0)
+                out.cb(cb, random_staged(rng, cb, cb["fill_end"]))
+        out.drain()
+
+    job_on(tag, 8, (0, 1, 2), 3, 0.6)
+    job_on(tag + 1, 10, (0, 1), 3, 0.7, skipped=(2,))
+    job_on(tag + 1, 8, (2,), 3, 0.8, skipped=(0, 1))
+    job_on(tag + 2, 8, (0, 1, 2), 3, 0.5)
+    job_on(tag + 3, 11, (0,), 1, 0.6)
+    job_on(tag + 4, 11, (), 1, 0.7, skipped=(0,))
+    job_on(tag + 5, 11, (0,), 1, 0.5)
+    tag += 6
+
+    # A deadline stop of a first load that is held back because the pairing table
+    # is full, and one in the cycle the load is taken with the last place free.
+    # Either way the block is stopped in phase 2 and still reports, so the
+    # writer's count of open blocks comes back down.
+    for mode in (2, 3):
+        out.start_job(tag)
+        out.drain()
+        cb = make_cb(rng, params, tag, 13, mode, 0, 1, mid_zc, 1, 0, 0.8, base_ue6 + 0xC00000 + mode * 0x40000, 0)
+        cb["abort"] = mode
+        out.cb(cb, random_staged(rng, cb, cb["fill_end"]))
+        tag += 1
+
+    # The UE's soft-buffer window moves between two jobs of one process. The
+    # second job has the same NDI, offset and code shape, but its buffer is
+    # elsewhere, so it is new data and its records carry the flush flag.
+    for window in (0x100000, 0x200000):
+        out.start_job(tag)
+        cb = make_cb(rng, params, tag, 14, 4, 1, 1, mid_zc, 1, 0, 0.6 if window == 0x100000 else 0.9,
+                     base_ue6 + 0xD00000 + window, 0x1000)
+        out.cb(cb, random_staged(rng, cb, cb["fill_end"]))
+        tag += 1
+
+    # A job whose blocks all loaded cleanly, one of which was then stopped by
+    # its deadline while resident, leaves its process empty as well
+    job_on(tag, 12, (0,), 1, 0.6)
+    job_on(tag + 1, 12, (0, 1), 2, 0.7)
+    out.stop_after_load()
+    job_on(tag + 2, 12, (0, 1), 2, 0.5)
+    tag += 3
+
     # Reload while the block's own writes wait for slow responses: its reads
     # must wait for them
     out.knob(20, 60, 100, 600)
-    model.start_job(tag)
+    out.start_job(tag)
     cb = make_cb(rng, params, tag, 7, 9, 0, 1, mid_zc, 1, 0, 1.0, base_ue6 + 0x300000, 0)
     result = out.cb(cb, random_staged(rng, cb, cb["ncb"]))
     reload = dict(cb)
@@ -390,7 +483,7 @@ def main():
     # Phase 2 of a BG1 Zc 384 first transmission (K' 8448, E 9408 at rate
     # near 0.9) at 200 cycles of memory latency
     out.knob(200, 200, 100, gap_pct=0)
-    model.start_job(tag)
+    out.start_job(tag)
     cb = make_cb(rng, params, tag, 8, 0, 0, 0, 384, 1, 0, 0.5, base_ue6 + 0x400000, 0)
     cb["kp"] = 22 * 384
     cb["filler"] = 0
@@ -399,7 +492,7 @@ def main():
     out.drain()
     tag += 1
     # and of a retransmission that wraps, reading and writing the whole buffer
-    model.start_job(tag)
+    out.start_job(tag)
     cb = make_cb(rng, params, tag, 8, 0, 0, 0, 384, 1, 0, 1.0, base_ue6 + 0x400000, 0)
     cb["kp"] = 22 * 384
     cb["filler"] = 0
@@ -413,23 +506,24 @@ def main():
     # other process arrives and must not combine, because reset empties the table.
     ue_reset = 9
     for harq, fraction in ((1, 0.7), (2, 0.5)):
-        model.start_job(tag)
+        out.start_job(tag)
         cb = make_cb(rng, params, tag, ue_reset, harq, 0, 1, mid_zc, 1, 0, fraction, base_ue6 + 0x500000 + harq * 0x100000, 0)
         out.cb(cb, random_staged(rng, cb, cb["fill_end"]))
         tag += 1
     out.drain()
-    model.start_job(tag)
+    out.start_job(tag)
     cb = make_cb(rng, params, tag, ue_reset, 2, 0, 1, mid_zc, 1, 0, 1.0, base_ue6 + 0x700000, 0)
     out.cb(cb, random_staged(rng, cb, cb["ncb"]), reset_at=rng.randint(150, 300))
     model.reset(range(cb["sb_addr"], cb["sb_addr"] + cb["ncb"]))
     tag += 1
     written = []
     for fraction in (0.6, 0.9):
-        model.start_job(tag)
+        out.start_job(tag)
         cb = make_cb(rng, params, tag, ue_reset, 1, 0, 1, mid_zc, 1, 0, fraction, base_ue6 + 0x600000, 0)
         written += list(out.cb(cb, random_staged(rng, cb, cb["fill_end"]))["writes"].keys())
         tag += 1
     out.check_memory(sorted(set(written)))
+    out.finish_job()
 
     lines.append("end")
     os.makedirs(out_dir, exist_ok=True)

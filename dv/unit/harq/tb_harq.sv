@@ -203,6 +203,58 @@ module tb_harq;
   int unsigned report_count = 0;
   longint report_cycle;
 
+  // Pairing room of the result writer: a first load holds room until its report is taken.
+  // One block's worth is far less than the writer has, so that the wait for room is exercised.
+  localparam int unsigned PAIR_ROOM = 1;
+  bit room_closed = 0;
+  int unsigned pair_open = 0;
+  int unsigned starts = 0;
+  int unsigned room_waits = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pair_open = 0;
+    end else begin
+      if (sbdone.start) begin
+        pair_open++;
+        starts++;
+        if (!sbdone.room) begin
+          $display("FAIL: a first load started without room");
+          failures++;
+        end
+      end
+      if (sbdone.valid && sbdone.ready) pair_open--;
+      if (phase2.valid && !phase2.cb.reload && !sbdone.room) room_waits++;
+    end
+    sbdone.room <= !rst_n || (pair_open < PAIR_ROOM && !room_closed);
+  end
+
+  // Job ends, as the result writer gives them once the job's reports are in
+  initial sbdone.end_valid = 1'b0;
+
+  task automatic end_job(input int fd);
+    int unsigned tag;
+    int unsigned ue;
+    int unsigned harq;
+    int unsigned clean;
+    bit waiting;
+    void'($fscanf(fd, "%h %h %h %h", tag, ue, harq, clean));
+    // The writer ends a job only once every block of it has left phase 2 and reported
+    do begin
+      waiting = (u_dut.state != u_dut.IDLE);
+      foreach (expected_reports[i]) if (expected_reports[i].tag == tag) waiting = 1;
+      if (waiting) @(posedge clk);
+    end while (waiting);
+    repeat ($urandom_range(1, 8)) @(negedge clk);
+    sbdone.end_valid = 1'b1;
+    sbdone.end_tag = TAG_W'(tag);
+    sbdone.end_ue = UE_W'(ue);
+    sbdone.end_harq = HARQ_W'(harq);
+    sbdone.end_clean = clean[0];
+    @(negedge clk);
+    sbdone.end_valid = 1'b0;
+  endtask
+
   always @(posedge clk) begin
     sbdone.ready <= ($urandom % 100) < 60;
     loaded.ready <= ($urandom % 100) < 70;
@@ -346,6 +398,12 @@ module tb_harq;
     stream_cycles = 0;
     stream_words = 0;
     overlap_waits = 0;
+    // Deadline stops: 1 some cycles into phase 2, 2 while the block is held back at a full
+    // pairing table, 3 in the cycle the block is taken with the last place free
+    if (field[21] == 2) begin
+      room_closed = 1'b1;
+      @(negedge clk);
+    end
     @(negedge clk);
     phase2.valid = 1'b1;
     phase2.cb = cb;
@@ -353,6 +411,27 @@ module tb_harq;
     phase2.ctx = CTX_W'($urandom);
     phase2.err = err_e'(field[20]);
     abort_buffer = stage_buffer;
+    if (field[21] == 3) begin
+      if (!sbdone.room) begin
+        $display("FAIL: no pairing room for the deadline stop in the cycle of the handoff");
+        failures++;
+      end
+      abort_now = 1'b1;
+    end
+    if (field[21] == 2) begin
+      fork
+        begin
+          repeat (20) @(negedge clk);
+          abort_now = 1'b1;
+          repeat (20) @(negedge clk);
+          if (phase2.ready !== 1'b0 || sbdone.start !== 1'b0) begin
+            $display("FAIL: a first load was taken at a full pairing table");
+            failures++;
+          end
+          room_closed = 1'b0;
+        end
+      join_none
+    end
     after_reset = release_pending;
     if (release_pending) begin
       rst_n = 1'b1;
@@ -365,6 +444,10 @@ module tb_harq;
     end
     while (!phase2.ready) @(posedge clk);
     accept_cycle = cycle;
+    if (field[23] == 0 && sbdone.start !== exp_report[0]) begin
+      $display("FAIL: block tag %0d cb %0d start %0d, expected %0d", cb.tag, cb.cb, sbdone.start, exp_report);
+      failures++;
+    end
     @(negedge clk);
     phase2.valid = 1'b0;
 
@@ -388,7 +471,7 @@ module tb_harq;
 
     fork
       begin
-        if (field[21] != 0) begin
+        if (field[21] == 1) begin
           repeat (40) @(posedge clk);
           abort_now = 1'b1;
         end
@@ -520,6 +603,8 @@ module tb_harq;
         err_ranges.delete();
       end else if (command == "drain") begin
         drain_reports();
+      end else if (command == "end_job") begin
+        end_job(fd);
       end else if (command == "cb") begin
         run_block(fd, stage_buffer);
         stage_buffer = !stage_buffer;
@@ -563,7 +648,12 @@ module tb_harq;
       end
     end
     drain_reports();
-    $display("%0d blocks, %0d soft-buffer reports, %0d cycles in reset", blocks, report_count, reset_cycles);
+    $display("%0d blocks, %0d soft-buffer reports, %0d first loads, %0d cycles waiting for pairing room, %0d cycles in reset", blocks, report_count,
+             starts, room_waits, reset_cycles);
+    if (room_waits == 0) begin
+      $display("FAIL: no first load waited for pairing room");
+      failures++;
+    end
     if (blocks == 0 || command != "end") begin
       $display("FAIL: the case file did not run to its end");
       failures++;

@@ -10,6 +10,9 @@ module tb_wr;
   localparam longint RING_BASE = 64'h0010_0000;
   localparam longint RING_STRIDE = 64'h1000;
   localparam int unsigned HOLD_RELEASE_COUNT = 8;
+  // Entries of the writer's pairing table, and the code blocks of each job that fills it
+  localparam int unsigned PAIR_ENTRIES = 32;
+  localparam int unsigned FILL_CBS = 24;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -85,6 +88,8 @@ module tb_wr;
     err_e error;
     err_e sb_error;
     int items_left;
+    bit started;
+    bit formed;
     byte payload[];
   endclass
 
@@ -114,6 +119,9 @@ module tb_wr;
     int results_left;
     int cpl_index;
     int lap_phase;
+    int harq;
+    int fill_phase;
+    int ends_seen;
   endclass
 
   job_item jobs[$];
@@ -215,6 +223,7 @@ module tb_wr;
     job.res_base = window_base(ue);
     job.res_limit = window_base(ue) + WINDOW_SIZE;
     job.reject = ERR_NONE;
+    job.harq = $urandom_range(0, HARQ_PROCS - 1);
     job.verdict_ok = ($urandom_range(0, 9) != 0);
     job.out_addr = take_space(ue, longint'(job.c) * job.p, 1);
     job.status_addr = take_space(ue, 8 * longint'(job.c), 8);
@@ -260,6 +269,27 @@ module tb_wr;
       if (kind > 8) kind = 0;
       add_job($urandom_range(0, UES_USED - 1), kind);
     end
+
+    // Two rounds that fill the pairing table, one with reports ahead of results and one the other
+    // way, each with more loaded code blocks than the table has entries
+    for (int phase = 1; phase <= 2; phase++) begin
+      for (int n = 0; n < 2; n++) begin
+        job_item job;
+        add_job(2 + n, 0);
+        job = jobs[$];
+        job.fill_phase = phase;
+        job.c = FILL_CBS;
+        job.p = $urandom_range(8, 48);
+        job.kp = 8 * job.p + 24;
+        job.out_addr = take_space(job.ue, longint'(job.c) * job.p, 1);
+        job.status_addr = take_space(job.ue, 8 * longint'(job.c), 8);
+        job.cbs = new[job.c];
+        for (int cb = 0; cb < job.c; cb++) begin
+          job.cbs[cb] = make_cb(job, cb, 0);
+          if ($urandom_range(0, 7) == 0) job.cbs[cb].sb_error = ERR_SB_WRITE;
+        end
+      end
+    end
   endfunction
 
   // Expected outcome of a job
@@ -275,6 +305,11 @@ module tb_wr;
 
   function automatic bit all_decoded(input job_item job);
     foreach (job.cbs[i]) if (job.cbs[i].fate != FATE_DECODED) return 0;
+    return 1;
+  endfunction
+
+  function automatic bit job_clean(input job_item job);
+    foreach (job.cbs[i]) if (cb_record_error(job.cbs[i]) != ERR_NONE) return 0;
     return 1;
   endfunction
 
@@ -321,9 +356,15 @@ module tb_wr;
 
   // Code blocks enter the stubs' pools in fetch order, with a bounded number of them part way
   // reported, as the load path and the contexts bound it in the block
-  localparam int unsigned CB_IN_FLIGHT_MAX = 12;
+  int cb_in_flight_max = 12;
   cb_item backlog[$];
   int cb_in_flight = 0;
+
+  // A round that fills the pairing table holds back one kind of event
+  int fill_go = 0;
+  bit hold_results = 0;
+  bit hold_reports = 0;
+  int unsigned starts = 0;
 
   function automatic void queue_work(input job_item job);
     job.results_left = 0;
@@ -342,9 +383,19 @@ module tb_wr;
   task automatic releaser();
     forever begin
       @(negedge clk);
-      while (backlog.size() != 0 && cb_in_flight < CB_IN_FLIGHT_MAX) begin
-        cb_item  item = backlog.pop_front();
+      while (backlog.size() != 0 && cb_in_flight < cb_in_flight_max) begin
+        cb_item  item = backlog[0];
         job_item job = jobs[item.job_index];
+        // A block that reaches phase 2 starts only while the writer has room to pair it
+        if (item.fate != FATE_FAIL_UNLOADED && !item.started) begin
+          if (!sb_bus.room) break;
+          sb_bus.start = 1;
+          item.started = 1;
+          starts++;
+          @(negedge clk);
+          sb_bus.start = 0;
+        end
+        void'(backlog.pop_front());
         cb_in_flight++;
         item.items_left = 0;
         if (item.fate == FATE_DECODED) begin
@@ -377,6 +428,7 @@ module tb_wr;
       job_item job = jobs[n];
       // Ring room as the job queue reserves it, with software reading every entry at once
       while (tags_free.size() == 0 || tags_held[job.ue] >= TAGS_PER_UE || tags_held[job.ue] + 1 > ring_size[job.ue] - 1) @(negedge clk);
+      while (fill_go < job.fill_phase) @(negedge clk);
       repeat ($urandom_range(0, 6)) @(negedge clk);
       job.tag = tags_free.pop_front();
       tags_held[job.ue]++;
@@ -397,6 +449,7 @@ module tb_wr;
       job_bus.job.desc.sw_tag = job.sw_tag;
       job_bus.job.desc.out_addr = ADDR_W'(job.out_addr);
       job_bus.job.desc.status_addr = ADDR_W'(job.status_addr);
+      job_bus.job.desc.harq = HARQ_W'(job.harq);
       job_bus.job.snap.res_base = ADDR_W'(job.res_base);
       job_bus.job.snap.res_limit = ADDR_W'(job.res_limit);
       #1;
@@ -499,7 +552,7 @@ module tb_wr;
 
   task automatic dec_driver();
     forever begin
-      while (dec_pool.size() == 0) @(negedge clk);
+      while (dec_pool.size() == 0 || hold_results) @(negedge clk);
       repeat ($urandom_range(0, 8)) @(negedge clk);
       drive_result(1, take_random(dec_pool));
     end
@@ -508,7 +561,7 @@ module tb_wr;
   // Scheduler fail results; a deadline batch goes out back to back in CB order
   task automatic fail_driver();
     forever begin
-      while (fail_pool.size() == 0 && batch_pool.size() == 0) @(negedge clk);
+      while ((fail_pool.size() == 0 && batch_pool.size() == 0) || hold_results) @(negedge clk);
       if (batch_pool.size() != 0) begin
         int index = batch_pool[0].job_index;
         cb_item batch[$];
@@ -531,7 +584,7 @@ module tb_wr;
     forever begin
       cb_item  item;
       job_item job;
-      while (sb_pool.size() == 0) @(negedge clk);
+      while (sb_pool.size() == 0 || hold_reports) @(negedge clk);
       repeat ($urandom_range(0, 12)) @(negedge clk);
       item = take_random(sb_pool);
       job = jobs[item.job_index];
@@ -740,6 +793,7 @@ module tb_wr;
       for (int w = 5; w < 8; w++) check(mem_word(entry + 4 * w) === 0, $sformatf("%s entry word %0d", name, w));
     end
     check(stat_bus.cpl_idx[job.ue] == 16'((job.cpl_index + 1) % ring_size[job.ue]), $sformatf("%s completion index", name));
+    check(job.ends_seen == (rejected ? 0 : 1), $sformatf("%s ended %0d times before its tag came free", name, job.ends_seen));
 
     // Records and data are all in memory by now
     if (!rejected && !job.out_of_window) begin
@@ -775,6 +829,66 @@ module tb_wr;
   // Status bursts that carry more than one record, seen where the status writer queues them
   int batched_bursts = 0;
 
+  // Every record is formed once, with the halves of its own code block
+  int unsigned records_formed = 0;
+
+  task automatic record_monitor();
+    forever begin
+      @(negedge clk);
+      if (dut.u_status.record_valid) begin
+        job_item job = tag_owner[dut.u_status.record.tag];
+        records_formed++;
+        if (job == null || int'(dut.u_status.record.cb) >= job.c) begin
+          errors++;
+          $error("record for tag %0d CB %0d with no such code block", dut.u_status.record.tag, dut.u_status.record.cb);
+        end else begin
+          cb_item item = job.cbs[dut.u_status.record.cb];
+          string  name = $sformatf("job %0d CB %0d", job.index, item.cb);
+          check(!item.formed, $sformatf("%s record formed twice", name));
+          item.formed = 1;
+          check(dut.u_status.record.error == cb_record_error(item), $sformatf("%s record error %0h", name, dut.u_status.record.error));
+          check(dut.u_status.record.pass == cb_record_pass(item), $sformatf("%s record pass", name));
+          check(int'(dut.u_status.record.iterations) == item.iterations && dut.u_status.record.combined == item.combined, $sformatf(
+                "%s record iterations and flags", name));
+          check(dut.u_status.record.decoded == (item.fate == FATE_DECODED), $sformatf("%s record decoded", name));
+        end
+      end
+    end
+  endtask
+
+  function automatic int table_entries();
+    int n = 0;
+    for (int e = 0; e < PAIR_ENTRIES; e++) if (dut.u_status.pend_valid[e]) n++;
+    return n;
+  endfunction
+
+  // A fill round: once every block that could start has delivered its free half, the table is full,
+  // the writer gives no room, and the next loaded block waits
+  task automatic fill_round(input int phase);
+    int unsigned starts_full;
+    int full_cycles = 0;
+    hold_results = (phase == 1);
+    hold_reports = (phase == 2);
+    cb_in_flight_max = 4 * FILL_CBS;
+    fill_go = phase;
+    do begin
+      @(negedge clk);
+      if (sb_bus.room || ((phase == 1) ? (sb_pool.size() != 0 || sb_bus.valid) : (dec_pool.size() != 0 || dec_bus.valid))) full_cycles = 0;
+      else full_cycles++;
+    end while (full_cycles < 200);
+    starts_full = starts;
+    check(table_entries() == PAIR_ENTRIES, $sformatf("fill round %0d: %0d entries in use, expected %0d", phase, table_entries(), PAIR_ENTRIES));
+    check(backlog.size() != 0 && backlog[0].fate != FATE_FAIL_UNLOADED && !backlog[0].started, $sformatf(
+          "fill round %0d: no loaded block waits for room", phase));
+    repeat (100) begin
+      @(negedge clk);
+      check(!sb_bus.room && starts == starts_full, $sformatf("fill round %0d: room or a start while the table is full", phase));
+    end
+    $display("fill round %0d: %0d entries held, %0d blocks started, %0d blocks waiting", phase, table_entries(), starts_full, backlog.size());
+    hold_results = 0;
+    hold_reports = 0;
+  endtask
+
   task automatic completion_monitor();
     forever begin
       @(negedge clk);
@@ -785,6 +899,19 @@ module tb_wr;
       if (stat_bus.ev_tb_fail) tb_fail_seen++;
       if (stat_bus.ev_result_write_err) result_err_seen++;
       if (stat_bus.ev_cpl_write_err) cpl_err_seen++;
+      if (sb_bus.end_valid) begin
+        job_item job = tag_owner[sb_bus.end_tag];
+        if (job == null) begin
+          errors++;
+          $error("job end for tag %0d with no job", sb_bus.end_tag);
+        end else begin
+          job.ends_seen++;
+          check(job.reject == ERR_NONE, $sformatf("job %0d was rejected and ended", job.index));
+          check(sb_bus.end_ue == UE_W'(job.ue) && sb_bus.end_harq == HARQ_W'(job.harq), $sformatf("job %0d end UE and process", job.index));
+          check(sb_bus.end_clean == job_clean(job), $sformatf("job %0d end clean %0d, expected %0d", job.index, sb_bus.end_clean, job_clean(job)));
+          foreach (job.cbs[i]) check(job.cbs[i].formed, $sformatf("job %0d ended before the record of CB %0d", job.index, i));
+        end
+      end
       if (tag_bus.valid) begin
         job_item job = tag_owner[tag_bus.tag];
         if (job == null) begin
@@ -812,6 +939,7 @@ module tb_wr;
     fail_bus.valid = 0;
     hd_bus.valid = 0;
     sb_bus.valid = 0;
+    sb_bus.start = 0;
     verdict_bus.valid = 0;
     wr_bus.aw_ready = 0;
     wr_bus.w_ready = 0;
@@ -846,8 +974,27 @@ module tb_wr;
       memory_aw();
       memory_w();
       memory_b();
+      record_monitor();
       completion_monitor();
     join_none
+
+    for (int phase = 1; phase <= 2; phase++) begin
+      int earlier_jobs;
+      earlier_jobs = 0;
+      foreach (jobs[n]) if (jobs[n].fill_phase < phase) earlier_jobs++;
+      while (jobs_done < earlier_jobs) begin
+        @(negedge clk);
+        if (cycle % 20000 == 0) begin
+          $display("cycle %0d: %0d of %0d jobs done, backlog %0d, in flight %0d, pools hd %0d dec %0d fail %0d sb %0d verdict %0d, room %0d", cycle,
+                   jobs_done, jobs.size(), backlog.size(), cb_in_flight, hd_pool.size(), dec_pool.size(), fail_pool.size(), sb_pool.size(),
+                   verdict_pool.size(), sb_bus.room);
+          for (int u = 0; u < UES_USED; u++) begin
+            if (ue_order[u].size() != 0) $display("  UE %0d head job %0d tag %0d", u, ue_order[u][0].index, ue_order[u][0].tag);
+          end
+        end
+      end
+      fill_round(phase);
+    end
 
     while (jobs_done < jobs.size()) begin
       @(negedge clk);
@@ -871,6 +1018,10 @@ module tb_wr;
     check(cpl_err_seen == slverr_cpl, $sformatf("completion write error events %0d, SLVERR responses %0d", cpl_err_seen, slverr_cpl));
     check(slverr_cpl != 0 && slverr_results != 0, "scenario has no SLVERR");
     check(batched_bursts != 0, "no status burst carried more than one record");
+    check(table_entries() == 0 && dut.u_status.blocks_open == 0, "pairing table not empty at the end");
+    foreach (jobs[n]) begin
+      if (jobs[n].reject == ERR_NONE) foreach (jobs[n].cbs[i]) check(jobs[n].cbs[i].formed, $sformatf("job %0d CB %0d has no record", n, i));
+    end
 
     if (errors != 0) begin
       $display("FAIL: %0d of %0d checks failed", errors, checks);
