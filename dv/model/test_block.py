@@ -111,7 +111,7 @@ class JobTest(unittest.TestCase):
         regions = self.model.expected.regions()
         self.assertEqual(sorted((address, len(data)) for address, (data, _) in regions.items()),
                          [(CPL_BASE, 32), (SB_BASE, l_new), (OUT, 18), (STATUS, 8)])
-        self.assertEqual(self.model.ues[UE].harq[0], load.HarqEntry(True, 0, (1, 16, 1, 800, 0), l_new))
+        self.assertEqual(self.model.ues[UE].harq[0], load.HarqEntry(True, 0, (1, 16, 1, 800, SB_BASE), l_new))
 
         registers = self.model.register_expectations()
         self.assertEqual(registers[ue_reg(0x18)][0], 1)
@@ -185,7 +185,7 @@ class JobTest(unittest.TestCase):
         self.model.run(cycle=500)
         record = record_fields(self.model.memory.read(STATUS + 0x400, 8))
         self.assertEqual((record["combined"], record["flush"]), (0, 0))
-        self.assertEqual(self.model.ues[UE].harq[0].shape, (1, 16, 1, 800, 0))
+        self.assertEqual(self.model.ues[UE].harq[0].shape, (1, 16, 1, 800, SB_BASE))
 
     def test_soft_buffer_write_error_empties_process(self):
         d = descriptor(harq=5)
@@ -267,6 +267,23 @@ class JobTest(unittest.TestCase):
                          (block.ERR_LLR_READ, 0, reference["iterations"]))
         self.assertEqual(done[0].pack()[1][12:16], bytes([0xFF] * 4))
         self.assertFalse(self.model.ues[UE].harq[4].valid)
+
+    def test_never_decoded_blocks_combined_nothing(self):
+        d = descriptor(bg2=0, zc=8, kp=168, filler=8, c=3, c_first=0, e_rest=216, tbcrc24=1, ncb=528, harq=7)
+        tb, llrs = transmit_job(self.rng, d, sigma=3.0)
+        post(self.model, d, llrs)
+        self.model.run(cycle=100)
+        self.assertTrue(self.model.ues[UE].harq[7].valid)
+
+        again = dataclasses.replace(d, rv=2, llr_addr=LLR_BASE + 0x1000, status_addr=STATUS + 0x40, sw_tag=2)
+        _, llrs2 = transmit_job(self.rng, again, sigma=3.0, tb=tb)
+        post(self.model, again, llrs2)
+        self.model.run(cycle=200, events={("llr_read", UE, 1, 0): True, ("sb_read", UE, 1, 1): True})
+        records = [record_fields(self.model.memory.read(STATUS + 0x40 + 8 * i, 8)) for i in range(3)]
+        self.assertEqual([r["combined"] for r in records], [0, 0, 1])
+        for record in self.model.records[(UE, 1)]:
+            self.assertEqual(record.pack()[1], bytes([0xFF] * block.RECORD_BYTES))
+        self.assertFalse(self.model.ues[UE].harq[7].valid)
 
     def test_deadline_in_read_only_pass(self):
         d = descriptor(iter_cap=3, harq=6)

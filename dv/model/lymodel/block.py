@@ -314,17 +314,13 @@ class Record:
     weight: int = decoder.WEIGHT_NONE
     error: int = ERR_NONE
     decoded: bool = False
-    reached_phase2: bool = False
     partial_crc: int = 0
 
     def pack(self):
         """8 bytes of the status record and its compare mask."""
         flags = self.passed | self.crc24b_ok << 1 | self.combined << 2 | self.flushed << 3
         data = struct.pack("<BBHBBH", flags, self.iterations, self.weight, self.error, 0, self.index)
-        # The combined bit is not compared for a code block that never reached phase 2, as it combined nothing
-        flag_mask = 0xFF if self.reached_phase2 else 0xFB
-        mask = bytes([flag_mask, 0xFF, 0xFF, 0xFF, 0xFF, 0xFF, 0xFF, 0xFF])
-        return data, mask
+        return data, bytes([0xFF] * RECORD_BYTES)
 
 
 @dataclasses.dataclass
@@ -558,7 +554,7 @@ class Block:
         shape = load.CodeShape(graph, d.zc, d.kp, d.ncb)
         start = load.k0(graph, d.rv, d.ncb, d.zc)
         entry = ue.harq[d.harq]
-        shape_key = (d.bg2, d.zc, d.c, d.ncb, d.sb_offset)
+        shape_key = (d.bg2, d.zc, d.c, d.ncb, snap["sb_base"] + d.sb_offset)
         l_old, combined, flushed = load.harq_lookup(entry, d.ndi, shape_key)
         l_new = max([l_old] + [load.fill_end(shape, start, e) for e in d.used_e()])
         layers = load.layer_count(graph, d.zc, l_new)
@@ -578,8 +574,10 @@ class Block:
             key = (number, sequence, index)
             stop = events.get(("deadline",) + key)
 
+            # A code block that is never decoded combined nothing
             if stop in ("waiting", "loading"):
                 record.error = ERR_DEADLINE
+                record.combined = False
                 self.counters["deadline_aborts"] += 1
                 entry_valid = False
                 if stop == "loading":
@@ -587,13 +585,14 @@ class Block:
                 continue
             if events.get(("llr_read",) + key):
                 record.error = ERR_LLR_READ
+                record.combined = False
                 self._memory_error()
                 entry_valid = False
                 continue
 
-            record.reached_phase2 = True
             if events.get(("sb_read",) + key):
                 record.error = ERR_SB_READ
+                record.combined = False
                 self._memory_error()
                 entry_valid = False
                 self.expected.unknown(sb_address, l_new)
