@@ -4,6 +4,7 @@
 Usage: gen.py OUTDIR BUILD CASE (writes OUTDIR/CASE/).
 """
 
+import json
 import pathlib
 import sys
 import zlib
@@ -12,7 +13,7 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent / "model"))
 
-from lymodel import block, load, transmit  # noqa: E402
+from lymodel import block, decoder, load, transmit  # noqa: E402
 
 LINE = 32
 UE_SPACE = 0x400_0000
@@ -31,6 +32,22 @@ PREFILL_LIMIT = 0x8000
 TARGET_MBPS = {"large": 2300, "small": 450}
 UTILIZATION_TARGET = 85
 ISOLATION_SHARE = 0.70
+ISOLATION_JOBS = 8
+MIXED_SNR = 2.5
+MIXED_NOISE_JOBS = 40
+CAP_FLIP_CASE = pathlib.Path(__file__).resolve().parent.parent / "tests" / "cases" / "ldpc_cap_flip.json"
+# Retransmissions: job position -> position of the failed first transmission they combine with
+RETX_PATTERN_LENGTH = 8
+RETX_FROM = {4: 0, 7: 3}
+RETX_RVS = (2, 3, 1)
+RETX_SNR = 5
+CAP_FLIP_DRAWN = {"graph": 2, "zc": 40, "kp": 376, "e": 752, "iter_cap": 4, "snr": 3.0}
+# Weighted sharing: jobs per unit of weight, and the rule's relative limit
+SHARE_JOBS = 12
+SHARE_MARGIN = 4
+SHARE_SNR = 9
+SHARE_TOLERANCE = 20
+SHARE_LEAST = 8
 GRAPH_INFO = {1: 22, 2: 10}
 GRAPH_COLUMNS = {1: 66, 2: 50}
 
@@ -265,7 +282,7 @@ class Case:
 
     # Quiet points
 
-    def sync(self, events=None):
+    def sync(self, events=None, wait=True):
         """Let the model finish everything fetchable, and make the program wait for the same."""
         self.events.update(events or {})
         while True:
@@ -285,6 +302,8 @@ class Case:
                     progress = True
             if not done and not progress:
                 break
+        if not wait:
+            return
         for number, ue in self.ues.items():
             regs = self.model.ues[number].regs
             total = self.model.ues[number].completed
@@ -299,14 +318,31 @@ class Case:
         ue.held = held
         self.cmd(f"hold {ue.number} {int(held)}")
 
-    def reset(self, cycles=20):
+    def reset(self, cycles=20, command=None):
         """Reset in mid-traffic: what the old epoch may write is left open."""
         for address, (data, _) in self.model.expected.regions().items():
             self.unknown.append((address, len(data)))
-        self.cmd(f"reset {cycles}")
+        self.cmd(command or f"reset {cycles}")
         self.epoch += 1
         self.model = block.Block(self.build, self.memory)
         self.ues = {}
+
+    def reset_in(self, phase, count, delay, cycles=20, limit=200_000):
+        """Reset at a point of one phase of the traffic, then a first access and a fence on the old addresses."""
+        numbers = list(self.ues)
+        self.reset(cycles, f"resetat {phase} {count} {delay} {cycles} {limit}")
+        self.cmd(f"first {block.REG_ID:04x} {block.ID_VALUE:08x} ffffffff {block.REG_IRQ_ENABLE:04x} 00000001")
+        self.model.write_reg(block.REG_IRQ_ENABLE, 1)
+        self.cmd(f"fence {SPACE_BASE:010x} {SPACE_BASE + EPOCH_SPACE * self.epoch:010x}")
+        # Control state back at its reset value, counters included
+        for address in (block.REG_CTRL, block.REG_STATUS, block.REG_IRQ_STATUS, block.REG_CPL_ERR, block.REG_CPL_PENDING_0,
+                        block.REG_CPL_PENDING_1):
+            self.expect_reg(address)
+        for address in block.COUNTERS:
+            self.cmd(f"rd {address:04x} 00000000 ffffffff")
+        for number in numbers:
+            for offset in block.UE_FIELDS:
+                self.expect_reg(ue_reg(number, offset))
 
     def finish(self):
         self.sync()
@@ -845,16 +881,557 @@ def isolation(case):
     ues = [case.add_ue(number, ring=16, cpl=16) for number in range(4)]
     good = ues[:3]
     mask = sum(1 << ue.number for ue in good)
+    # Each run counts from its doorbells to the last completion of the three UEs
+    case.cmd(f"print isolation ({case.build} build): {ISOLATION_JOBS} jobs of two code blocks per UE in each run")
     case.cmd("tput_start")
-    traffic(case, good, 2)
+    traffic(case, good, ISOLATION_JOBS)
     case.sync()
     case.cmd(f"tput {mask:x} 0 alone")
     case.cmd("tput_start")
-    traffic(case, ues, 2, noisy=ues[3])
+    traffic(case, ues, ISOLATION_JOBS, noisy=ues[3])
     case.sync()
     case.cmd(f"tput {mask:x} 0 beside_noise")
+    case.cmd(f"ues {mask | 1 << ues[3].number:x}")
     case.cmd(f"share {mask:x} {int(ISOLATION_SHARE * 100)}")
     case.finish()
+
+
+def mixed_traffic(case, ues, jobs, noisy=None):
+    """Rate 1/3 code blocks of BG1, about 7 circulants a layer, and noise at rate 0.9 from one UE.
+
+    The noise UE sends MIXED_NOISE_JOBS jobs, so it stays backlogged while the others decode and the share
+    rather than its own load decides what it takes.
+    """
+    for turn in range(max(jobs, MIXED_NOISE_JOBS if noisy else 0)):
+        for ue in ues:
+            if turn >= (MIXED_NOISE_JOBS if ue is noisy else jobs):
+                continue
+            tb = case.new_tb(1, 384, 8448, c=2)
+            if ue is noisy:
+                case.post(ue, tb, qm=8, g=2 * 9400 // 8 * 8, llr_mode="noise", amplitude=10, iter_cap=8)
+            else:
+                case.post(ue, tb, qm=8, g=2 * 66 * 384, snr=MIXED_SNR, amplitude=10, iter_cap=8)
+    for ue in ues:
+        case.doorbell(ue)
+
+
+def isolation_mixed(case):
+    """The isolation measurement with rate 1/3 blocks beside noise at rate 0.9, all of weight 1."""
+    case.watchdog = 10_000_000
+    case.start()
+    case.cmd("lat 0 200")
+    case.cmd("stall 20 10 20 20 10")
+    ues = [case.add_ue(number, ring=16, cpl=16) for number in range(3)] + [case.add_ue(3, ring=64, cpl=64)]
+    good = ues[:3]
+    mask = sum(1 << ue.number for ue in good)
+    case.cmd(f"print isolation_mixed ({case.build} build): {ISOLATION_JOBS} jobs of two code blocks per UE in each run, "
+             f"{MIXED_NOISE_JOBS} from the noise UE")
+    case.cmd("tput_start")
+    mixed_traffic(case, good, ISOLATION_JOBS)
+    case.sync()
+    case.cmd(f"tput {mask:x} 0 alone")
+    case.cmd("tput_start")
+    mixed_traffic(case, ues, ISOLATION_JOBS, noisy=ues[3])
+    case.sync()
+    case.cmd(f"tput {mask:x} 0 beside_noise")
+    case.cmd(f"ues {mask | 1 << ues[3].number:x}")
+    case.cmd(f"share {mask:x} {int(ISOLATION_SHARE * 100)}")
+    case.finish()
+    iterations = [record.iterations for ue in good for entry in case.model.completions if entry.ue == ue.number
+                  for record in case.model.records[(ue.number, entry.sequence)]]
+    print(f"rate 1/3 code blocks: {len(iterations)}, {sum(iterations) / len(iterations):.1f} iterations on average")
+
+
+def retransmission_traffic(case, ue, turn):
+    """Eight jobs of one UE, a quarter of them retransmissions at RV 2, 3 or 1.
+
+    The first transmission of each retransmitted block comes at an SNR at which it fails at the cap, and its
+    retransmission follows four jobs later on the same process, so the two combine.
+    """
+    pending = {}
+    rvs = []
+    for position in range(RETX_PATTERN_LENGTH):
+        if position in RETX_FROM:
+            first = RETX_FROM[position]
+            tb, harq = pending.pop(first)
+            rv = RETX_RVS[(turn + len(rvs)) % len(RETX_RVS)]
+            case.post(ue, tb, qm=8, g=2 * 9400 // 8 * 8, rv=rv, harq=harq, snr=RETX_SNR, iter_cap=8)
+            rvs.append(rv)
+            continue
+        tb = case.new_tb(1, 384, 8448, c=2)
+        snr = RETX_SNR if position in RETX_FROM.values() else 11
+        descriptor = case.post(ue, tb, qm=8, g=2 * 9400 // 8 * 8, snr=snr, iter_cap=8)
+        pending[position] = (tb, descriptor.harq)
+    return rvs
+
+
+def throughput_retx(case):
+    case.watchdog = 5_000_000
+    case.start()
+    case.cmd("lat 0 200")
+    case.cmd("stall 20 10 20 20 10")
+    ues = [case.add_ue(number, ring=16, cpl=16, weight=1 + number % 2) for number in (0, 5, 9, 14)]
+    mask = sum(1 << ue.number for ue in ues)
+    case.cmd(f"print throughput_retx ({case.build} build): {len(ues)} UEs, {RETX_PATTERN_LENGTH} jobs each, "
+             f"{len(RETX_FROM)} of them retransmissions")
+    case.cmd("tput_start")
+    retransmissions = [rv for turn, ue in enumerate(ues) for rv in retransmission_traffic(case, ue, turn)]
+    for ue in ues:
+        case.doorbell(ue)
+    case.sync()
+    case.cmd(f"tput {mask:x} 0 retx_mix")
+    case.cmd(f"ues {mask:x}")
+    case.finish()
+
+    # The mix must be what it claims: every first transmission of a retransmitted block fails, every
+    # retransmission combines with it and passes
+    firsts = set(RETX_FROM.values())
+    for ue in ues:
+        done = [entry for entry in case.model.completions if entry.ue == ue.number]
+        records = [case.model.records[(ue.number, entry.sequence)] for entry in done]
+        for position, (entry, job_records) in enumerate(zip(done, records)):
+            if position in firsts and entry.tb_pass:
+                raise RuntimeError(f"UE {ue.number} job {position}: the first transmission passed")
+            if position in RETX_FROM and not (entry.tb_pass and all(record.combined for record in job_records)):
+                raise RuntimeError(f"UE {ue.number} job {position}: the retransmission did not combine and pass")
+    counts = {rv: retransmissions.count(rv) for rv in RETX_RVS}
+    print(f"retransmissions: {len(retransmissions)} of {len(ues) * RETX_PATTERN_LENGTH} jobs, by RV {counts}")
+
+
+def cap_flip(case):
+    """Code blocks whose last iteration at the cap changes hard decisions, beside three busy UEs.
+
+    The saved block from the engine's own cases flips a parity decision in its last iteration, which turns a
+    zero final syndrome weight into one, so it fails only because of that iteration. A second block, drawn
+    here, flips decoded payload bits in its last iteration, so the output bytes show the flip as well.
+    """
+    saved = json.loads(CAP_FLIP_CASE.read_text())
+    llrs = bytes.fromhex(saved["llr_hex"])
+    saved_shape = load.CodeShape(saved["graph"], saved["zc"], saved["kp"], saved["ncb"])
+    saved_flips = last_iteration_flips(saved_shape, saved["rv"], saved["qm"], saved["scale"], saved["e"],
+                                       saved["iter_cap"], llrs)
+    if not saved_flips or not saved_flips[0]:
+        raise RuntimeError("the saved block no longer flips a hard decision in its last iteration")
+
+    case.watchdog = 3_000_000
+    case.start()
+    case.cmd("lat 0 200")
+    case.cmd("stall 20 10 20 20 10")
+    others = [case.add_ue(number, ring=16, cpl=16) for number in (0, 1, 3)]
+    flip = case.add_ue(2, scale=saved["scale"])
+    traffic(case, others, 1, snr=7)
+
+    # The descriptor's LLRs are replaced by the saved ones, so its random payload never decodes
+    tb = case.new_tb(saved["graph"], saved["zc"], saved["kp"])
+    descriptor = case.post(flip, tb, qm=saved["qm"], rv=saved["rv"], e=saved["e"], ncb=saved["ncb"],
+                           iter_cap=saved["iter_cap"], llr_mode="zero")
+    case.put(descriptor.llr_addr, llrs)
+
+    drawn_flips = payload_flip(case, flip)
+    case.post(flip, case.new_tb(2, 40, 376), qm=2, g=752)
+    case.doorbell(flip)
+    case.finish()
+
+    record = case.model.records[(flip.number, 0)][0]
+    if (record.passed, record.iterations, record.weight) != (False, saved["iter_cap"], saved["expected"]["weight"]):
+        raise RuntimeError(f"the model's record {record} is not the saved cap-flip outcome")
+    record = case.model.records[(flip.number, 1)][0]
+    if record.iterations != CAP_FLIP_DRAWN["iter_cap"]:
+        raise RuntimeError(f"the model's record {record} of the drawn block did not run to the cap")
+    print(f"cap flip: the saved block changes {saved_flips[0]} hard decisions ({saved_flips[1]} in the payload) "
+          f"in iteration {saved['iter_cap']}, final syndrome weight {saved_flips[2]}; the drawn block changes "
+          f"{drawn_flips[0]} ({drawn_flips[1]} in the payload) in iteration {CAP_FLIP_DRAWN['iter_cap']}")
+
+
+def payload_flip(case, ue):
+    """Post a block at low SNR whose last iteration at the cap changes decoded payload bits."""
+    graph, zc, kp, e, cap = (CAP_FLIP_DRAWN[key] for key in ("graph", "zc", "kp", "e", "iter_cap"))
+    shape = load.CodeShape(graph, zc, kp, GRAPH_COLUMNS[graph] * zc)
+    sigma = 10 / 10 ** (CAP_FLIP_DRAWN["snr"] / 20)
+    for _ in range(100):
+        tb = case.new_tb(graph, zc, kp)
+        bits = transmit.rate_match(tb.codewords[0], shape, 0, e, 2)
+        llrs = np.clip(transmit.llrs(case.rng, bits, 10, sigma).astype(np.int16), -127, 127).astype(np.int8).tobytes()
+        flips = last_iteration_flips(shape, 0, 2, 0, e, cap, llrs)
+        if flips and flips[1]:
+            descriptor = case.post(ue, tb, qm=2, e=e, iter_cap=cap, llr_mode="zero")
+            case.put(descriptor.llr_addr, llrs)
+            return flips
+    raise RuntimeError("no drawn block flips a payload bit in its last iteration")
+
+
+def last_iteration_flips(shape, rv, qm, scale, e, cap, llrs):
+    """Hard decisions, and payload decisions among them, that iteration cap changes, with the final weight.
+
+    None when the block terminates early, since it then never reaches its last iteration.
+    """
+    graph, zc = shape.graph, shape.zc
+    start = load.k0(graph, rv, shape.ncb, zc)
+    staged = load.stage(shape, start, load.scale(np.frombuffer(llrs, dtype=np.int8), scale), qm)
+    l_new = load.fill_end(shape, start, e)
+    layers = load.layer_count(graph, zc, l_new)
+    app = load.app_columns(shape, load.combine(np.zeros(0, np.int8), staged, 0, l_new), l_new, layers)
+    before = decoder.decode(app, graph, zc, layers, cap - 1)
+    after = decoder.decode(app, graph, zc, layers, cap)
+    if before.terminated or after.terminated:
+        return None
+    changed = before.hard_bits() != after.hard_bits()
+    return int(np.count_nonzero(changed)), int(np.count_nonzero(changed[:shape.kp])), after.weight
+
+
+def weights(case):
+    """Four backlogged UEs of weights 1, 2, 3 and 2 with the same code blocks."""
+    share_run(case, dict(zip((2, 7, 11, 13), (1, 2, 3, 2))))
+
+
+def weights_many(case):
+    """Eight backlogged UEs, twice the large build's contexts, one of them with the weight field at 0."""
+    share_run(case, dict(zip((2, 7, 11, 13, 20, 33, 41, 60), (1, 2, 3, 2, 0, 2, 3, 2))))
+
+
+def share_run(case, plan):
+    """Give each UE work in proportion to its weight, then compare the shares of decoded bits."""
+    case.watchdog = 5_000_000
+    case.start()
+    case.cmd("lat 0 200")
+    case.cmd("stall 20 10 20 20 10")
+    ues = [case.add_ue(number, ring=64, cpl=64, weight=weight) for number, weight in plan.items()]
+    mask = sum(1 << ue.number for ue in ues)
+    effective = {number: max(weight, 1) for number, weight in plan.items()}
+    for ue in ues:
+        case.cmd(f"weight {ue.number} {effective[ue.number]}")
+    case.cmd(f"print {case.name} ({case.build} build): weights {', '.join(str(weight) for weight in plan.values())}, "
+             f"{SHARE_JOBS} jobs per unit of weight and {SHARE_MARGIN} more per UE")
+    case.cmd("tput_start")
+    for ue in ues:
+        for _ in range(SHARE_JOBS * effective[ue.number] + SHARE_MARGIN):
+            case.post(ue, case.new_tb(1, 384, 8448), qm=8, g=9400, snr=SHARE_SNR, iter_cap=8)
+    for ue in ues:
+        case.doorbell(ue)
+    case.sync()
+    case.cmd(f"tput {mask:x} 0 weighted")
+    case.cmd(f"ues {mask:x}")
+    case.cmd(f"shares {mask:x} {SHARE_TOLERANCE} {SHARE_LEAST}")
+    case.finish()
+
+
+# Error responses and requester IDs on the memory port
+RESP_EXOKAY = 1
+RESP_SLVERR = 2
+RESP_DECERR = 3
+ID_DESC = 0
+ID_LLR = 1
+ID_SB_READ = 2
+ID_SB_WRITE = 3
+ID_RESULT = 4
+
+
+def error_line(address):
+    """The 32-byte line that holds address, as the range of an injected error."""
+    line = address & ~31
+    return f"{line:010x} {line + 32:010x}"
+
+
+def llr_line(descriptor, index):
+    """A line in the middle of code block index's LLRs, touched by no burst of another block."""
+    start = descriptor.llr_addr + sum(descriptor.e_of(i) for i in range(index))
+    return error_line(start + descriptor.e_of(index) // 2)
+
+
+def desc_rderr(case):
+    """Descriptor reads that fail: SLVERR on both beats of one, DECERR on the second beat of another."""
+    case.start()
+    ue = case.add_ue(1)
+    for _ in range(5):
+        case.post(ue, case.new_tb(2, 24, 224), qm=2, g=448)
+    first = ue.base + DESC_OFFSET + block.DESC_BYTES
+    second = ue.base + DESC_OFFSET + 3 * block.DESC_BYTES
+    case.cmd(f"errr {first:010x} {first + 64:010x} 1 {RESP_SLVERR} {ID_DESC} 1")
+    case.cmd(f"errr {second + 32:010x} {second + 64:010x} 1 {RESP_DECERR} {ID_DESC} 1")
+    case.doorbell(ue)
+    case.sync(events={("desc_read", ue.number, 1): True, ("desc_read", ue.number, 3): True})
+    case.cmd("errclr")
+    case.expect_reg(block.REG_IRQ_STATUS)
+    case.write(block.REG_IRQ_STATUS, 0x8)
+    case.post(ue, case.new_tb(2, 40, 376), qm=2, g=752)
+    case.doorbell(ue)
+    case.finish()
+
+
+def llr_decerr(case):
+    """DECERR on one beat of the LLRs of the first of three code blocks; the retransmission then starts afresh."""
+    case.start()
+    ue = case.add_ue(7)
+    tb = case.new_tb(1, 32, 680, c=3)
+    descriptor = case.post(ue, tb, qm=2, g=3 * 680 * 2, harq=9)
+    case.cmd(f"errr {llr_line(descriptor, 0)} 1 {RESP_DECERR} {ID_LLR} 1")
+    case.doorbell(ue)
+    case.sync(events={("llr_read", ue.number, 0, 0): True})
+    case.cmd("errclr")
+    case.expect_reg(block.REG_IRQ_STATUS)
+    case.write(block.REG_IRQ_STATUS, 0x10)
+    case.post(ue, tb, qm=2, rv=2, g=3 * 680 * 2, harq=9)
+    case.doorbell(ue)
+    case.finish()
+
+
+def sb_rderr(case):
+    """Soft-buffer reads of retransmissions that fail, SLVERR on one and DECERR on another."""
+    case.start()
+    ue = case.add_ue(4)
+    tb = case.new_tb(1, 32, 680, c=2)
+    g = 2 * 680 * 3 // 2
+    sb = ue.sb_base + 6 * HARQ_SPACE
+    stride = 66 * 32
+    # The DECERR comes on one beat of its burst only
+    steps = [(0, None, None), (2, 1, RESP_SLVERR), (0, None, None), (3, 0, RESP_DECERR), (1, None, None)]
+    events = {}
+    for sequence, (rv, index, resp) in enumerate(steps):
+        case.post(ue, tb, qm=2, rv=rv, g=g, harq=6, ndi=0, snr=1.5)
+        if index is not None:
+            case.cmd(f"errr {error_line(sb + index * stride + 96)} 1 {resp} {ID_SB_READ} {int(resp == RESP_DECERR)}")
+            events[("sb_read", ue.number, sequence, index)] = True
+        case.doorbell(ue)
+        case.sync(events=events)
+        case.cmd("errclr")
+    case.expect_reg(block.REG_IRQ_STATUS)
+    case.write(block.REG_IRQ_STATUS, 0x10)
+    case.finish()
+
+
+def sb_decerr(case):
+    """DECERR on a soft-buffer write of the second code block; the next job on the process must not combine."""
+    case.start()
+    ue = case.add_ue(11)
+    tb = case.new_tb(1, 32, 680, c=2)
+    g = 2 * 680 * 3 // 2
+    case.post(ue, tb, qm=2, rv=0, g=g, harq=12, ndi=1, snr=1.5)
+    stride = 66 * 32
+    line = ue.sb_base + 12 * HARQ_SPACE + stride + 512
+    case.cmd(f"errw {error_line(line)} 1 {RESP_DECERR} {ID_SB_WRITE}")
+    case.doorbell(ue)
+    case.sync(events={("sb_write", ue.number, 0, 1): True})
+    case.cmd("errclr")
+    case.expect_reg(block.REG_IRQ_STATUS)
+    case.write(block.REG_IRQ_STATUS, 0x10)
+    case.post(ue, tb, qm=2, rv=2, g=g, harq=12, ndi=1, snr=4)
+    case.post(ue, tb, qm=2, rv=3, g=g, harq=12, ndi=1, snr=4)
+    case.doorbell(ue)
+    case.finish()
+
+
+def result_wrerr(case):
+    """Result writes that fail: DECERR on decoded data, SLVERR and DECERR on status records.
+
+    No status record carries the error, so the process stays valid and a
+    retransmission of the first job still combines.
+    """
+    case.start()
+    ue = case.add_ue(9)
+    targets = [("out_addr", RESP_DECERR), ("status_addr", RESP_SLVERR), ("status_addr", RESP_DECERR)]
+    tbs = []
+    for sequence, (field, resp) in enumerate(targets):
+        tbs.append(case.new_tb(1, 32, 680, c=2))
+        descriptor = case.post(ue, tbs[-1], qm=2, g=2 * 680 * 2, harq=sequence, snr=10)
+        # Code block 1's record, or its first data bytes
+        offset = 8 if field == "status_addr" else descriptor.payload_bits // 8 + 4
+        case.cmd(f"errw {error_line(getattr(descriptor, field) + offset)} 1 {resp} {ID_RESULT}")
+        case.doorbell(ue)
+        case.sync(events={("result_write", ue.number, sequence): True})
+        case.cmd("errclr")
+        case.expect_reg(block.REG_IRQ_STATUS)
+        case.write(block.REG_IRQ_STATUS, 0x4)
+    case.post(ue, tbs[0], qm=2, rv=2, g=2 * 680 * 2, harq=0, snr=10)
+    case.post(ue, case.new_tb(2, 40, 376), qm=2, g=752)
+    case.doorbell(ue)
+    case.finish()
+
+
+def cpl_decerr(case):
+    """DECERR on the completion write of the ring's last slot, just before the phase flips."""
+    case.start()
+    ue = case.add_ue(12 % case.ue_count, cpl=4)
+    for _ in range(4):
+        case.post(ue, case.new_tb(2, 24, 224), qm=2, g=448)
+    slot = ue.base + CPL_OFFSET + 32 * 3
+    case.cmd(f"errw {slot:010x} {slot + 32:010x} 1 {RESP_DECERR} {ID_RESULT}")
+    case.doorbell(ue)
+    case.sync(events={("cpl_write", ue.number, 3): True})
+    case.cmd("errclr")
+    case.expect_reg(block.REG_IRQ_STATUS)
+    case.expect_reg(block.REG_CPL_ERR)
+    case.write(block.REG_IRQ_STATUS, 0x2)
+    case.expect_reg(block.REG_CPL_ERR)
+    for _ in range(3):
+        case.post(ue, case.new_tb(2, 24, 224), qm=2, g=448)
+    case.doorbell(ue)
+    case.finish()
+
+
+def exokay(case):
+    """EXOKAY on every read and write response, which counts as OKAY."""
+    case.start()
+    case.cmd(f"errr 0000000000 ffffffffff 0 {RESP_EXOKAY}")
+    case.cmd(f"errw 0000000000 ffffffffff 0 {RESP_EXOKAY}")
+    ue = case.add_ue(2)
+    tb = case.new_tb(1, 32, 680, c=2)
+    g = 2 * 680 * 3 // 2
+    case.post(ue, tb, qm=2, rv=0, g=g, harq=1, ndi=0, snr=1.5)
+    case.doorbell(ue)
+    case.sync()
+    case.post(ue, tb, qm=2, rv=2, g=g, harq=1, ndi=0, snr=3)
+    case.post(ue, case.new_tb(2, 40, 376), qm=4, g=752)
+    case.doorbell(ue)
+    case.finish()
+
+
+def harq_lost_last(case):
+    """A job whose last code block is lost in the first load phase leaves its process not valid.
+
+    The next job on the process keeps the NDI and loses exactly the code blocks
+    that the first one loaded, so its remaining block arrives where the first
+    job's lost one would have. The job after that must decode without combining.
+    Jobs go one at a time, so that each is likely to take the tag of the one before.
+    """
+    case.watchdog = 800_000
+    case.start()
+    ue = case.add_ue(5)
+    sequence = 0
+    for c, harq in ((2, 3), (3, 8)):
+        tb = case.new_tb(2, 24, 224, c=c)
+        g = c * 448
+        lost = [[c - 1], list(range(c - 1)), []]
+        for rv, blocks in zip((0, 2, 3), lost):
+            descriptor = case.post(ue, tb, qm=2, rv=rv, g=g, harq=harq, ndi=0, snr=2)
+            for index in blocks:
+                case.cmd(f"errr {llr_line(descriptor, index)} 1 {RESP_DECERR} {ID_LLR}")
+            case.doorbell(ue)
+            case.sync(events={("llr_read", ue.number, sequence, index): True for index in blocks})
+            case.cmd("errclr")
+            sequence += 1
+    case.expect_reg(block.REG_IRQ_STATUS)
+    case.write(block.REG_IRQ_STATUS, 0x10)
+    case.finish()
+
+
+def harq_every_tag(case):
+    """The hazard of harq_lost_last spread over every job tag.
+
+    Four UEs first post as many jobs as the build has tags, each losing its
+    last code block, so that every tag is left by such a job whatever order
+    the tags are handed out in. Then each process used gets a job with the
+    same NDI that loses its first block, and a last job that must not combine.
+    """
+    case.watchdog = 3_000_000
+    case.start()
+    ues = [case.add_ue(number) for number in (0, 5, 9, 14)]
+    tags = 2 * case.ue_count
+    first_round = tags // len(ues)
+    processes = list(range(min(first_round, block.HARQ_PROCESSES)))
+    tbs = {(ue.number, harq): case.new_tb(2, 24, 224, c=2) for ue in ues for harq in processes}
+    posted = {ue.number: 0 for ue in ues}
+    events = {}
+    spread = [processes[j % len(processes)] for j in range(first_round)]
+    rounds = [(0, 1, spread), (2, 0, processes), (3, None, processes)]
+    for rv, lost, order in rounds:
+        for batch in range(0, len(order), 8):
+            for ue in ues:
+                for harq in order[batch:batch + 8]:
+                    descriptor = case.post(ue, tbs[(ue.number, harq)], qm=2, rv=rv, g=2 * 448, harq=harq, ndi=0, snr=4)
+                    if lost is not None:
+                        case.cmd(f"errr {llr_line(descriptor, lost)} 1 {RESP_DECERR} {ID_LLR}")
+                        events[("llr_read", ue.number, posted[ue.number], lost)] = True
+                    posted[ue.number] += 1
+                case.doorbell(ue)
+            case.sync(events=events)
+        case.cmd("errclr")
+    case.expect_reg(block.REG_IRQ_STATUS)
+    case.write(block.REG_IRQ_STATUS, 0x10)
+    case.finish()
+
+
+def every_ue(case):
+    """Every UE of the build at once, two small jobs each on two processes."""
+    case.watchdog = 1_000_000
+    case.start()
+    ues = [case.add_ue(number, ring=8, cpl=8) for number in range(case.ue_count)]
+    for ue in ues:
+        for harq in (13, 14):
+            case.post(ue, case.new_tb(2, 24, 224, c=2), qm=2, g=2 * 448, harq=harq, snr=4)
+        case.doorbell(ue)
+    case.finish()
+
+
+# Resets in mid-traffic. Each case resets twice in its phase, at points drawn
+# from the case's own seed, and each time checks jobs posted after the reset
+# on the same UEs and processes with the same NDI and shape, which must be new
+# data. The latency stretches the phase so that its bursts stay open.
+RESET_PHASES = {
+    # phase: (requester slowed down, bursts of the phase drawn from, delay drawn below)
+    "desc": (ID_DESC, (1, 3), 40),
+    "load1": (ID_LLR, (1, 6), 40),
+    "load2": (ID_SB_WRITE, (1, 10), 60),
+    "resident": (None, (1, 4), 3000),
+    "result": (ID_RESULT, (1, 7), 40),
+    "cpl": (ID_RESULT, (1, 4), 40),
+}
+RESET_UES = (3, 10)
+
+
+def reset_jobs(case, ues, processes, noisy=False):
+    """A two-block job per UE and process, the first on its process in the epoch."""
+    for ue in ues:
+        for harq in processes:
+            tb = case.new_tb(1, 32, 680, c=2)
+            if noisy:
+                case.post(ue, tb, qm=2, g=2 * 680 * 2, harq=harq, llr_mode="noise", iter_cap=20)
+            else:
+                case.post(ue, tb, qm=2, g=2 * 680 * 2, harq=harq, snr=8)
+        case.doorbell(ue)
+
+
+def reset_in_phase(case, phase):
+    requester, bursts, delays = RESET_PHASES[phase]
+    case.watchdog = 1_500_000
+    case.start()
+    ues = [case.add_ue(number) for number in RESET_UES]
+    for processes in ((0, 1), (2, 3)):
+        if requester is not None:
+            case.cmd(f"latid {requester} 150 400")
+        reset_jobs(case, ues, processes, noisy=phase == "resident")
+        case.sync(wait=False)
+        case.reset_in(phase, int(case.rng.integers(*bursts)), int(case.rng.integers(0, delays)))
+        if requester is not None:
+            case.cmd(f"latid {requester} -1 -1")
+        case.write(block.REG_CTRL, 1)
+        ues = [case.add_ue(number) for number in RESET_UES]
+        reset_jobs(case, ues, processes)
+        case.sync()
+    case.finish()
+
+
+def reset_desc(case):
+    reset_in_phase(case, "desc")
+
+
+def reset_load1(case):
+    reset_in_phase(case, "load1")
+
+
+def reset_load2(case):
+    reset_in_phase(case, "load2")
+
+
+def reset_resident(case):
+    reset_in_phase(case, "resident")
+
+
+def reset_result(case):
+    reset_in_phase(case, "result")
+
+
+def reset_cpl(case):
+    reset_in_phase(case, "cpl")
 
 
 CASES = {
@@ -883,6 +1460,27 @@ CASES = {
     "throughput": throughput,
     "utilization": utilization,
     "isolation": isolation,
+    "isolation_mixed": isolation_mixed,
+    "throughput_retx": throughput_retx,
+    "cap_flip": cap_flip,
+    "weights": weights,
+    "weights_many": weights_many,
+    "desc_rderr": desc_rderr,
+    "llr_decerr": llr_decerr,
+    "sb_rderr": sb_rderr,
+    "sb_decerr": sb_decerr,
+    "result_wrerr": result_wrerr,
+    "cpl_decerr": cpl_decerr,
+    "exokay": exokay,
+    "harq_lost_last": harq_lost_last,
+    "harq_every_tag": harq_every_tag,
+    "every_ue": every_ue,
+    "reset_desc": reset_desc,
+    "reset_load1": reset_load1,
+    "reset_load2": reset_load2,
+    "reset_resident": reset_resident,
+    "reset_result": reset_result,
+    "reset_cpl": reset_cpl,
 }
 
 

@@ -38,8 +38,8 @@ module ly_tb_axi_mem (
 
   localparam int IDS = 16;
   localparam int WBUF_BEATS = 64;
-  localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam int ANY_ID = -1;
 
   typedef struct {
     logic [3:0]  id;
@@ -48,7 +48,7 @@ module ly_tb_axi_mem (
     int          beat;
     longint      due;
     longint      accepted;
-    bit          error;
+    logic [31:0] resp;
   } burst_t;
 
   typedef struct {
@@ -66,10 +66,15 @@ module ly_tb_axi_mem (
     bit           error;
   } write_rec_t;
 
+  // Injected response on bursts that touch [lo, hi); with beat_only set, a read
+  // burst carries it only on the beats whose line lies in the range
   typedef struct {
-    longint lo;
-    longint hi;
-    int     count;
+    longint     lo;
+    longint     hi;
+    int         count;
+    logic [1:0] resp;
+    int         id;
+    bit         beat_only;
   } err_range_t;
 
   // Storage, one entry per 32-byte line
@@ -142,11 +147,15 @@ module ly_tb_axi_mem (
     b_gap = b;
   endfunction
 
-  function automatic void add_error(bit is_write, longint lo, longint hi, int count);
+  function automatic void add_error(bit is_write, longint lo, longint hi, int count, logic [1:0] resp = RESP_SLVERR, int id = ANY_ID,
+                                    bit beat_only = 0);
     err_range_t range;
     range.lo = lo;
     range.hi = hi;
     range.count = count;
+    range.resp = resp;
+    range.id = id;
+    range.beat_only = beat_only;
     if (is_write) write_errors.push_back(range);
     else read_errors.push_back(range);
   endfunction
@@ -204,25 +213,36 @@ module ly_tb_axi_mem (
     return line_written.exists(line) && line_written[line][addr%32];
   endfunction
 
-  // A range with a count fails that many bursts and then goes away
-  function automatic bit hits_error(bit is_write, longint lo, longint hi);
-    err_range_t ranges[$];
-    bit hit;
+  // Response of each beat of a burst, two bits a beat. The first range that
+  // the burst touches decides; a range with a count answers that many bursts
+  // and then goes away.
+  function automatic logic [31:0] burst_response(bit is_write, logic [3:0] id, longint first_line, int beats);
+    err_range_t        ranges[$];
+    logic       [31:0] resp;
+    longint            lo;
+    longint            hi;
+    lo = first_line * 32;
+    hi = (first_line + beats) * 32;
     ranges = is_write ? write_errors : read_errors;
-    hit = 0;
+    resp = '0;
     for (int i = 0; i < ranges.size(); i++) begin
-      if (lo < ranges[i].hi && ranges[i].lo < hi) begin
-        hit = 1;
-        if (ranges[i].count > 0) begin
-          ranges[i].count--;
-          if (ranges[i].count == 0) ranges.delete(i);
-        end
-        break;
+      if (ranges[i].id != ANY_ID && ranges[i].id != int'(id)) continue;
+      if (!(lo < ranges[i].hi && ranges[i].lo < hi)) continue;
+      for (int b = 0; b < beats; b++) begin
+        longint line_lo;
+        line_lo = (first_line + b) * 32;
+        if (!ranges[i].beat_only || is_write || (line_lo < ranges[i].hi && ranges[i].lo < line_lo + 32)) resp[2*b+:2] = ranges[i].resp;
       end
+      if (verbose) $display("%0d: injected response %0d on %s burst id %0d at %010h", cycle, ranges[i].resp, is_write ? "write" : "read", id, lo);
+      if (ranges[i].count > 0) begin
+        ranges[i].count--;
+        if (ranges[i].count == 0) ranges.delete(i);
+      end
+      break;
     end
     if (is_write) write_errors = ranges;
     else read_errors = ranges;
-    return hit;
+    return resp;
   endfunction
 
   function automatic int draw_latency(int id);
@@ -262,14 +282,15 @@ module ly_tb_axi_mem (
   endtask
 
   task automatic commit_write(burst_t burst);
-    longint     first;
-    longint     last;
-    bit         error;
-    write_rec_t rec;
-    beat_t      beat;
+    longint           first;
+    logic       [1:0] resp;
+    bit               error;
+    write_rec_t       rec;
+    beat_t            beat;
     first = burst.addr / 32;
-    last  = first + burst.beats;
-    error = hits_error(1, first * 32, last * 32);
+    resp  = burst_response(1, burst.id, first, burst.beats) [1:0];
+    // EXOKAY stores like OKAY
+    error = resp[1];
     for (int i = 0; i < burst.beats; i++) begin
       beat = wbuf.pop_front();
       rec.line = first + i;
@@ -285,7 +306,7 @@ module ly_tb_axi_mem (
         line_written[rec.line] |= beat.strb;
       end
     end
-    burst.error    = error;
+    burst.resp     = 32'(resp);
     burst.accepted = cycle;
     burst.due      = cycle + draw_latency(int'(burst.id));
     b_queue[burst.id].push_back(burst);
@@ -322,7 +343,7 @@ module ly_tb_axi_mem (
     rvalid <= 1'b1;
     rid    <= 4'(id);
     rdata  <= peek_line(line);
-    rresp  <= burst.error ? RESP_SLVERR : RESP_OKAY;
+    rresp  <= burst.resp[2*burst.beat+:2];
     rlast  <= (burst.beat == burst.beats - 1);
   endtask
 
@@ -348,7 +369,7 @@ module ly_tb_axi_mem (
         burst.due = cycle + draw_latency(int'(arid));
         burst.accepted = cycle;
         if (rd_queue[arid].size() > 0 && rd_queue[arid][$].due > burst.due) burst.due = rd_queue[arid][$].due;
-        burst.error = hits_error(0, (araddr / 32) * 32, (araddr / 32 + burst.beats) * 32);
+        burst.resp = burst_response(0, arid, araddr / 32, burst.beats);
         rd_queue[arid].push_back(burst);
       end
       arready <= !chance(ar_stall);
@@ -386,7 +407,7 @@ module ly_tb_axi_mem (
         burst.beat = 0;
         burst.due = 0;
         burst.accepted = cycle;
-        burst.error = 0;
+        burst.resp = '0;
         wr_queue.push_back(burst);
       end
       if (wvalid && wready) begin
@@ -417,7 +438,7 @@ module ly_tb_axi_mem (
           if (id >= 0) begin
             bvalid <= 1'b1;
             bid    <= 4'(id);
-            bresp  <= b_queue[id][0].error ? RESP_SLVERR : RESP_OKAY;
+            bresp  <= b_queue[id][0].resp[1:0];
           end
         end
       end

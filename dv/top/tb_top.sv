@@ -206,6 +206,9 @@ module tb_top;
   longint        watchdog = 2000000;
   longint        tput_start = 0;
   real           tput_history       [     $];
+  longint        done_cycle         [UE_MAX]  [$];
+  longint        done_bits          [UE_MAX]  [$];
+  int            share_weight       [UE_MAX];
   bit            axil_busy = 0;
   bit            in_reset = 1;
   bit            finished = 0;
@@ -554,6 +557,8 @@ module tb_top;
       if (index >= 0) begin
         bits_done[ue] += cpl_expect[index].bits;
         last_done[ue] = cycle;
+        done_cycle[ue].push_back(cycle);
+        done_bits[ue].push_back(cpl_expect[index].bits);
         tag = longint'(cpl_expect[index].entry[31:0]);
         foreach (bounds[b]) begin
           if (bounds[b].ue == ue && bounds[b].tag == tag) begin
@@ -607,8 +612,67 @@ module tb_top;
     return 1;
   endfunction
 
+  // Bursts open per requester, and addresses fenced off after a reset
+  localparam int DESC_ID = 0;
+  localparam int LLR_ID = 1;
+  localparam int SB_READ_ID = 2;
+  localparam int SB_WRITE_ID = 3;
+  localparam int REQUESTERS = 5;
+  int      reads_open          [REQUESTERS];
+  int      writes_open         [REQUESTERS];
+  bit      result_write_is_ring[         $];
+  longint  phase_bursts        [string];
+  longint  fence_lo = 0;
+  longint  fence_hi = 0;
+  realtime released_at = -1;
+
+  function automatic bit in_ring(longint addr);
+    for (int ue = 0; ue < UE_MAX; ue++) if (cpl_size[ue] != 0 && addr >= cpl_base[ue] && addr < cpl_base[ue] + 32 * cpl_size[ue]) return 1;
+    return 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (reads_open[i]) reads_open[i] = 0;
+      foreach (writes_open[i]) writes_open[i] = 0;
+      result_write_is_ring.delete();
+    end else begin
+      if (m_axi_arvalid && m_axi_arready) begin
+        if (longint'(m_axi_araddr) >= fence_lo && longint'(m_axi_araddr) < fence_hi)
+          fail($sformatf("read of 0x%010h, an address of the traffic before reset", m_axi_araddr));
+        if (m_axi_arid < REQUESTERS) reads_open[m_axi_arid]++;
+        if (m_axi_arid == DESC_ID) phase_bursts["desc"]++;
+        if (m_axi_arid == LLR_ID && reads_open[SB_READ_ID] == 0 && writes_open[SB_WRITE_ID] == 0) phase_bursts["load1"]++;
+      end
+      if (m_axi_rvalid && m_axi_rready && m_axi_rlast && m_axi_rid < REQUESTERS) reads_open[m_axi_rid]--;
+      if (m_axi_awvalid && m_axi_awready) begin
+        if (longint'(m_axi_awaddr) >= fence_lo && longint'(m_axi_awaddr) < fence_hi)
+          fail($sformatf("write to 0x%010h, an address of the traffic before reset", m_axi_awaddr));
+        if (m_axi_awid < REQUESTERS) writes_open[m_axi_awid]++;
+        if (m_axi_awid == SB_WRITE_ID) phase_bursts["load2"]++;
+        if (m_axi_awid == RESULT_ID) begin
+          result_write_is_ring.push_back(in_ring(longint'(m_axi_awaddr)));
+          if (result_write_is_ring[$]) phase_bursts["cpl"]++;
+          else phase_bursts["result"]++;
+        end
+      end
+      if (m_axi_bvalid && m_axi_bready && m_axi_bid < REQUESTERS) begin
+        writes_open[m_axi_bid]--;
+        if (m_axi_bid == RESULT_ID && result_write_is_ring.size() > 0) void'(result_write_is_ring.pop_front());
+      end
+    end
+  end
+
   task automatic do_reset(int cycles);
     axil_lock();
+    reset_now(cycles);
+    axil_unlock();
+  endtask
+
+  // Reset with the register port held by the caller. Every valid and ready
+  // output of both ports must stay low in each cycle that samples rst_n low.
+  task automatic reset_now(int cycles);
+    int loud;
     in_reset = 1;
     rst_n <= 1'b0;
     s_axil_awvalid <= 1'b0;
@@ -616,8 +680,30 @@ module tb_top;
     s_axil_arvalid <= 1'b0;
     s_axil_bready <= 1'b0;
     s_axil_rready <= 1'b0;
-    repeat (cycles) @(posedge clk);
+    loud = 0;
+    repeat (cycles) begin
+      @(posedge clk);
+      if ({s_axil_awready, s_axil_wready, s_axil_arready, s_axil_bvalid, s_axil_rvalid, m_axi_arvalid, m_axi_awvalid, m_axi_wvalid, m_axi_rready, m_axi_bready} != '0) begin
+        loud++;
+        if (loud <= 3)
+          fail($sformatf(
+               "in reset: register port awready %b wready %b arready %b bvalid %b rvalid %b, memory port arvalid %b awvalid %b wvalid %b rready %b bready %b",
+               s_axil_awready,
+               s_axil_wready,
+               s_axil_arready,
+               s_axil_bvalid,
+               s_axil_rvalid,
+               m_axi_arvalid,
+               m_axi_awvalid,
+               m_axi_wvalid,
+               m_axi_rready,
+               m_axi_bready
+               ));
+      end
+    end
+    $display("%0d: reset held %0d cycles, %0d of them with a valid or ready output high", cycle, cycles, loud);
     epoch++;
+    released_at = $time;
     for (int ue = 0; ue < UE_MAX; ue++) begin
       cpl_base[ue] = 0;
       cpl_size[ue] = 0;
@@ -634,6 +720,182 @@ module tb_top;
     bounds.delete();
     rst_n <= 1'b1;
     in_reset = 0;
+  endtask
+
+  // Resets placed in a phase of the traffic. A phase is recognized from the
+  // bursts open on the memory port: descriptor reads, LLR reads alone (the
+  // first load phase), soft-buffer writes (the second), result writes and
+  // completion writes. The resident phase reads the counter of cycles with
+  // two or more resident contexts instead.
+  function automatic int ring_writes_open();
+    int count = 0;
+    foreach (result_write_is_ring[i]) count += int'(result_write_is_ring[i]);
+    return count;
+  endfunction
+
+  function automatic bit phase_active(string phase);
+    case (phase)
+      "desc": return reads_open[DESC_ID] > 0;
+      "load1": return reads_open[LLR_ID] > 0 && reads_open[SB_READ_ID] == 0 && writes_open[SB_WRITE_ID] == 0;
+      "load2": return writes_open[SB_WRITE_ID] > 0;
+      "result": return writes_open[RESULT_ID] > ring_writes_open();
+      "cpl": return ring_writes_open() > 0;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic string open_bursts();
+    return $sformatf(
+        "descriptor reads %0d, LLR reads %0d, soft-buffer reads %0d and writes %0d, result writes %0d, completion writes %0d",
+        reads_open[DESC_ID],
+        reads_open[LLR_ID],
+        reads_open[SB_READ_ID],
+        writes_open[SB_WRITE_ID],
+        writes_open[RESULT_ID] - ring_writes_open(),
+        ring_writes_open()
+    );
+  endfunction
+
+  // After the count-th burst of the phase from now and a further delay, reset
+  // in the first cycle in which the phase holds
+  task automatic reset_in_phase(string phase, int count, int delay, int cycles, int limit, int line_no);
+    longint start;
+    longint first;
+    axil_lock();
+    start = cycle;
+    if (phase == "resident") begin
+      resident_wait(count, delay, limit, line_no);
+      leave_pending();
+    end else begin
+      if (!phase_bursts.exists(phase)) phase_bursts[phase] = 0;
+      first = phase_bursts[phase];
+      while (phase_bursts[phase] - first < count && cycle - start < limit) @(posedge clk);
+      repeat (delay) @(posedge clk);
+      leave_pending();
+      while (!phase_active(phase) && cycle - start < limit) @(posedge clk);
+      if (!phase_active(phase) || phase_bursts[phase] - first < count)
+        fail($sformatf("program line %0d: %0d bursts of phase %s and the phase not open within %0d cycles", line_no, count, phase, limit));
+    end
+    $display("%0d: reset in phase %s (burst %0d, delay %0d) with %s", cycle, phase, count, delay, open_bursts());
+    reset_now(cycles);
+    axil_unlock();
+  endtask
+
+  // A register read and write taken but not answered, so that the reset also
+  // meets the register port in mid-transfer. The write leaves IRQ_ENABLE as it is.
+  task automatic leave_pending();
+    bit ar_done;
+    bit aw_done;
+    bit w_done;
+    s_axil_araddr  <= 16'(REG_STATUS);
+    s_axil_arvalid <= 1'b1;
+    s_axil_awaddr  <= 16'(REG_IRQ_ENABLE);
+    s_axil_awvalid <= 1'b1;
+    s_axil_wdata   <= irq_enable;
+    s_axil_wstrb   <= 4'hF;
+    s_axil_wvalid  <= 1'b1;
+    {ar_done, aw_done, w_done} = '0;
+    while (!(ar_done && aw_done && w_done)) begin
+      @(posedge clk);
+      if (s_axil_arvalid && s_axil_arready) begin
+        ar_done = 1;
+        s_axil_arvalid <= 1'b0;
+      end
+      if (s_axil_awvalid && s_axil_awready) begin
+        aw_done = 1;
+        s_axil_awvalid <= 1'b0;
+      end
+      if (s_axil_wvalid && s_axil_wready) begin
+        w_done = 1;
+        s_axil_wvalid <= 1'b0;
+      end
+    end
+  endtask
+
+  // Two counter reads that differ by at least half the cycles between them
+  // show two or more contexts resident over that stretch
+  task automatic resident_wait(int count, int delay, int limit, int line_no);
+    logic   [31:0] previous;
+    logic   [31:0] latest;
+    longint        start;
+    longint        read_at;
+    int            runs;
+    start = cycle;
+    repeat (delay) @(posedge clk);
+    axil_read_raw(REG_ENGINE_MULTI, previous);
+    latest  = previous;
+    read_at = cycle;
+    runs    = 0;
+    while (runs < count && cycle - start < limit) begin
+      axil_read_raw(REG_ENGINE_MULTI, latest);
+      if (latest != previous && latest - previous >= (cycle - read_at) / 2) runs++;
+      else runs = 0;
+      previous = latest;
+      read_at  = cycle;
+    end
+    if (runs < count) fail($sformatf("program line %0d: two contexts not resident within %0d cycles", line_no, limit));
+    $display("%0d: two or more contexts resident for %0d cycles so far", cycle, latest);
+  endtask
+
+  // A read and a write on the register port in the first cycle after reset:
+  // AR, AW and W must each be taken at the first clock edge, while the memory
+  // port already holds RREADY and BREADY high
+  task automatic first_access(int read_addr, logic [31:0] want, logic [31:0] mask, int write_addr, logic [31:0] data, int line_no);
+    logic [31:0] value;
+    bit          ar_done;
+    bit          aw_done;
+    bit          w_done;
+    bit          r_done;
+    bit          b_done;
+    int          step;
+    axil_lock();
+    if ($time != released_at) fail($sformatf("program line %0d: not in the first cycle after a reset", line_no));
+    s_axil_araddr  <= 16'(read_addr);
+    s_axil_arvalid <= 1'b1;
+    s_axil_awaddr  <= 16'(write_addr);
+    s_axil_awvalid <= 1'b1;
+    s_axil_wdata   <= data;
+    s_axil_wstrb   <= 4'hF;
+    s_axil_wvalid  <= 1'b1;
+    s_axil_rready  <= 1'b1;
+    s_axil_bready  <= 1'b1;
+    {ar_done, aw_done, w_done, r_done, b_done} = '0;
+    step = 0;
+    while (!(ar_done && aw_done && w_done && r_done && b_done) && step < 200) begin
+      @(posedge clk);
+      if (step == 0) begin
+        if (!(s_axil_arready && s_axil_awready && s_axil_wready))
+          fail($sformatf("first cycle after reset: arready %b awready %b wready %b", s_axil_arready, s_axil_awready, s_axil_wready));
+        if (!(m_axi_rready && m_axi_bready)) fail($sformatf("first cycle after reset: memory port rready %b bready %b", m_axi_rready, m_axi_bready));
+      end
+      if (s_axil_arvalid && s_axil_arready) begin
+        ar_done = 1;
+        s_axil_arvalid <= 1'b0;
+      end
+      if (s_axil_awvalid && s_axil_awready) begin
+        aw_done = 1;
+        s_axil_awvalid <= 1'b0;
+      end
+      if (s_axil_wvalid && s_axil_wready) begin
+        w_done = 1;
+        s_axil_wvalid <= 1'b0;
+      end
+      if (s_axil_rvalid && s_axil_rready) begin
+        r_done = 1;
+        value  = s_axil_rdata;
+        s_axil_rready <= 1'b0;
+      end
+      if (s_axil_bvalid && s_axil_bready) begin
+        b_done = 1;
+        s_axil_bready <= 1'b0;
+      end
+      step++;
+    end
+    if (!(r_done && b_done)) fail("first access after reset: no response within 200 cycles");
+    else if ((value & mask) !== (want & mask))
+      fail($sformatf("program line %0d: register 0x%04h reads %08h, expected %08h under mask %08h", line_no, read_addr, value, want, mask));
+    note_write(write_addr, data);
+    $display("%0d: first access after reset taken", cycle);
     axil_unlock();
   endtask
 
@@ -657,6 +919,82 @@ module tb_top;
       $display("throughput %s: %0d bits in %0d cycles, %0.1f Mb/s", label, bits, last - tput_start, mbps);
     end
   endtask
+
+  // Completions of each UE since the last tput_start
+  function automatic void report_ues(logic [63:0] ue_mask);
+    for (int ue = 0; ue < UE_MAX; ue++) begin
+      if (!ue_mask[ue]) continue;
+      $display("UE %0d: %0d completions, %0d bits, last %0d cycles after the start", ue, done_cycle[ue].size(), bits_done[ue],
+               done_cycle[ue].size() > 0 ? last_done[ue] - tput_start : 0);
+    end
+  endfunction
+
+  // Shares of the decoded bits while every UE of the mask is backlogged. The
+  // window opens when each UE has had its first completion and closes at the
+  // last completion of the UE that finishes first, so every UE still has work
+  // queued or decoding throughout.
+  function automatic void report_shares(logic [63:0] ue_mask, int tolerance, int least);
+    longint start;
+    longint stop;
+    longint total;
+    longint bits     [UE_MAX];
+    int     count    [UE_MAX];
+    int     weights;
+    real    worst;
+    int     worst_ue;
+    start   = 0;
+    stop    = -1;
+    total   = 0;
+    weights = 0;
+    for (int ue = 0; ue < UE_MAX; ue++) begin
+      bits[ue]  = 0;
+      count[ue] = 0;
+      if (!ue_mask[ue]) continue;
+      if (done_cycle[ue].size() == 0) begin
+        fail($sformatf("shares: UE %0d has no completion", ue));
+        return;
+      end
+      if (done_cycle[ue][0] > start) start = done_cycle[ue][0];
+      if (stop < 0 || done_cycle[ue][done_cycle[ue].size()-1] < stop) stop = done_cycle[ue][done_cycle[ue].size()-1];
+      weights += share_weight[ue];
+    end
+    for (int ue = 0; ue < UE_MAX; ue++) begin
+      if (!ue_mask[ue]) continue;
+      for (int i = 0; i < done_cycle[ue].size(); i++) begin
+        if (done_cycle[ue][i] <= start || done_cycle[ue][i] > stop) continue;
+        bits[ue] += done_bits[ue][i];
+        count[ue]++;
+      end
+      total += bits[ue];
+    end
+    $display("shares: window from cycle %0d to %0d after the start (%0d cycles), %0d bits", start - tput_start, stop - tput_start, stop - start,
+             total);
+    if (total == 0 || weights == 0) begin
+      fail("shares: nothing decoded in the window");
+      return;
+    end
+    worst    = 0.0;
+    worst_ue = -1;
+    for (int ue = 0; ue < UE_MAX; ue++) begin
+      real share;
+      real want;
+      real deviation;
+      if (!ue_mask[ue]) continue;
+      share     = real'(bits[ue]) / total;
+      want      = real'(share_weight[ue]) / weights;
+      deviation = 100.0 * (share - want) / want;
+      $display("shares: UE %0d weight %0d, %0d completions, %0d bits, share %0.1f%%, expected %0.1f%%, off by %0.1f%%", ue, share_weight[ue],
+               count[ue], bits[ue], 100.0 * share, 100.0 * want, deviation);
+      if (count[ue] < least) fail($sformatf("shares: UE %0d has %0d completions in the window, fewer than %0d", ue, count[ue], least));
+      if (deviation < 0.0) deviation = -deviation;
+      if (deviation > worst) begin
+        worst    = deviation;
+        worst_ue = ue;
+      end
+    end
+    $display("shares: largest deviation %0.1f%% (UE %0d), limit %0d%% of the expected share", worst, worst_ue, tolerance);
+    if (worst > tolerance) fail("shares: a UE's share is outside its limit");
+  endfunction
 
   task automatic report_utilization(int minimum);
     logic [31:0] multi;
@@ -691,6 +1029,20 @@ module tb_top;
     order = "";
     foreach (sorted[i]) order = {order, $sformatf(" %0d", sorted[i])};
     $display("status records at 0x%010h written in the order%s", status, order);
+  endfunction
+
+  function automatic int word_count(string text);
+    int  count;
+    byte previous;
+    count    = 0;
+    previous = " ";
+    for (int i = 0; i < text.len(); i++) begin
+      byte current;
+      current = text.getc(i);
+      if (current > 8'h20 && previous <= 8'h20) count = count + 1;
+      previous = current;
+    end
+    return count;
   endfunction
 
   function automatic void need(int got, int want, int line_no);
@@ -815,13 +1167,42 @@ module tb_top;
           u_mem.set_stalls(ar, r, aw, w, bb);
         end
         "errw", "errr": begin
-          need($sscanf(text, "%s %h %h %d", command, a, b, c), 4, line_no);
-          u_mem.add_error(command == "errw", a, b, int'(c));
+          // Optional response (SLVERR by default), AXI ID (-1 for any) and beats-inside flag
+          int fields, resp, id, beat_only;
+          resp      = 2;
+          id        = -1;
+          beat_only = 0;
+          // Both simulators must read the line, and one of them gives up on a
+          // conversion that runs past the end of the text, so we count words first.
+          fields = word_count(text);
+          unique case (fields)
+            4: need($sscanf(text, "%s %h %h %d", command, a, b, c), 4, line_no);
+            5: need($sscanf(text, "%s %h %h %d %d", command, a, b, c, resp), 5, line_no);
+            6: need($sscanf(text, "%s %h %h %d %d %d", command, a, b, c, resp, id), 6, line_no);
+            7: need($sscanf(text, "%s %h %h %d %d %d %d", command, a, b, c, resp, id, beat_only), 7, line_no);
+            default: need(fields, 4, line_no);
+          endcase
+          u_mem.add_error(command == "errw", a, b, int'(c), 2'(resp), id, beat_only != 0);
         end
         "errclr": u_mem.clear_errors();
         "reset": begin
           need($sscanf(text, "%s %d", command, a), 2, line_no);
           do_reset(int'(a));
+        end
+        "resetat": begin
+          string phase;
+          int count, delay, cycles, limit;
+          need($sscanf(text, "%s %s %d %d %d %d", command, phase, count, delay, cycles, limit), 6, line_no);
+          reset_in_phase(phase, count, delay, cycles, limit, line_no);
+        end
+        "first": begin
+          need($sscanf(text, "%s %h %h %h %h %h", command, a, b, c, d, other), 6, line_no);
+          first_access(int'(a), 32'(b), 32'(c), int'(d), other, line_no);
+        end
+        "fence": begin
+          need($sscanf(text, "%s %h %h", command, a, b), 3, line_no);
+          fence_lo = a;
+          fence_hi = b;
         end
         "watchdog": begin
           need($sscanf(text, "%s %d", command, a), 2, line_no);
@@ -832,7 +1213,21 @@ module tb_top;
           for (int ue = 0; ue < UE_MAX; ue++) begin
             bits_done[ue] = 0;
             last_done[ue] = 0;
+            done_cycle[ue].delete();
+            done_bits[ue].delete();
           end
+        end
+        "ues": begin
+          need($sscanf(text, "%s %h", command, a), 2, line_no);
+          report_ues(64'(a));
+        end
+        "weight": begin
+          need($sscanf(text, "%s %d %d", command, a, b), 3, line_no);
+          share_weight[a] = int'(b);
+        end
+        "shares": begin
+          need($sscanf(text, "%s %h %d %d", command, a, b, c), 4, line_no);
+          report_shares(64'(a), int'(b), int'(c));
         end
         "tput": begin
           string label;
@@ -901,6 +1296,7 @@ module tb_top;
       ring_written[ue] = 0;
       bits_done[ue] = 0;
       last_done[ue] = 0;
+      share_weight[ue] = 1;
     end
     void'($value$plusargs("watchdog=%d", watchdog));
     verbose = $test$plusargs("verbose");
