@@ -23,7 +23,7 @@ UNITS = {
     "reg": (["ly_reg"], "unit-reg"),
     "mem": (["ly_mem"], "unit-mem"),
     "jobq": (["ly_jobq", "ly_jobq_check"], "unit-jobq"),
-    "sched": (["ly_sched", "ly_sched_build"], "unit-sched"),
+    "sched": (["ly_sched", "ly_sched_build", "ly_sched_jobs", "ly_sched_dispatch", "ly_sched_ctx", "ly_sched_fail", "ly_sched_share"], "unit-sched"),
     "llrin": (["ly_llrin", "ly_llrin_rbuf"], "unit-load"),
     "ratercv": (["ly_ratercv", "ly_ratercv_setup", "ly_ratercv_lane", "ly_ratercv_bank"], "unit-load"),
     "harq": (["ly_harq", "ly_harq_table", "ly_harq_rd", "ly_harq_wr", "ly_harq_col"], "unit-harq"),
