@@ -6,9 +6,10 @@ BUILDS := large small
 BUILD_DIR := build
 JOBS ?= $(shell nproc)
 SEED ?= 1
-COV_JOBS ?= 4
+COV_JOBS ?= $(JOBS)
+COV_BUILD_JOBS ?= 4
 
-.PHONY: all setup lint test elab coverage formal synth mutants accuracy clean
+.PHONY: all setup lint test elab coverage formal synth pnr mutants accuracy clean
 
 all: lint elab test
 
@@ -35,10 +36,12 @@ test:
 test-%:
 	$(PYTHON) dv/run_tests.py --sim '$(SIM_CMD)' --jobs $(JOBS) --seed $(SEED) --out $(BUILD_DIR)/test --only $*
 
-# Line and branch coverage of the RTL over every testbench, run outside CI for its length
+# Line and branch coverage of the RTL per build and the cover points of dv/cover_points.txt, over every
+# testbench. Its runs are also the test list's pass under a second simulator.
 coverage:
 	$(PYTHON) dv/rtl_coverage.py --build-cmd '$(COV_BUILD)' --run-cmd '$(COV_RUN)' --run-notes '$(COV_RUN_NOTES)' \
-	  --merge-cmd '$(COV_MERGE)' --annotate-cmd '$(COV_ANNOTATE)' --jobs $(COV_JOBS) --seed $(SEED) --out $(BUILD_DIR)/coverage
+	  --merge-cmd '$(COV_MERGE)' --annotate-cmd '$(COV_ANNOTATE)' --jobs $(COV_JOBS) --build-jobs $(COV_BUILD_JOBS) \
+	  --seed $(SEED) --out $(BUILD_DIR)/coverage
 
 # Both builds at the slow corner; fails on negative setup slack
 synth:
@@ -47,6 +50,22 @@ synth:
 	  $(SYNTH_CMD) ly_top rtl/ly_$$b.f syn/ly_top.sdc $(BUILD_DIR)/synth/$$b $(SYNTH_TAIL) > $(BUILD_DIR)/synth/$$b.log 2>&1 || status=1; \
 	  grep '^synth:' $(BUILD_DIR)/synth/$$b.log; \
 	done; exit $$status
+
+# The test list with the RAM macros' models, then layout of each unit of PNR_UNITS at
+# the small build's sizes from pnr/config.mk and pnr/constraints.sdc, with the report
+# check, the equivalence proof of each routed netlist and the gate-level checks of the
+# synthesized small top; runs outside CI
+PNR_UNITS := ly_tbcrc ly_llrin ly_sched ly_reg ly_term ly_mem ly_jobq
+pnr:
+	@mkdir -p $(BUILD_DIR)/layout; status=0; \
+	$(PYTHON) dv/run_tests.py --sim '$(SIM_MACRO_CMD)' --jobs $(JOBS) --seed $(SEED) --out $(BUILD_DIR)/layout/test || status=1; \
+	for u in $(PNR_UNITS); do \
+	  echo "pnr $$u"; \
+	  $(PNR_CMD) $$u rtl/ly_small.f $(BUILD_DIR)/layout/$$u || status=1; \
+	done; \
+	$(PYTHON) pnr/check_reports.py $(addprefix $(BUILD_DIR)/layout/,$(PNR_UNITS)) || status=1; \
+	$(GATE_SIM_CMD) small $(BUILD_DIR)/layout/gate || status=1; \
+	exit $$status
 
 # Proofs of every dv/formal/*/*.sby; an undecided or timed-out proof fails
 formal:

@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the RTL from the unit and top-level testbenches."""
+"""Line, branch and cover-point coverage of the RTL from the unit and top-level testbenches."""
 
 import argparse
 import collections
 import concurrent.futures
+import heapq
 import os
 import re
 import shlex
@@ -15,6 +16,8 @@ from run_tests import BUILDS, ROOT, TIMEOUT_S, read_list, rtl_files
 
 TARGET = 90.0
 EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
+COVER_POINTS = ROOT / "dv" / "cover_points.txt"
+COVER_DIR = "dv/cover/"
 Bench = collections.namedtuple("Bench", "name top build sources runs")
 Run = collections.namedtuple("Run", "name build gen gen_args plusargs")
 
@@ -54,8 +57,9 @@ def build_bench(args, bench):
     log = work / "build.log"
     log.unlink(missing_ok=True)
     files = rtl_files(bench.build) + list(dict.fromkeys(bench.sources))
-    command = args.build_cmd.format(top=bench.top, dir=work / "obj", files=" ".join(files))
+    command = args.build_cmd.format(top=bench.top, dir=work / "obj", jobs=args.build_jobs, files=" ".join(files))
     binary = work / "obj" / "sim"
+    binary.unlink(missing_ok=True)
     passed = logged(shlex.split(command), log, ROOT) and binary.exists()
     return passed, binary, f"{os.path.relpath(log, ROOT)}, {time.time() - start:.0f} s"
 
@@ -103,27 +107,32 @@ def read_points(path):
     return points
 
 
-def read_exclusions():
-    """Exclusions as (file, source text, reason). A line without all three is an error."""
-    exclusions = []
-    for line in read_list(EXCLUSIONS):
+def read_table(path, what):
+    """Rows of a file of three fields separated by '|'. A row without all three is an error."""
+    rows = []
+    for line in read_list(path):
         fields = [field.strip() for field in line.split("|")]
         if len(fields) != 3 or not all(fields):
-            raise ValueError(f"{EXCLUSIONS.name}: needs file | source text | reason: {line!r}")
-        exclusions.append(tuple(fields))
-    return exclusions
+            raise ValueError(f"{path.name}: needs {what}: {line!r}")
+        rows.append(tuple(fields))
+    return rows
 
 
 def is_rtl(name):
     return name.startswith("rtl/") and name.endswith(".sv") and not name.endswith("_chk.sv")
 
 
-def report(args, points):
-    """Prints per-file and total figures and returns the list of failures."""
-    failures = []
+def excluded_points(points, exclusions, failures):
+    """Points left out by the exclusions, and per exclusion whether it matched any."""
     excluded = set()
-    for name, text, reason in read_exclusions():
-        source = (ROOT / name).read_text().splitlines()
+    matched_any = []
+    for name, text, _ in exclusions:
+        path = ROOT / name
+        if not path.exists():
+            failures.append(f"exclusion names a missing file: {name}")
+            matched_any.append(False)
+            continue
+        source = path.read_text().splitlines()
         numbers = []
         for first, line in enumerate(source, 1):
             if text not in line:
@@ -135,18 +144,19 @@ def report(args, points):
                 last = next((n for n in range(first, len(source) + 1) if "endfunction" in source[n - 1]), first)
             numbers.extend(range(first, last + 1))
         matched = [key for key in points if key[0] == name and key[1] in numbers and key[3] != "user"]
-        if not matched:
-            failures.append(f"exclusion matches no coverage point: {name} | {text}")
         excluded.update(matched)
+        matched_any.append(bool(matched))
+    return excluded, matched_any
 
+
+def report_build(args, build, points, exclusions, failures):
+    """Prints per-file and total figures of one build, and returns whether each exclusion matched."""
+    excluded, matched_any = excluded_points(points, exclusions, failures)
     lines = collections.defaultdict(dict)
     branches = collections.defaultdict(lambda: [0, 0])
     missed = collections.defaultdict(list)
-    covers = []
     for key, (count, span) in sorted(points.items()):
         name, line, _, kind, comment = key
-        if kind == "user":
-            covers.append((name, line, comment, count))
         if not is_rtl(name) or key in excluded:
             continue
         # A line counts as hit only when every block holding it ran, as in the annotated sources
@@ -162,7 +172,8 @@ def report(args, points):
     def percent(hit, total):
         return 100.0 * hit / total if total else 100.0
 
-    print(f"\n{'file':34s} {'lines':>16s} {'branches':>16s}")
+    print(f"\n{build} build")
+    print(f"{'file':34s} {'lines':>16s} {'branches':>16s}")
     totals = [0, 0, 0, 0]
     for name in sorted(set(lines) | set(branches)):
         line_hit, line_total = sum(lines[name].values()), len(lines[name])
@@ -172,6 +183,8 @@ def report(args, points):
               f"{branch_hit:5d}/{branch_total:<5d}{percent(branch_hit, branch_total):5.1f}%")
         missed[name] = [f"{n}:line" for n, hit in sorted(lines[name].items()) if not hit] + missed[name]
     line_cov, branch_cov = percent(totals[0], totals[1]), percent(totals[2], totals[3])
+
+    # Files that no run reached: a module instantiated nowhere is reported, one with logic fails
     unseen = [path for path in sorted((ROOT / "rtl").glob("*.sv")) if is_rtl(f"rtl/{path.name}") and f"rtl/{path.name}" not in lines
               and f"rtl/{path.name}" not in branches]
     sources = {path.stem: re.sub(r"//.*", "", path.read_text()) for path in (ROOT / "rtl").glob("*.sv") if is_rtl(f"rtl/{path.name}")}
@@ -181,29 +194,139 @@ def report(args, points):
         if is_module and not any(re.search(rf"^\s*{path.stem}\b", text, re.M) for stem, text in sources.items() if stem != path.stem):
             unused.append(path.name)
         elif re.search(r"^\s*always", sources[path.stem], re.M):
-            failures.append(f"rtl/{path.name} has procedural code but no passing run reached it")
-    print(f"files without coverage points: {' '.join(p.name for p in unseen if p.name not in unused)}")
+            failures.append(f"{build} build: rtl/{path.name} has procedural code but no passing run reached it")
+    print(f"files without coverage points: {' '.join(p.name for p in unseen if p.name not in unused) or 'none'}")
     print(f"of these, not instantiated in the design: {' '.join(unused) or 'none'}")
     print(f"{'total':34s} {totals[0]:5d}/{totals[1]:<5d}{line_cov:5.1f}% {totals[2]:5d}/{totals[3]:<5d}{branch_cov:5.1f}%")
     print(f"{len(excluded)} points excluded by {EXCLUSIONS.relative_to(ROOT)}")
 
-    with (args.out / "missed.txt").open("w") as missed_file:
+    with (args.out / f"missed-{build}.txt").open("w") as missed_file:
         for name in sorted(missed):
             if missed[name]:
                 missed_file.write(f"{name}: {' '.join(missed[name])}\n")
 
-    print("\ncover points")
-    for name, line, comment, count in covers:
-        print(f"{count:10d}  {name}:{line} {comment}")
-        if count == 0:
-            failures.append(f"cover point never hit: {name}:{line} {comment}")
     if totals[1] == 0 or totals[3] == 0:
-        failures.append("no RTL line or branch points in the coverage data")
+        failures.append(f"{build} build: no RTL line or branch points in the coverage data")
     if line_cov < TARGET:
-        failures.append(f"line coverage {line_cov:.1f}% is below {TARGET:.0f}%")
+        failures.append(f"{build} build: line coverage {line_cov:.1f}% is below {TARGET:.0f}%")
     if branch_cov < TARGET:
-        failures.append(f"branch coverage {branch_cov:.1f}% is below {TARGET:.0f}%")
-    return failures
+        failures.append(f"{build} build: branch coverage {branch_cov:.1f}% is below {TARGET:.0f}%")
+    print(f"{build} build: {line_cov:.1f}% of lines and {branch_cov:.1f}% of branches, target {TARGET:.0f}% each")
+    return matched_any
+
+
+def report_covers(per_build, known, failures):
+    """Checks the listed cover points against the user points of every build, and every user point against the list."""
+    listed = {}
+    for name, where, _ in read_table(COVER_POINTS, "name | file | what it shows"):
+        if name in listed:
+            raise ValueError(f"{COVER_POINTS.name}: {name} is listed twice")
+        listed[name] = where
+
+    counts = collections.defaultdict(lambda: {build: 0 for build in per_build})
+    for build, points in per_build.items():
+        for (name, _, _, kind, comment), (count, _) in points.items():
+            if kind == "user":
+                counts[(name, comment)][build] += count
+
+    print(f"\ncover points{'':28s}" + "".join(f"{build:>12s}" for build in per_build))
+    hit = 0
+    for name, where in listed.items():
+        found = counts.get((where, name))
+        if found is None:
+            failures.append(f"cover point {name} is not in the coverage data of {where}")
+            print(f"{'missing':>10s}  {name}")
+            continue
+        total = sum(found.values())
+        state = "hit" if total else ("known" if f"cover-{name}" in known else "MISSED")
+        print(f"{state:>10s}  {name:28s}" + "".join(f"{found[build]:12d}" for build in per_build))
+        if total:
+            hit += 1
+        elif state != "known":
+            failures.append(f"cover point never hit: {name} ({where})")
+
+    # Points outside the list: our own must be listed, and every other one must be hit
+    for (name, comment), found in sorted(counts.items()):
+        if (name, comment) in {(where, point) for point, where in listed.items()}:
+            continue
+        if name.startswith(COVER_DIR):
+            failures.append(f"cover point {comment} of {name} is not listed in {COVER_POINTS.name}")
+        elif sum(found.values()) == 0:
+            failures.append(f"cover point never hit: {name} {comment}")
+    print(f"{hit} of {len(listed)} listed cover points hit")
+
+
+def schedule(args, found, known):
+    """Builds and runs on a fixed number of cores. A build takes as many as it has compile jobs, a run one.
+    Runs go ahead of builds, so the runs of a finished build never queue behind later builds."""
+    failures, data, results = [], collections.defaultdict(list), {}
+    ready, order, free = [], 0, args.jobs
+    for bench in found:
+        heapq.heappush(ready, (1, order, bench))
+        order += 1
+    running = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs + 1) as pool:
+        while ready or running:
+            while ready:
+                _, _, item = ready[0]
+                cores = min(args.build_jobs, args.jobs) if isinstance(item, Bench) else 1
+                if cores > free:
+                    break
+                heapq.heappop(ready)
+                free -= cores
+                if isinstance(item, Bench):
+                    running[pool.submit(build_bench, args, item)] = (item, cores)
+                else:
+                    run, binary = item
+                    running[pool.submit(run_case, args, run, binary)] = (run, cores)
+            done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                item, cores = running.pop(future)
+                free += cores
+                try:
+                    passed, result, log = future.result()
+                except (subprocess.TimeoutExpired, OSError) as error:
+                    passed, result, log = False, None, f"{type(error).__name__}"
+                if isinstance(item, Bench):
+                    print(f"{'built' if passed else 'FAIL':14s} build {item.name}  ({log})", flush=True)
+                    if not passed:
+                        failures.append(f"build {item.name} failed")
+                        for run in item.runs:
+                            if args.only in run.name:
+                                results[run.name] = False
+                        continue
+                    for run in item.runs:
+                        if args.only in run.name:
+                            heapq.heappush(ready, (0, order, (run, result)))
+                            order += 1
+                    continue
+
+                # Only passing runs are merged
+                results[item.name] = passed
+                state = "pass" if passed else ("known failure" if item.name in known else "FAIL")
+                print(f"{state:14s} {item.name}  ({log})", flush=True)
+                if passed and result.exists():
+                    data[item.build].append(result)
+                elif passed:
+                    failures.append(f"{item.name} wrote no coverage data")
+                elif item.name not in known:
+                    failures.append(f"{item.name} failed")
+    return failures, data, results
+
+
+def merge_build(args, build, inputs):
+    """Merges and annotates one build's data, and returns its points or the reason it has none."""
+    merged = args.out / f"coverage-{build}.dat"
+    log = args.out / f"merge-{build}.log"
+    merged.unlink(missing_ok=True)
+    log.unlink(missing_ok=True)
+    if not inputs:
+        return None, f"{build} build: no coverage data to merge"
+    if not logged(shlex.split(args.merge_cmd.format(output=merged, inputs=" ".join(map(str, inputs)))), log, ROOT):
+        return None, f"{build} build: merge failed, see {os.path.relpath(log, ROOT)}"
+    if not logged(shlex.split(args.annotate_cmd.format(dir=args.out / f"annotate-{build}", data=merged)), log, ROOT):
+        return None, f"{build} build: annotation failed, see {os.path.relpath(log, ROOT)}"
+    return read_points(merged), None
 
 
 def main():
@@ -211,6 +334,7 @@ def main():
     for option in ("build-cmd", "run-cmd", "run-notes", "merge-cmd", "annotate-cmd"):
         parser.add_argument(f"--{option}", required=True)
     parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--build-jobs", type=int, default=4)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--only", default="")
@@ -221,55 +345,47 @@ def main():
 
     known = {line.partition(" ")[0] for line in read_list(ROOT / "dv" / "known_failures.txt")}
     found = [bench for bench in benches() if any(args.only in run.name for run in bench.runs)]
-    failures, data = [], []
+    failures, data, results = schedule(args, found, known)
+    run_time = time.time() - start
 
-    # Builds, each followed by its runs
-    with concurrent.futures.ThreadPoolExecutor(max_workers=min(args.jobs, 4)) as pool:
-        pending = {pool.submit(build_bench, args, bench): bench for bench in found}
-        while pending:
-            done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
-            for future in done:
-                item = pending.pop(future)
-                try:
-                    passed, result, log = future.result()
-                except (subprocess.TimeoutExpired, OSError) as error:
-                    passed, result, log = False, None, f"{type(error).__name__}"
-                if isinstance(item, Bench):
-                    print(f"{'built' if passed else 'FAIL':14s} build {item.name}  ({log})", flush=True)
-                    if not passed:
-                        failures.append(f"build {item.name} failed")
-                        continue
-                    for run in item.runs:
-                        if args.only in run.name:
-                            pending[pool.submit(run_case, args, run, result)] = run
-                    continue
-                # Only passing runs are merged
-                state = "pass" if passed else ("known failure" if item.name in known else "FAIL")
-                print(f"{state:14s} {item.name}  ({log})", flush=True)
-                if passed and result.exists():
-                    data.append(result)
-                elif passed:
-                    failures.append(f"{item.name} wrote no coverage data")
-                elif item.name not in known:
-                    failures.append(f"{item.name} failed")
-
-    # Merge, annotate and report
-    merged = args.out / "coverage.dat"
-    merged.unlink(missing_ok=True)
-    (args.out / "merge.log").unlink(missing_ok=True)
-    if not data:
-        failures.append("no coverage data to merge")
-    elif not logged(shlex.split(args.merge_cmd.format(output=merged, inputs=" ".join(map(str, data)))), args.out / "merge.log", ROOT):
-        failures.append(f"merge failed, see {args.out / 'merge.log'}")
-    else:
-        if not logged(shlex.split(args.annotate_cmd.format(dir=args.out / "annotate", data=merged)), args.out / "merge.log", ROOT):
-            failures.append(f"annotation failed, see {args.out / 'merge.log'}")
+    # Merge, annotate and report each build
+    per_build = {}
+    try:
+        exclusions = read_table(EXCLUSIONS, "file | source text | reason")
+    except ValueError as error:
+        failures.append(str(error))
+        exclusions = []
+    matched = [False] * len(exclusions)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(BUILDS)) as pool:
+        merges = {build: pool.submit(merge_build, args, build, data[build]) for build in BUILDS}
+    for build in BUILDS:
         try:
-            failures += report(args, read_points(merged))
-        except (OSError, ValueError, KeyError) as error:
-            failures.append(f"coverage report: {error}")
+            points, problem = merges[build].result()
+            if problem:
+                failures.append(problem)
+                continue
+            per_build[build] = points
+            matched = [a or b for a, b in zip(matched, report_build(args, build, points, exclusions, failures))]
+        except (subprocess.TimeoutExpired, OSError, ValueError, KeyError) as error:
+            failures.append(f"{build} build: coverage report: {error}")
+    if len(per_build) == len(BUILDS):
+        for (name, text, _), used in zip(exclusions, matched):
+            if not used:
+                failures.append(f"exclusion matches no coverage point in any build: {name} | {text}")
+    try:
+        report_covers(per_build, known, failures)
+    except (OSError, ValueError) as error:
+        failures.append(f"cover points: {error}")
 
-    print(f"\n{len(data)} runs merged, coverage run took {time.time() - start:.0f} s")
+    # Closing lines in the test runner's form, so that the runs also count as the test list's second simulator
+    failed = [name for name, passed in results.items() if not passed and name not in known]
+    expected = [name for name, passed in results.items() if not passed and name in known]
+    for name in sorted(name for name, passed in results.items() if passed and name in known):
+        print(f"note: {name} is listed as a known failure but passed")
+    print(f"\n{sum(len(inputs) for inputs in data.values())} runs merged; builds and runs took {run_time:.0f} s, "
+          f"the whole coverage run {time.time() - start:.0f} s")
+    print(f"{len(results)} tests in {run_time:.0f} s: {len(results) - len(failed) - len(expected)} passed, "
+          f"{len(expected)} known failures, {len(failed)} failed")
     for failure in failures:
         print(f"FAIL: {failure}")
     return 1 if failures else 0

@@ -27,7 +27,7 @@ def read_list(path):
 
 
 def rtl_files(build):
-    return ["-F", str(ROOT / "rtl" / f"ly_{build}.f"), "-F", str(ROOT / "rtl" / "ly_chk.f")]
+    return ["-F", str(ROOT / "rtl" / f"ly_{build}.f"), "-F", str(ROOT / "rtl" / "ly_chk.f"), "-F", str(ROOT / "dv" / "cover" / "ly_cover.f")]
 
 
 def sim_test(name, sim, build, top, sources, extra_files, gen, gen_args, plusargs, out, seed):
