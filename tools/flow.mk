@@ -24,8 +24,13 @@ ELAB_CMD = gatesyn lint --top ly_top --rules chip --no-latches
 # UNOPTFLAT from the CRC combine's square-and-multiply chain, an array of wires
 # that only looks circular to the scheduler. The default timescale matches the
 # top-level testbench, which sets one while the RTL does not.
-COV_BUILD = verilator --binary --timing --assert --coverage-line --coverage-user --timescale 1ns/1ps \
-	-Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-MULTIDRIVEN -Wno-UNOPTFLAT -j 1 --top-module {top} -Mdir {dir} -o sim \
+# The C++ is compiled at -O1, which halves the compile time of the default -Os
+# and runs as fast. Where ccache is installed it holds the runtime library, which
+# every testbench would otherwise compile again.
+COV_CCACHE = $(shell command -v ccache)
+COV_BUILD = env CCACHE_DIR=$(abspath $(BUILD_DIR))/ccache verilator --binary --timing --assert --coverage-line --coverage-user \
+	--timescale 1ns/1ps -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-MULTIDRIVEN -Wno-UNOPTFLAT -j {jobs} \
+	-MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1 OBJCACHE=$(COV_CCACHE)" --top-module {top} -Mdir {dir} -o sim \
 	rtl/lint_waivers.vlt {files}
 COV_RUN = {binary} +verilator+seed+{seed} +verilator+coverage+file+{data} {plusargs}
 # Lines that the simulator adds to a log after the testbench's own last line
@@ -50,3 +55,15 @@ SYNTH_TAIL = "$(SYNTH_LEFS)" $(SYNTH_LIBS)
 # surviving fault (the original unit as reference, the mutated copy synthesized)
 SIM_ELAB_CMD = poppy elab {files} --top {top}
 MUTANT_EQUIV_CMD = sh tools/mutant_equiv.sh {original} {mutant} {top} {work}
+
+# The test list again with the RAM wrappers built from the platform's macros,
+# on the macro models of dv/macros
+SIM_MACRO_CMD = poppy sim +define+LY_RAM_MACROS -F $(abspath dv/macros/ly_macros.f) {files} --top {top} --seed {seed} {plusargs}
+
+# Layout of one unit: synthesis with the RAM wrappers built from macros
+# (pnr_synth.tcl), laypnr under the OpenROAD flow, and the eqcheck proof of the
+# routed netlist against the RTL (pnr.sh)
+PNR_CMD = sh tools/pnr.sh
+# Gate-level checks of the synthesized top in Poppy from unknown start values:
+# one top-level test and the reset of every control output (gate_sim.sh)
+GATE_SIM_CMD = PYTHON='$(PYTHON)' sh tools/gate_sim.sh
