@@ -134,6 +134,53 @@ after decoding, so every failed code block already has its soft buffer in
 memory and no copy of the channel LLRs outlives the load. The same soft buffer
 is the source when an evicted code block is loaded again.
 
+HARQ table and job ends
+~~~~~~~~~~~~~~~~~~~~~~~
+
+ly_harq keeps the state of a job by tag. The first code block of a job that
+reaches phase 2 looks up the process, and later ones take its fill lengths and
+flags. Blocks of a job arrive in index order, so a gap in the indices means a
+block was lost in the first load phase. The last block stores the entry once
+every write of the job has returned OKAY and no block was missing or failed.
+
+ly_harq never sees a code block that was lost before phase 2, so on its own it
+can't tell when a job that lost its last block is over. ly_wr therefore ends
+every job that was not rejected as it builds the completion entry, with the
+tag, UE, process and whether any status record of the job carries an error.
+The end closes the job's state in ly_harq, so the next job on that tag starts
+afresh, and an error empties the process's entry. This also covers a job that
+lost every code block and a resident code block stopped by its deadline. The
+end comes before the completion is written and so before the tag is freed.
+ly_sched holds a HARQ process busy until the tag of its job is freed, so a later
+job on the process, whatever its tag, looks the process up only after the end.
+
+For example, job A on tag 5 loads blocks 0 and 1 and loses block 2 to an LLR
+read error. Job B on tag 5, a retransmission on another process, loses blocks
+0 and 1. Without the end, B's block 2 would follow on A's block 1 and be taken
+for A's last block. With it, B's block 2 looks up B's own process, combines
+with it, and B's error leaves that process empty.
+
+Pairing of reports and results
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+ly_harq reports each first load to ly_wr once all its soft-buffer writes have
+their responses, and the status record needs that report and the decode or
+fail result, which can come in either order. ly_wr holds the half that came
+first in a 32-entry table. A code block is open from the start of its first
+phase 2 until its record is formed and holds at most one entry in that time.
+ly_wr counts open code blocks and ly_harq starts a first load only while fewer
+than 32 are open, so the table never overflows. Holding a first load back
+can't stall the table, because the only open code blocks that need ly_harq to
+make progress are evicted ones waiting in the reload pool, at most one per
+context, and a reload never waits for room.
+
+The gate sits where ly_harq takes the phase-2 handoff. ly_sched's offer already
+holds its staging buffer and context, keeps them until ly_harq hands the code
+block back, and is never withdrawn. A first load held back at the gate whose
+deadline passes is taken once room returns and stopped before its engines start,
+with a DEADLINE result and a report, so the count comes back down. The same
+happens when the deadline passes in the cycle the load is taken.
+
 Decoding
 --------
 
@@ -151,8 +198,25 @@ message, finds the two minima and the signs, and writes back the new APP word
 once the layer's check record is known. The engine switches context at every
 layer boundary, round-robin over the ready resident contexts. A scoreboard per
 context marks APP words with a write-back pending, and an issue that would
-read one picks another context or stalls, so the result is exactly that of
-sequential layered decoding.
+read one stalls, so the result is exactly that of sequential layered decoding.
+
+Two things keep those stalls short when only two contexts share the engine.
+The generated base-graph table orders the edges of each row so that columns
+written by the previous row are read late and columns read by the next row are
+written back early. The order of a row's edges does not change its arithmetic.
+A table flag also marks rows that share no column with the next row. A context
+whose next row is marked keeps the engine for one more layer, because that
+layer can issue at once while the other context may still wait.
+
+A held context (see below) gets a turn only when no context that isn't held is
+ready, with one exception. A free context whose next layer shares a column with
+its layer still in flight would only stall for its own write-back, so it lets a
+held context that would not stall take that turn.
+
+The write-back path never stalls and drains one edge a cycle, so at most one
+row's edges (19) plus four are outstanding, well inside the 32-entry message
+FIFO. The engine's checker asserts this bound and the two facts it rests on in
+every simulation.
 
 For Zc above the lane count (the small build), a column is split into F = 2, 3
 or 4 passes by interleaving: pass ``f`` holds positions ``f``, ``f + F`` and so
@@ -163,14 +227,100 @@ a pass are independent of the other passes.
 Scheduling and isolation
 ------------------------
 
-ly_sched picks among UEs with a code block ready, first those holding the
-fewest contexts and staging buffers, then by weighted round-robin. When a UE
-starts waiting and no context is free while another UE holds more than one,
-the most recently loaded context of the UE holding the most is evicted at its
-next layer boundary and later reloaded from its soft buffer. Deadlines are
-tracked per job against the cycle counter. A job is not started while an
-earlier job of the same HARQ process is unfinished, which keeps the pointer
+ly_sched shares the engine among UEs by deficit round-robin over engine
+cycles. Every UE has a signed credit counter, counted in circulants, where one
+circulant is one cycle of the engine's issue. The engine reports each layer it
+starts together with its context and its cost, the circulants of the layer's
+row times its passes. The scheduler charges that cost to the UE holding the
+context, whether the layer was taken in the UE's own turn or in a turn nobody
+else could use. When some UE is backlogged and no backlogged UE has credit
+left, every counter is refilled by the UE's weight times a quantum of 512
+circulants in the large build and 2,048 in the small build. That is about 32
+layers of a BG1 code block near rate 0.9 at Zc 384, which takes four passes a
+layer in the small build. A UE is backlogged while it has
+a job in the scheduler: a queued job, a staging buffer, a context or an evicted
+code block waiting for its reload. A counter never goes above one refill, so
+a UE can't save credit up, and debt beyond two refills is dropped, so a UE that
+filled the engine's idle turns for a long time isn't shut out for as long
+afterwards. The counter of a UE that isn't backlogged is kept at zero or below.
+
+A UE is in credit while its counter is zero or above, and credit steers four
+decisions:
+
+* Dispatch takes UEs in credit first, then those holding the fewest contexts
+  and staging buffers, then round-robin. A UE out of credit is not dispatched
+  at all while a UE in credit has a code block ready, unless a context is
+  already reserved for it.
+* A free context is reserved first for a UE in credit that has a code block
+  in a staging buffer or the reload pool. Otherwise it goes round-robin to a
+  waiting UE. A UE out of credit that only has a code block ready for dispatch
+  gets one only while no UE in credit waits. It is then dispatched after the
+  UEs in credit, and its context is held once it is loaded. Leaving it without
+  a context would keep the context idle, and its wait would evict another UE's
+  work under the waiting rule.
+* A UE out of credit takes a free context for its second load phase only while
+  no UE in credit has a code block in a staging buffer or the reload pool and
+  no context.
+* The contexts of UEs out of credit are held. The engine gives a held context
+  a layer turn only when no context that isn't held is ready, so held contexts
+  still fill the engine's idle turns. A context being stopped for its deadline
+  or for an eviction is never held.
+
+The hold is what makes the share hold for a UE whose code blocks run to the
+iteration cap. Such a UE keeps its context for a whole decode, so dispatch
+order alone would still give it one layer in every round of the engine, which
+is half of the engine in the small build. For example, with three UEs decoding
+AWGN and one decoding noise, all of weight 1, each gets one quantum of engine
+cycles per refill. Once the noise UE has used its quantum it only runs when the other context is
+between layers or loading, and when its code block ends it gets no context
+back until the other three have used their credit as well.
+
+The dispatch rule matters most in the large build, where the second load
+phase rather than the engine sets the pace for code blocks near rate 0.9.
+There the engine has turns to spare, held contexts take them, and the weights
+only act through the order in which code blocks enter the load path. Leaving a
+staging buffer empty for a moment while the UE in credit finishes its first
+phase costs little, because the first phase is a single unit and is busy with
+that UE's code block anyway.
+
+Charging circulants rather than layers matters once UEs send different code
+blocks. A BG1 layer at rate 0.9 has about 16 circulants and one at rate 1/3
+about 7, and in the small build a Zc 384 layer takes four passes against one
+at Zc 96. Counted in layers, three UEs at rate 1/3 beside a noise UE at rate
+0.9 would keep only about 57% of the engine. The cost is at most 19 circulants
+times 4 passes. ly_ldpc sends the report a cycle after the generator takes the
+layer and computes the cost from the generator's row bounds and fold, so the
+pick gets no deeper. The charge leaves out the cycles a layer stalls for a
+write-back, which are the same for every UE on average.
+
+Eviction is not used for the share. An evicted code block starts its decode
+again from the soft buffer, so a UE at the cap that was evicted for its share
+could lose its work every time. Eviction enforces the waiting rule only. When
+a UE starts waiting and no context is free while another UE holds more than
+one, the most recently loaded context of the UE holding the most is evicted at
+its next layer boundary and later reloaded from its soft buffer. A UE out of
+credit that waits counts like any other here, and since a second context is
+only given while nobody waits, credit never lets one UE hold two contexts
+beside a waiting UE.
+
+A UE in credit is dispatched within the dispatch bound of the specification,
+which counts dispatches of other UEs and does not depend on the weights. A UE
+out of credit that holds no context is charged nothing, so it is back in
+credit after at most two refills. A refill comes once every backlogged UE in credit has used
+its credit, which those UEs do soon since they come first for dispatch,
+contexts and engine turns. Deadlines are tracked per job against the
+cycle counter and take effect whatever the credit. A job is not started while
+an earlier job of the same HARQ process is unfinished, which keeps the pointer
 table current.
+
+The scheduler is split along its state. ly_sched_jobs holds the per-UE job
+queues and heads, the tag table and the deadline scan. ly_sched_dispatch
+picks and builds the dispatched code blocks. ly_sched_ctx owns the staging
+buffers, contexts and the reload pool, with the phase-2 start, reservations
+and eviction. ly_sched_fail queues the records of code blocks that end in an
+error or at their deadline. ly_sched_share holds the credit counters and
+drives the hold. ly_sched connects them by name, and each has its own bound
+checker.
 
 Budgets
 -------

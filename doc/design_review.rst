@@ -4,10 +4,13 @@ Design review
 The micro-architecture was reviewed before design work by working concrete
 cases through it: operations that meet on the same state, full queues, errors
 and resets in mid-operation, and a recomputation of the budgets. Every row
-below is a case that broke the plan, with the fix now in the design. A second
-reading of the plan and the requirements later added DR-14 to DR-18. The last
-column names the test or run that covers the case, or says plainly that it
-does not exist yet.
+below is a case that broke the plan, with the fix now in the design or the
+reason for none. A second reading of the plan and the requirements later added
+DR-14 to DR-18. The weighted engine share was reviewed in the same way from the
+requirements and its plan alone (DR-19 to DR-24), and so were the job ends and
+the pairing gate between ly_wr and ly_harq (DR-30 to DR-34). The last column
+names the test or run that covers the case, or says plainly that it does not
+exist yet.
 
 .. list-table::
    :header-rows: 1
@@ -152,3 +155,135 @@ does not exist yet.
      - Not fixed. The target workload (BG1, rate near 0.9) reaches the target, and
        the low-rate BG2 figure (72.2%) is listed as a known issue.
      - core utilization measurement on this case
+   * - DR-19
+     - Three UEs send BG1 code blocks at rate 1/3 (about 7 circulants a layer)
+       beside a UE sending noise at rate 0.9 (about 16) at the cap, all of weight
+       1, with the engine the bottleneck. Each refill gives every UE 32 layers, so
+       the three keep about 57% of the engine. In the small build a Zc 384 layer
+       also costs four passes against one at Zc 96.
+     - target missed with mixed code blocks
+     - The engine reports each layer it starts with its circulants times its
+       passes, and the scheduler charges that cost. The quantum is 512
+       circulants in the large build and 2,048 in the small build, about 32 layers
+       at rate 0.9 as before.
+     - scheduler unit test (``circulants``, layers of 7 and 16 circulants),
+       layer cost check in the core unit test, top-level case
+       ``isolation_mixed`` (the three keep 75.1% in the large build and 74.8% in
+       the small build, ``make test``)
+   * - DR-20
+     - An evicted code block waits in the reload pool when its job passes its
+       deadline. The deadline rule named blocks not dispatched, loading or
+       resident, but not a pooled one.
+     - specification gap
+     - The scheduler already flushed a pooled block past its deadline with a
+       deadline record and no reload. The specification now says so.
+     - scheduler unit test (a deadline on a pooled code block, and a check that
+       no reload starts after its deadline)
+   * - DR-21
+     - After each eviction of UE X's newest block, X's newly staged block takes the
+       next free context ahead of the pooled one, so the pool grows with every
+       round of another UE's short jobs.
+     - specification gap
+     - A pooled block wins over its UE's staged blocks, a UE with a pooled block is
+       not dispatched, and an eviction needs a free pool entry, one per context.
+       This was the design already and the specification now states it.
+     - scheduler unit test (eviction cases, reloads equal evictions) and the
+       checker's pool-room assertion
+   * - DR-22
+     - X holds two contexts and Y one, both in credit. W is out of credit and
+       waits with only a code block ready when the fourth context comes free. X
+       and Y may not take it while W waits, and W is neither dispatched nor
+       reserved it, so it stays idle until the 400-cycle rule evicts X's newest
+       block and the freed context stays idle too.
+     - idle contexts and lost decode work
+     - Partly fixed. A UE out of credit with only a code block ready is reserved
+       a free context while no UE in credit waits. It is dispatched after the UEs
+       in credit and held once loaded, so the weighted shares still hold. When
+       both staging buffers already hold staged blocks of UEs that hold a context,
+       W still gets no buffer until one of their decodes ends, as before the
+       engine share.
+     - scheduler unit test (shares with the engine and with the load path
+       setting the pace); the exact case above has no directed test yet
+   * - DR-23
+     - 16 UEs in credit become ready at once in the small build. The last one in
+       round-robin order is dispatched after about 19,400 cycles, beyond the
+       checker's 16,384, because a staging buffer comes free only when a load
+       ends, which waits for decodes.
+     - false checker failure
+     - The dispatch bound is stated and checked in dispatches: a UE in credit is
+       dispatched before the other UEs are dispatched ``2 * UES`` times. The
+       proof shows this and a cycle bound for its own environment.
+     - scheduler checker in every simulation, top-level case ``every_ue`` and the
+       scheduler proof
+   * - DR-24
+     - The weight of a UE is written from 255 to 1 while its counter is at
+       +8,160, and the specification also says UE_CFG is a snapshot per job.
+       Whether the counter keeps 8,160 layers of priority was not stated.
+     - specification gap
+     - The weight is read live and is not part of the snapshot. The counter is
+       clamped into the new range in the next cycle.
+     - scheduler unit test (a weight written from 255 to 1 under load, shares
+       afterwards) and the share checker's range assertion
+   * - DR-30
+     - Job A loads code blocks 0 and 1 and loses its last block 2 in the first
+       load phase, so its state in ly_harq stays open. Job B on the same tag, a
+       retransmission on another process, loses blocks 0 and 1. Its block 2 follows
+       on A's block 1, is taken for A's last block, combines with A's fill lengths
+       and stores a valid entry for B's process. A job that lost every code block
+       left its process's entry valid as well.
+     - silent HARQ corruption
+     - ly_wr ends every job that was not rejected when it builds the completion,
+       with the tag, UE, process and whether any record carries an error. The end
+       closes the job's state in ly_harq, and an error empties the process's entry.
+     - HARQ unit test (a lost last block followed by a job that lost its first
+       blocks, and a job that lost every block) and top-level case ``harq_every_tag``
+   * - DR-31
+     - The 32-entry table in which ly_wr pairs soft-buffer reports with decode
+       and fail results was sized from counts held by other units (contexts, the
+       reload pool, the scheduler's fail queue, ly_harq's mark queue), about 31 in
+       the large build, and nothing checked them. An event that finds the table
+       full waits, and with reports and results each waiting behind the other the
+       writer, then ly_harq, stall.
+     - possible deadlock
+     - A first load starts only while fewer than 32 code blocks are open between
+       phase 2 and their record. Each holds at most one entry, and a reload never
+       waits, so a full count always drains. An assertion checks that an event
+       never finds the table full.
+     - writer unit test (two rounds that fill the table, with reports first and
+       with results first) and the HARQ unit test's wait for room
+   * - DR-32
+     - 32 code blocks are open and ly_harq holds a first load back. Its deadline
+       passes while it waits, or in the cycle it is taken. If the scheduler freed
+       the staging buffer and context, or ly_wr formed a record without the report,
+       the late load would write another UE's data and leave a table entry that
+       never pairs. A stop that reached the start of phase 2 also started the
+       engines while the block went to its stop, and the column assembler hung.
+     - data corruption or hang
+     - The offer holds its staging buffer and context until ly_harq hands the block
+       back and is never withdrawn. A held or just taken block is stopped before its
+       engines start (they no longer start in a cycle with a stop), returns a
+       DEADLINE result and reports, so it pairs and the count comes back down.
+     - HARQ unit test (a stop while held back at a full table, and one in the cycle
+       the last place is taken)
+   * - DR-33
+     - A job of a process fails decoding and its entry is stored. With nothing in
+       flight, software moves the UE's soft-buffer window, and the next job on the
+       process, same NDI and shape, reads a buffer at the new base that was never
+       written and combines with it.
+     - silent HARQ corruption
+     - The stored shape holds where the soft buffer starts (``SB_BASE`` plus the
+       offset) in place of the offset, so the later job is new data and carries the
+       flush flag.
+     - HARQ unit test (window moved between two jobs of one process); the reference
+       model keeps the same shape, and no top-level case moves a window
+   * - DR-34
+     - Job A on process 1 loses a code block and its completion waits behind an
+       earlier job of the UE. Job B of the same UE on process 1, under another
+       tag, would look up the entry before A's end has emptied it, and combine
+       with a buffer that A's failed write left unknown.
+     - silent HARQ corruption
+     - None needed. The scheduler starts B only once A's tag is freed, and ly_wr
+       ends A before it frees the tag. The HARQ checker now asserts that no job
+       looks up a process while an earlier job on it has not been ended.
+     - HARQ checker assertion in every simulation, top-level cases
+       ``ndi_resident`` and ``harq_every_tag``

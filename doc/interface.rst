@@ -328,7 +328,7 @@ stated alignment read as zero and are ignored on write.
    * - 0x04
      - UE_CFG
      - RW
-     - [2:0] LLR scale shift, [15:8] scheduling weight (0 counts as 1)
+     - [2:0] LLR scale shift, [15:8] scheduling weight, 1 to 255 (0 counts as 1)
    * - 0x08, 0x0C
      - DESC_BASE_LO, DESC_BASE_HI
      - RW
@@ -729,7 +729,8 @@ HARQ combining
 ~~~~~~~~~~~~~~
 
 The block keeps, per UE and HARQ process, whether a stored buffer is valid, its
-NDI, its shape (base graph, Zc, C, Ncb, soft-buffer offset) and its fill
+NDI, its shape (base graph, Zc, C, Ncb, and ``SB_BASE`` plus the soft-buffer
+offset, where the soft buffer starts) and its fill
 length ``L``. A job is new data when its NDI differs from the stored one, when
 no valid buffer is stored, or when the shape differs. A valid buffer with the
 same NDI and another shape is a retransmission that can't be combined, so it
@@ -743,8 +744,10 @@ values, and the combined flag is set in its record when ``L_old > 0``.
 The stored entry takes the job's NDI, shape and ``L_new`` when the job's last
 code block has been loaded and every soft-buffer write of the job has returned
 OKAY. If any code block of the job was not loaded or not written (deadline,
-read, write or window error), the entry becomes not valid, so the next job on
-that process is decoded without combining.
+read, write or window error), wherever in the job it falls and also when no
+code block of the job was loaded at all, the entry becomes not valid, so the
+next job on that process is decoded without combining. These are exactly the
+jobs with an error code in one of their status records.
 
 A job is not started while an earlier job of the same UE and HARQ process has
 not completed. The stored entry is therefore always up to date when a job
@@ -781,7 +784,11 @@ check message ``r`` (zero in the first iteration):
 
 A hard decision is 1 when the APP value is negative. For Zc above the lane
 count, a layer runs as F passes over interleaved lanes, and the result does
-not depend on F.
+not depend on F. The engine takes the edges of a row in an order of its own,
+and the result does not depend on that order either, because every edge is
+treated alike and the two minima, the row's sign and the check messages are
+the same for any order (the index of ``min1`` matters only when ``min1`` and
+``min2`` differ).
 
 Termination
 ~~~~~~~~~~~
@@ -844,6 +851,9 @@ Requests that meet on one address or resource have these outcomes.
    * - UE_CFG or a window changed while jobs of the UE are in flight
      - jobs already fetched keep their snapshot; the weight takes effect at the next
        scheduling decision
+   * - soft-buffer window moved between two jobs on one HARQ process
+     - the later job's soft buffer starts elsewhere, so its shape differs: it is new
+       data, and with the same NDI its records carry the flush flag
    * - ring registers written while the UE is enabled or busy
      - the write is ignored
    * - UE disabled with jobs in flight
@@ -884,11 +894,50 @@ reserved one or a shared one), and its completion ring has room:
 is round-robin over the UEs that qualify.
 
 Dispatch. Code blocks of a UE are dispatched in descriptor and code-block
-order. Among UEs with a code block ready, those holding the fewest contexts and
-staging buffers go first, and ties are broken by weighted round-robin with the
-weights in UE_CFG. A code block holds a staging buffer from dispatch to the end
-of its load, and takes a context when the second phase of its load starts. A
-UE takes a second staging buffer only while its first is in the second phase.
+order. Among UEs with a code block ready, UEs in credit (see Engine share) go
+first, then those holding the fewest contexts and staging buffers, and ties are
+broken round-robin. A code block holds a staging buffer from dispatch to the
+end of its load, and takes a context when the second phase of its load starts.
+A UE takes a second staging buffer only while its first is in the second phase.
+A UE in credit with a code block ready is dispatched before the other UEs
+have been dispatched ``2 * UES`` times (32 in the small build, 128 in the
+large). The bound is given in dispatches because a staging buffer comes free
+only at the end of a load, so its length in cycles depends on the decode times
+of the other code blocks. A UE out of credit is dispatched within that bound
+once it is in credit again.
+
+Engine share. Every UE has a credit counter in circulants (engine cycles). The
+engine reports each layer it starts with its cost, the circulants of the
+layer's base-graph row times the passes per layer, which is 1 to 76. The UE
+holding that context is charged the cost. A UE is backlogged while it has a
+queued job, a code block in a staging buffer or a context, or an evicted code block waiting for its reload. When at least
+one UE is backlogged and every backlogged UE's counter is negative, every
+counter gains ``Q * w`` (a refill), where ``w`` is the UE's weight and the
+quantum ``Q`` is 512 circulants in the large build and 2,048 in the small
+build. A counter never exceeds ``Q * w`` and never falls below ``-2 * Q * w``,
+and the counter of
+a UE that isn't backlogged is cut to zero if it is above. A UE is in credit
+while its counter is zero or more. A UE out of credit that holds no context is
+charged nothing, so it is in credit again after at most two refills, and a
+refill follows once every backlogged UE in credit has been charged its credit.
+
+The weight is the UE_CFG field, 1 to 255, and 0 counts as 1. It is read from
+UE_CFG each time it is used, so unlike the other UE_CFG settings it is not part
+of a job's snapshot, and after a write the counter is brought into the new
+range within two cycles.
+
+Credit acts on dispatch, on contexts and on the engine. While a UE in credit
+has a code block ready for dispatch, a UE out of credit is not dispatched
+unless it already has a reserved context, and it is reserved a context for a
+code block not yet dispatched only while no UE in credit waits. A UE with a
+reserved context is dispatched ahead of the other UEs with the same credit
+state. A UE out of credit takes a free context only while no UE in credit has
+a code block in a staging buffer or the reload pool and no context, and it is
+reserved a context only after such UEs. The resident contexts of a UE out of
+credit are held: the engine gives a held context a layer turn only when no
+context that isn't held is ready, or when every such context would only wait
+for the write-back of its own previous layer and the held one would not. A
+context that is being stopped for its deadline or evicted is never held.
 
 Resident contexts. A context is resident from the end of its load until its
 code block terminates, reaches its cap, is stopped or is evicted. Lane
@@ -906,18 +955,33 @@ waiting UE may be held up in its own first load phase. The eviction takes place
 within 1,000 cycles of the start of the wait, plus the rest of a second load
 phase when the context being evicted is still loading. Outside that window, a
 UE holds at most one context while another UE waits. An evicted code block is
-loaded again straight from its soft buffer, without a staging buffer.
+loaded again straight from its soft buffer, without a staging buffer. It takes
+a context before any new code block of its UE, and the UE is not dispatched
+while it has one. An eviction needs a free entry in the reload pool, which has
+one entry per context.
 
 Deadlines. A job is past its deadline when ``deadline - CYCLE_LO``, taken as a
 signed 32-bit number, is negative. From then on its code blocks that were
-not dispatched are not started, a code block in a load stops at once, and a
-resident code block stops at its next layer boundary. Each such code block gets
-a record with the DEADLINE error, and the job's HARQ entry becomes not valid.
+not dispatched are not started, a code block in a load stops at once, an
+evicted code block waiting for its reload gets its record without a reload,
+and a resident code block stops at its next layer boundary. Each such code
+block gets a record with the DEADLINE error, and the job's HARQ entry becomes
+not valid.
 The completion's write response arrives at most ``4,000 + 4 * T`` cycles after
 the deadline, where ``T`` is the largest memory latency in cycles seen on the
 port, provided every earlier job of the UE had an earlier deadline or has
 completed.
 
-Throughput and isolation. The engine gives each resident context one layer
-per turn, so a UE whose code blocks all run to the iteration cap takes no more
-than its share of engine cycles.
+Throughput and isolation. UEs that stay backlogged get engine cycles in
+proportion to their weights, whatever iterations, rate or lifting size their
+code blocks have. Cycles a held context takes in turns that no context in
+credit could use come on top of its UE's share. The rule is measured on runs of at least eight jobs
+per UE in which the UEs stay backlogged together and send code blocks of one
+kind: each UE's share of the decoded throughput of the set is within 20% of
+``w / W`` (relative), where ``W`` is the sum of the set's weights, apart from
+the extra of held contexts. For isolation, three UEs decoding AWGN keep at
+least 70% of the throughput they reach alone when a fourth UE of the same
+weight sends pure noise at the iteration cap, in both builds, with at least
+eight jobs per UE. This holds both when all four send BG1 code blocks near
+rate 0.9 and when the three send BG1 code blocks at rate 1/3 beside noise at
+rate 0.9.
