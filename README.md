@@ -188,9 +188,11 @@ failing.
   ly_mem, ly_jobq) at the small build's sizes. ly_wr, ly_ratercv, ly_harq, the
   engine with its context banks, and the top are past the size laid out here
   and have not been placed or routed.
-- With the macros, the synthesized small top misses 3.0 ns by 957 ps before
-  layout, on an unbuffered high-fanout read enable of a rate-recovery bank that
-  feeds the RAM wrapper's side register. It has not been laid out.
+- With the macros, the synthesized small top misses 3.0 ns by 1,013 ps in
+  synthesis (`make pnr`), on a rate-recovery bank's queue pointer that drives
+  the read enable of the RAM wrapper and its side register with high fanout.
+  Synthesis's own estimate of the layout meets it, and it has not been laid
+  out.
 - The RAM wrappers built from macros hold each write for a cycle and keep the
   last read word in a side register, because the macros leave a same-edge read
   of the written word and idle read data undefined. This costs two words of
