@@ -849,11 +849,14 @@ Requests that meet on one address or resource have these outcomes.
      - both take effect; ring room for the next fetch is computed from the new values
        a cycle later
    * - UE_CFG or a window changed while jobs of the UE are in flight
-     - jobs already fetched keep their snapshot; the weight takes effect at the next
-       scheduling decision
+     - jobs already fetched keep their snapshot, also for code blocks that start to load
+       after the change. The weight takes effect at the next scheduling decision
    * - soft-buffer window moved between two jobs on one HARQ process
-     - the later job's soft buffer starts elsewhere, so its shape differs: it is new
-       data, and with the same NDI its records carry the flush flag
+     - the later job is checked against the new window. It combines when ``SB_BASE``
+       plus its offset is still where the stored buffer starts (a moved limit, or a
+       moved base that the offset makes up for). Otherwise its shape differs, so it is
+       new data, and with the same NDI its records carry the flush flag. An extent
+       outside the new window is rejected with SB_RANGE and leaves the process as it was
    * - ring registers written while the UE is enabled or busy
      - the write is ignored
    * - UE disabled with jobs in flight

@@ -1362,6 +1362,133 @@ def every_ue(case):
     case.finish()
 
 
+def move_window(case, ue, base, limit):
+    """Write a UE's soft-buffer window, base first."""
+    for offset, value in ((0x38, base), (0x3C, base >> 32), (0x40, limit), (0x44, limit >> 32)):
+        case.write(ue_reg(ue.number, offset), value)
+    ue.sb_base, ue.sb_limit = base, limit
+
+
+def stale_buffer(case, address, length):
+    """Random bytes where a moved soft buffer lands, so a wrong combine shows up."""
+    case.put(address, case.rng.integers(-127, 128, length).astype(np.int8).tobytes())
+
+
+def sb_window_move(case):
+    """A UE's soft-buffer window moved between a transmission and its retransmission on one process.
+
+    A retransmission combines only when SB_BASE plus its offset is where the stored buffer starts, and one
+    whose extent left the window is rejected and leaves the process as it was. A move while a job is fetched
+    or loading changes nothing for that job, whose code blocks keep the window it was fetched with.
+    """
+    case.watchdog = 1_500_000
+    case.start()
+    ue = case.add_ue(2)
+    home, home_limit = ue.sb_base, ue.sb_limit
+    stride = 66 * 32
+    half = HARQ_SPACE // 2
+
+    def transmit(tb, harq, offset, rv=0, snr=1.5):
+        return case.post(ue, tb, qm=2, rv=rv, g=tb.c * 680 * 3 // 2, harq=harq, ndi=0, snr=snr, sb_offset=offset)
+
+    def alone(tb, harq, offset, rv=0, snr=1.5):
+        transmit(tb, harq, offset, rv, snr)
+        case.doorbell(ue)
+        case.sync()
+
+    # Limit moved, start kept: combines
+    tb = case.new_tb(1, 32, 680, c=2)
+    alone(tb, 1, HARQ_SPACE)
+    move_window(case, ue, home, home + HARQ_SPACE + 2 * stride)
+    alone(tb, 1, HARQ_SPACE, rv=2, snr=4)
+
+    # Base moved and the offset makes up for it: combines
+    move_window(case, ue, home, home_limit)
+    tb = case.new_tb(1, 32, 680, c=2)
+    alone(tb, 2, 2 * HARQ_SPACE)
+    move_window(case, ue, home + HARQ_SPACE, home_limit + HARQ_SPACE)
+    alone(tb, 2, HARQ_SPACE, rv=2, snr=4)
+
+    # Base moved with the same offset: flushed at the new start, which the next retransmission combines with
+    move_window(case, ue, home, home_limit)
+    tb = case.new_tb(1, 32, 680, c=2)
+    alone(tb, 3, 3 * HARQ_SPACE)
+    move_window(case, ue, home + half, home_limit)
+    stale_buffer(case, home + half + 3 * HARQ_SPACE, 2 * stride)
+    alone(tb, 3, 3 * HARQ_SPACE, rv=0, snr=3)
+    alone(tb, 3, 3 * HARQ_SPACE, rv=2, snr=3)
+
+    # Extent outside the moved window: rejected with no soft-buffer or result burst, process kept
+    move_window(case, ue, home, home_limit)
+    tb = case.new_tb(1, 32, 680, c=2)
+    alone(tb, 4, 4 * HARQ_SPACE)
+    case.cmd(f"fence {ue.base + SB_OFFSET:010x} {1 << 40:010x}")
+    move_window(case, ue, home, home + 4 * HARQ_SPACE + stride)
+    transmit(tb, 4, 4 * HARQ_SPACE, rv=2)
+    move_window(case, ue, home + HARQ_SPACE, home + 5 * HARQ_SPACE + stride)
+    transmit(tb, 4, 4 * HARQ_SPACE, rv=2)
+    case.doorbell(ue)
+    case.sync()
+    # The same at the top of the address space, where the end or the start of the extent passes 2^40
+    top = (1 << 40) - 0x1_0000
+    move_window(case, ue, top, (1 << 40) - 32)
+    transmit(tb, 4, 0x1_0000 - stride, rv=2)
+    transmit(tb, 4, 0xFFFF_FFE0, rv=2)
+    case.doorbell(ue)
+    case.sync()
+    case.cmd("fence 0000000000 0000000000")
+    move_window(case, ue, home, home_limit)
+    alone(tb, 4, 4 * HARQ_SPACE, rv=3, snr=4)
+
+    # Slow LLR reads keep the first transmission's code blocks loading across the moves below
+    case.cmd(f"latid {ID_LLR} 1500 2500")
+
+    # Base moved while loading, so the old extent lies outside the new window
+    tb = case.new_tb(1, 32, 680, c=4)
+    transmit(tb, 6, 6 * HARQ_SPACE)
+    case.doorbell(ue)
+    case.sync(wait=False)
+    case.cmd(f"poll {ue_reg(ue.number, 0x18):04x} {ue.slot:08x} 0000ffff 20000")
+    case.cmd("idle 300")
+    move_window(case, ue, home + 6 * HARQ_SPACE + half, home_limit)
+    case.sync()
+    stale_buffer(case, ue.sb_base, 4 * stride)
+    alone(tb, 6, 0, rv=2, snr=4)
+
+    # Limit moved through the extent after both transmissions were fetched: they keep the old window
+    move_window(case, ue, home, home_limit)
+    tb = case.new_tb(1, 32, 680, c=2)
+    transmit(tb, 7, 7 * HARQ_SPACE)
+    transmit(tb, 7, 7 * HARQ_SPACE, rv=2, snr=4)
+    case.doorbell(ue)
+    case.sync(wait=False)
+    case.cmd(f"poll {ue_reg(ue.number, 0x18):04x} {ue.slot:08x} 0000ffff 20000")
+    move_window(case, ue, home, home + 7 * HARQ_SPACE + stride)
+    case.sync()
+    case.cmd(f"latid {ID_LLR} -1 -1")
+
+    case.expect_reg(block.REG_IRQ_STATUS)
+    case.write(block.REG_IRQ_STATUS, 0x8)
+    case.finish()
+
+    # The steps must show what they claim
+    flags = [[(r.combined, r.flushed, r.error) for r in case.model.records.get((ue.number, s), [])]
+             for s in range(case.model.ues[ue.number].fetched)]
+    rejected = [entry.error for entry in case.model.completions if entry.rejected]
+    expected_flags = {1: (True, False), 3: (True, False), 5: (False, True), 6: (True, False), 12: (True, False),
+                      14: (False, True), 16: (True, False)}
+    for sequence, want in expected_flags.items():
+        if any((combined, flushed) != want or error for combined, flushed, error in flags[sequence]):
+            raise RuntimeError(f"job {sequence} records {flags[sequence]}, expected combined and flushed {want}")
+    if rejected != [block.ERR_SB_RANGE] * 4:
+        raise RuntimeError(f"rejections {rejected}, expected four with SB_RANGE")
+    # Combining must decide the outcome: first transmissions and the flushed RV 2 job fail, combined ones pass
+    passed = {entry.sequence: entry.tb_pass for entry in case.model.completions}
+    if any(passed[sequence] for sequence in (0, 2, 4, 7, 13, 14, 15)) or not all(
+            passed[sequence] for sequence in (1, 3, 6, 12, 16)):
+        raise RuntimeError(f"transport block verdicts {passed} do not show the combining")
+
+
 # Resets in mid-traffic. Each case resets twice in its phase, at points drawn
 # from the case's own seed, and each time checks jobs posted after the reset
 # on the same UEs and processes with the same NDI and shape, which must be new
@@ -1475,6 +1602,7 @@ CASES = {
     "harq_lost_last": harq_lost_last,
     "harq_every_tag": harq_every_tag,
     "every_ue": every_ue,
+    "sb_window_move": sb_window_move,
     "reset_desc": reset_desc,
     "reset_load1": reset_load1,
     "reset_load2": reset_load2,
