@@ -75,9 +75,9 @@ formal:
 mutants:
 	$(PYTHON) dv/mutants/run.py --sim '$(SIM_CMD)' --elab '$(SIM_ELAB_CMD)' --equiv '$(MUTANT_EQUIV_CMD)' --jobs $(JOBS) --seed $(SEED)
 
-# Fixed-point against floating-point BLER; runs for about 20 minutes, outside CI
+# Fixed-point against floating-point BLER; runs for about an hour on three processes, outside CI
 accuracy:
-	$(PYTHON) dv/model/accuracy.py --zc 64 --frames 400 --step 0.25
+	$(PYTHON) dv/model/accuracy.py --frames 1000 --errors 100 --step 0.05 --jobs 3
 
 clean:
 	rm -rf $(BUILD_DIR)

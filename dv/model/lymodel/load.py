@@ -163,6 +163,12 @@ def stage(shape, start, stream, qm):
     # differ once a position collects five or more values of mixed sign.
     stream = np.asarray(stream, dtype=np.int32)
     staged = np.zeros(shape.ncb, dtype=np.int32)
+
+    # Without repetition every position takes at most one value, so the order is moot
+    if len(stream) % qm == 0 and len(stream) <= len(shape.cycle(start)):
+        staged[positions(shape, start, len(stream))] = sat(deinterleave(stream, qm), SOFT_MAX)
+        return staged
+
     for word in handoff(shape, start, len(stream), qm):
         where = np.asarray(word.positions)
         staged[where] = sat(staged[where] + stream[word.llrs], SOFT_MAX)
