@@ -3,8 +3,11 @@
 
 PYTHON ?= python3
 
-# Simulation: FILES, TOP and PLUSARGS are filled in by the test runner
-SIM_CMD = poppy sim {files} --top {top} --seed {seed} {plusargs}
+# Simulation: FILES, TOP and PLUSARGS are filled in by the test runner. A run
+# ends at its 20th error, so that an assertion failing in every cycle leaves a
+# short log.
+SIM_ERRORS_MAX = 20
+SIM_CMD = poppy sim {files} --top {top} --seed {seed} --stop-after-errors $(SIM_ERRORS_MAX) {plusargs}
 
 # Lint
 VERILATOR_LINT = verilator --lint-only -Wall --timing --top-module ly_top
@@ -32,7 +35,7 @@ COV_BUILD = env CCACHE_DIR=$(abspath $(BUILD_DIR))/ccache verilator --binary --t
 	--timescale 1ns/1ps -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-MULTIDRIVEN -Wno-UNOPTFLAT -j {jobs} \
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1 OBJCACHE=$(COV_CCACHE)" --top-module {top} -Mdir {dir} -o sim \
 	rtl/lint_waivers.vlt {files}
-COV_RUN = {binary} +verilator+seed+{seed} +verilator+coverage+file+{data} {plusargs}
+COV_RUN = {binary} +verilator+seed+{seed} +verilator+error+limit+$(SIM_ERRORS_MAX) +verilator+coverage+file+{data} {plusargs}
 # Lines that the simulator adds to a log after the testbench's own last line
 COV_RUN_NOTES = ^-\s
 COV_MERGE = verilator_coverage --write {output} {inputs}
@@ -47,9 +50,16 @@ SYNTH_LIBS = $(addprefix $(SYNTH_PLATFORM)/lib/NLDM/asap7sc7p5t_, \
   SEQ_RVT_SS_nldm_220123.lib \
   SIMPLE_RVT_SS_nldm_211120.lib.gz)
 SYNTH_LEFS = $(SYNTH_PLATFORM)/lef/asap7_tech_1x_201209.lef $(SYNTH_PLATFORM)/lef/asap7sc7p5t_28_R_1x_220121a.lef
-# Words after the script: top, file list, constraints, report folder
+# RAM macros of the wrappers, Liberty last since the first file sets the time unit
+SYNTH_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeram_64x22 fakeram_256x64
+SYNTH_MACRO_LEFS = $(foreach macro,$(SYNTH_MACROS),$(SYNTH_PLATFORM)/lef/$(macro).lef)
+SYNTH_MACRO_LIBS = $(foreach macro,$(SYNTH_MACROS),$(SYNTH_PLATFORM)/lib/NLDM/$(macro).lib)
+# Words after the script: top, file list, constraints, report folder, form
+# (macros: RAM wrappers built from macros as layout takes them; boxes: wrappers
+# as black boxes)
 SYNTH_CMD = gatesyn tools/synth.tcl
-SYNTH_TAIL = "$(SYNTH_LEFS)" $(SYNTH_LIBS)
+SYNTH_FORMS = macros boxes
+SYNTH_TAIL = "$(SYNTH_LEFS) $(SYNTH_MACRO_LEFS)" $(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)
 
 # Mutation check: elaboration of a testbench, and the equivalence proof of a
 # surviving fault (the original unit as reference, the mutated copy synthesized)
@@ -58,7 +68,8 @@ MUTANT_EQUIV_CMD = sh tools/mutant_equiv.sh {original} {mutant} {top} {work}
 
 # The test list again with the RAM wrappers built from the platform's macros,
 # on the macro models of dv/macros
-SIM_MACRO_CMD = poppy sim +define+LY_RAM_MACROS -F $(abspath dv/macros/ly_macros.f) {files} --top {top} --seed {seed} {plusargs}
+SIM_MACRO_CMD = poppy sim +define+LY_RAM_MACROS -F $(abspath dv/macros/ly_macros.f) {files} --top {top} --seed {seed} \
+	--stop-after-errors $(SIM_ERRORS_MAX) {plusargs}
 
 # Layout of one unit: synthesis with the RAM wrappers built from macros
 # (pnr_synth.tcl), laypnr under the OpenROAD flow, and the eqcheck proof of the
@@ -66,4 +77,4 @@ SIM_MACRO_CMD = poppy sim +define+LY_RAM_MACROS -F $(abspath dv/macros/ly_macros
 PNR_CMD = sh tools/pnr.sh
 # Gate-level checks of the synthesized top in Poppy from unknown start values:
 # one top-level test and the reset of every control output (gate_sim.sh)
-GATE_SIM_CMD = PYTHON='$(PYTHON)' sh tools/gate_sim.sh
+GATE_SIM_CMD = PYTHON='$(PYTHON)' ERRORS_MAX=$(SIM_ERRORS_MAX) sh tools/gate_sim.sh

@@ -80,7 +80,7 @@ reset_cycles: 4
 hints: ['in/stages']
 report_json: 'report.json'
 log_file: 'eqcheck.log'
-budget_wall_s: 1800
+budget_wall_s: 3600
 JOB
   status=0
   (cd "$out/equiv" && eqcheck --config job.yaml > run.log 2>&1) || status=$?

@@ -1,19 +1,20 @@
 # gatesyn script: synthesis of one build (or one unit) at the slow corner
 #
-# Words: top, file list, SDC, report folder, LEF files (a Tcl list), Liberty files.
+# Words: top, file list, SDC, report folder, form, LEF files (a Tcl list), Liberty
+# files (standard cells first, since the first sets the time unit, then the macros).
 # The run ends with exit code 1 when setup slack is negative or a report can't be read.
 #
-# Every RAM wrapper stays a black box, named by its parameters (ly_ram_1r1w__<hash>).
-# No wrapper of either build has the depth and width of a fakeram or fakeregfile
-# macro of the platform, so none is mapped. The few of 4,096 bits or less, which
-# layout would build from flip-flops, are boxes too, and their area is left out.
-# Paths to and from the boxes have no timing tables, so the timing check leaves them
-# out. The layout estimate guesses them and is printed, not gated.
+# Form "macros" is the one layout takes: LY_RAM_MACROS is defined, so every wrapper
+# over 4,096 bits is built from the platform's macros and the smaller ones from
+# flip-flops, as pnr_synth.tcl reads them. Form "boxes" keeps every RAM wrapper a
+# black box, named by its parameters (ly_ram_1r1w__<hash>). Boxes have no area and
+# paths to and from them have no timing tables, so the timing check leaves them out.
+# The layout estimate guesses them and is printed, not gated.
 
-lassign $argv top file_list sdc out lefs
-set libs [lrange $argv 5 end]
-if {$top eq "" || $libs eq ""} {
-  puts stderr "usage: gatesyn synth.tcl TOP FILE_LIST SDC OUT_DIR LEFS LIB.."
+lassign $argv top file_list sdc out form lefs
+set libs [lrange $argv 6 end]
+if {$top eq "" || $libs eq "" || $form ni {boxes macros}} {
+  puts stderr "usage: gatesyn synth.tcl TOP FILE_LIST SDC OUT_DIR boxes|macros LEFS LIB.."
   exit 2
 }
 file mkdir $out
@@ -51,8 +52,18 @@ foreach line [split [read $channel] "\n"] {
 close $channel
 
 set_design_rules -same_polarity
-read_rtl -top $top {*}$defines -blackbox ly_ram_1r1w -blackbox ly_ram_1rw -boxes_by_parameters {*}$sources
+if {$form eq "macros"} {
+  read_rtl -top $top {*}$defines -define LY_RAM_MACROS -ignore_assertions {*}$sources
+} else {
+  read_rtl -top $top {*}$defines -blackbox ly_ram_1r1w -blackbox ly_ram_1rw -boxes_by_parameters {*}$sources
+}
 read_sdc $sdc
+
+# Keep every macro, as layout does, so that the area counts the tiles a wrapper leaves unread
+set macros [get_cells -hierarchical -quiet *u_macro]
+if {[llength $macros]} {
+  set_dont_touch $macros
+}
 
 set_thread_count 4
 synthesize
@@ -126,6 +137,9 @@ foreach unit [lsort [dict keys $units]] {
   set text [read_report $out/unit_path.txt]
   if {[regexp {Endpoint (\S+), slack (-?[0-9.]+), from (\S+)} $text -> end path_slack start]} {
     lappend unit_lines [format "%-12s %10s ps  %s -> %s" $unit $path_slack $start $end]
+    if {$path_slack < 0} {
+      report_checks -path_count 1 -to [get_cells $unit.*] > $out/path_$unit.txt
+    }
   } else {
     lappend unit_lines [format "%-12s %10s" $unit "no timed path"]
   }
@@ -136,8 +150,8 @@ puts $channel [join $unit_lines "\n"]
 close $channel
 
 # Summary
-puts "synth: top $top"
-puts "synth: cells $cells, of them $registers registers"
+puts "synth: top $top, $form"
+puts "synth: cells $cells, of them $registers registers, [llength $macros] macros"
 puts "synth: area $area um2"
 puts "synth: worst setup slack $slack ps"
 foreach start $starts end $ends {
@@ -148,7 +162,9 @@ foreach line $unit_lines {
   puts "synth: unit $line"
 }
 
+set summary [format "cells %d, registers %d, macros %d, area %s um2, worst setup slack %s ps" \
+  $cells $registers [llength $macros] $area $slack]
 if {$slack < 0} {
-  fail "setup slack $slack ps at the slow corner"
+  fail "$summary, negative at the slow corner"
 }
-puts "synth: PASS"
+puts "synth: PASS $summary"
