@@ -43,13 +43,16 @@ coverage:
 	  --merge-cmd '$(COV_MERGE)' --annotate-cmd '$(COV_ANNOTATE)' --jobs $(COV_JOBS) --build-jobs $(COV_BUILD_JOBS) \
 	  --seed $(SEED) --out $(BUILD_DIR)/coverage
 
-# Both builds at the slow corner; fails on negative setup slack
+# Both builds at the slow corner, with the RAM wrappers built from macros and as
+# black boxes, one run after the other; fails on negative setup slack
 synth:
-	@mkdir -p $(BUILD_DIR)/synth; status=0; for b in $(BUILDS); do \
-	  echo "synth $$b"; \
-	  $(SYNTH_CMD) ly_top rtl/ly_$$b.f syn/ly_top.sdc $(BUILD_DIR)/synth/$$b $(SYNTH_TAIL) > $(BUILD_DIR)/synth/$$b.log 2>&1 || status=1; \
-	  grep '^synth:' $(BUILD_DIR)/synth/$$b.log; \
-	done; exit $$status
+	@mkdir -p $(BUILD_DIR)/synth; status=0; for b in $(BUILDS); do for f in $(SYNTH_FORMS); do \
+	  log=$(BUILD_DIR)/synth/$$b-$$f.log; \
+	  $(SYNTH_CMD) ly_top rtl/ly_$$b.f syn/ly_top.sdc $(BUILD_DIR)/synth/$$b-$$f $$f $(SYNTH_TAIL) > $$log 2>&1 || status=1; \
+	  line=$$(sed -n 's/^synth: \(PASS\|FAIL\) /\1 /p' $$log | tail -1); \
+	  echo "synth $$b $$f: $${line:-FAIL no result, see $$log}"; \
+	  [ -n "$$line" ] || status=1; \
+	done; done; exit $$status
 
 # The test list with the RAM macros' models, then layout of each unit of PNR_UNITS at
 # the small build's sizes from pnr/config.mk and pnr/constraints.sdc, with the report

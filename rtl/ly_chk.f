@@ -7,6 +7,7 @@ ly_ldpc_cnu_chk.sv
 ly_ldpc_wb_chk.sv
 ly_llrin_chk.sv
 ly_mem_chk.sv
+ly_ram_1r1w_chk.sv
 ly_ratercv_chk.sv
 ly_reg_chk.sv
 ly_sched_chk.sv

@@ -58,7 +58,11 @@ module ly_ctx
 
     ly_ram_1r1w #(
         .WIDTH(LANES * APP_W),
-        .DEPTH(APP_DEPTH)
+        .DEPTH(APP_DEPTH),
+        // The engine never reads a word with a write-back still owed
+        .HOLD_READ(1'b0),
+        .READ_OLD(1'b0),
+        .COLLIDE(1'b0)
     ) u_app (
         .clk(clk),
         .rd_en(app_rd_en),
@@ -71,7 +75,11 @@ module ly_ctx
 
     ly_ram_1r1w #(
         .WIDTH(LANES * CN_REC_W),
-        .DEPTH(CN_DEPTH)
+        .DEPTH(CN_DEPTH),
+        // A pass's record is read again only a whole iteration after its write
+        .HOLD_READ(1'b0),
+        .READ_OLD(1'b0),
+        .COLLIDE(1'b0)
     ) u_cn (
         .clk(clk),
         .rd_en(engine.cn_rd_en && engine.cn_rd_ctx == CTX_W'(bank) && owner[bank] == OWN_ENGINE),

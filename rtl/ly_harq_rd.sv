@@ -151,7 +151,11 @@ module ly_harq_rd
 
   ly_ram_1r1w #(
       .WIDTH(DATA_W),
-      .DEPTH(DEPTH)
+      .DEPTH(DEPTH),
+      // A pop takes only a beat stored at an earlier edge
+      .HOLD_READ(1'b0),
+      .READ_OLD(1'b0),
+      .COLLIDE(1'b0)
   ) u_return (
       .clk(clk),
       .rd_en(pop),

@@ -44,7 +44,11 @@ module ly_harq_table
 
   ly_ram_1r1w #(
       .WIDTH(ENTRY_W),
-      .DEPTH(ENTRIES)
+      .DEPTH(ENTRIES),
+      // A job's lookup waits for the completion of the last job on its process
+      .HOLD_READ(1'b0),
+      .READ_OLD(1'b0),
+      .COLLIDE(1'b0)
   ) u_entries (
       .clk(clk),
       .rd_en(rd_en),

@@ -244,7 +244,10 @@ module ly_ldpc_cnu
 
   ly_ram_1r1w #(
       .WIDTH(LANES * V2C_W),
-      .DEPTH(V2C_DEPTH)
+      .DEPTH(V2C_DEPTH),
+      .HOLD_READ(1'b0),
+      .READ_OLD(1'b0),
+      .COLLIDE(1'b0)
   ) u_v2c (
       .clk(clk),
       .rd_en(wb_edge_read),
@@ -290,7 +293,10 @@ module ly_ldpc_cnu
 
   ly_ram_1r1w #(
       .WIDTH(LANES * WB_REC_W),
-      .DEPTH(PASS_DEPTH)
+      .DEPTH(PASS_DEPTH),
+      .HOLD_READ(1'b0),
+      .READ_OLD(1'b0),
+      .COLLIDE(1'b0)
   ) u_record (
       .clk(clk),
       .rd_en(wb_edge_read),

@@ -49,7 +49,10 @@ module ly_llrin_rbuf #(
 
   ly_ram_1r1w #(
       .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
+      .DEPTH(DEPTH),
+      .HOLD_READ(1'b0),
+      .READ_OLD(1'b0),
+      .COLLIDE(1'b0)
   ) u_ram (
       .clk(clk),
       .rd_en(read_issue),

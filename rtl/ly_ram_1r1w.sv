@@ -1,12 +1,20 @@
 // Two-port RAM wrapper, one read and one write port, read data one cycle after the address
 //
-// A read of the address being written returns the old word, and read data holds
-// while rd_en is low. Under LY_RAM_MACROS an array of more than 4,096 bits is
-// built from the platform's 1R1W register-file macros, tiled by width and depth,
-// and smaller arrays stay in flip-flops.
+// Under LY_RAM_MACROS an array of more than 4,096 bits is built from the
+// platform's 1R1W register-file macros, tiled by width and depth, and smaller
+// arrays stay in flip-flops. Read data holds while rd_en is low only under
+// HOLD_READ, and a read of the word written on the same edge returns the old
+// word only under READ_OLD. Otherwise these cases read x. COLLIDE off says that
+// a read never meets a write of its word, which the bound checker asserts.
 module ly_ram_1r1w #(
     parameter int unsigned WIDTH = 32,
-    parameter int unsigned DEPTH = 64
+    parameter int unsigned DEPTH = 64,
+    parameter bit HOLD_READ = 1'b1,
+    parameter bit READ_OLD = 1'b1,
+    // Only the checker reads it
+    /* verilator lint_off UNUSEDPARAM */
+    parameter bit COLLIDE = 1'b1
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input logic clk,
     input logic rd_en,
@@ -25,9 +33,15 @@ module ly_ram_1r1w #(
     if (wr_en) mem[wr_addr] <= wr_data;
   end
 
+  // The x words stand for what the macros return, so that a user who relies
+  // on a case the parameters leave open fails in every simulation. They are
+  // as wide as the widest RAM, past lint's limit for a replication.
+  /* verilator lint_off WIDTHCONCAT */
   always_ff @(posedge clk) begin
-    if (rd_en) rd_data <= mem[rd_addr];
+    if (rd_en) rd_data <= (wr_en && wr_addr == rd_addr && !READ_OLD) ? 'x : mem[rd_addr];
+    else if (!HOLD_READ) rd_data <= 'x;
   end
+  /* verilator lint_on WIDTHCONCAT */
 
 `else
 
@@ -40,7 +54,8 @@ module ly_ram_1r1w #(
     end
 
     always_ff @(posedge clk) begin
-      if (rd_en) rd_data <= mem[rd_addr];
+      if (rd_en) rd_data <= (wr_en && wr_addr == rd_addr && !READ_OLD) ? 'x : mem[rd_addr];
+      else if (!HOLD_READ) rd_data <= 'x;
     end
 
   end else begin : g_macro
@@ -59,22 +74,40 @@ module ly_ram_1r1w #(
     localparam int unsigned ROW_W = (ROWS > 1) ? ADDR_W - TILE_ADDR_W : 1;
     localparam int unsigned WIDE = COLS * TILE_WIDTH;
 
-    // Deferred write
+    // Write port, deferred under READ_OLD
     //
-    // The macro leaves a read of the word written on the same edge undefined. We
-    // hold each write for one cycle and apply it a cycle late, so the macro still
-    // has the old word for a read in the write's own cycle, and a read in the next
-    // cycle takes the held word instead of the macro's output.
-    logic pend_valid;
-    logic [ADDR_W-1:0] pend_addr;
-    logic [WIDTH-1:0] pend_data;
+    // The macro leaves a read of the word written on the same edge undefined. To
+    // return the old word we hold each write for one cycle and apply it a cycle
+    // late, so the macro still has the old word for a read in the write's own
+    // cycle, and a read in the next cycle takes the held word instead of the
+    // macro's output.
+    logic port_wr_en;
+    logic [ADDR_W-1:0] port_wr_addr;
+    logic [WIDTH-1:0] port_wr_data;
+    logic hit;
 
-    always_ff @(posedge clk) begin
-      pend_valid <= wr_en;
-      if (wr_en) begin
-        pend_addr <= wr_addr;
-        pend_data <= wr_data;
+    if (READ_OLD) begin : g_deferred
+      logic pend_valid;
+      logic [ADDR_W-1:0] pend_addr;
+      logic [WIDTH-1:0] pend_data;
+
+      always_ff @(posedge clk) begin
+        pend_valid <= wr_en;
+        if (wr_en) begin
+          pend_addr <= wr_addr;
+          pend_data <= wr_data;
+        end
       end
+
+      assign port_wr_en = pend_valid;
+      assign port_wr_addr = pend_addr;
+      assign port_wr_data = pend_data;
+      assign hit = pend_valid && (rd_addr == pend_addr);
+    end else begin : g_direct
+      assign port_wr_en = wr_en;
+      assign port_wr_addr = wr_addr;
+      assign port_wr_data = wr_data;
+      assign hit = 1'b0;
     end
 
     // Address split
@@ -85,12 +118,12 @@ module ly_ram_1r1w #(
 
     if (ROWS > 1) begin : g_rows
       assign rd_low = rd_addr[TILE_ADDR_W-1:0];
-      assign wr_low = pend_addr[TILE_ADDR_W-1:0];
+      assign wr_low = port_wr_addr[TILE_ADDR_W-1:0];
       assign rd_row = rd_addr[ADDR_W-1:TILE_ADDR_W];
-      assign wr_row = pend_addr[ADDR_W-1:TILE_ADDR_W];
+      assign wr_row = port_wr_addr[ADDR_W-1:TILE_ADDR_W];
     end else begin : g_one_row
       assign rd_low = TILE_ADDR_W'(rd_addr);
-      assign wr_low = TILE_ADDR_W'(pend_addr);
+      assign wr_low = TILE_ADDR_W'(port_wr_addr);
       assign rd_row = '0;
       assign wr_row = '0;
     end
@@ -99,14 +132,14 @@ module ly_ram_1r1w #(
     logic [WIDE-1:0] wr_wide;
     logic [WIDE-1:0] row_data[ROWS];
 
-    assign wr_wide = WIDE'(pend_data);
+    assign wr_wide = WIDE'(port_wr_data);
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       logic ren;
       logic wen;
 
       assign ren = rd_en && (rd_row == ROW_W'(r));
-      assign wen = pend_valid && (wr_row == ROW_W'(r));
+      assign wen = port_wr_en && (wr_row == ROW_W'(r));
 
       for (genvar c = 0; c < COLS; c++) begin : g_col
         if (TILE_DEPTH == 32) begin : g_rf32
@@ -139,24 +172,32 @@ module ly_ram_1r1w #(
 
     // Read side
     //
-    // The macro's output is undefined after a cycle without a read, so a side
-    // register keeps the last word while rd_en is low, and also carries the held
-    // write when a read meets it.
-    logic hit;
-    logic side_sel;
-    logic [WIDTH-1:0] side_data;
+    // The macro's output is undefined after a cycle without a read. Under
+    // HOLD_READ a side register keeps the last word while rd_en is low, and it
+    // also carries the held write when a read meets it.
     logic [ROW_W-1:0] rd_row_q;
-
-    assign hit = pend_valid && (rd_addr == pend_addr);
+    logic [WIDTH-1:0] macro_data;
 
     always_ff @(posedge clk) begin
-      side_sel <= !rd_en || hit;
-      if (!rd_en) side_data <= rd_data;
-      else if (hit) side_data <= pend_data;
-      if (rd_en) rd_row_q <= rd_row;
+      rd_row_q <= rd_row;
     end
 
-    assign rd_data = side_sel ? side_data : row_data[rd_row_q][WIDTH-1:0];
+    assign macro_data = row_data[rd_row_q][WIDTH-1:0];
+
+    if (HOLD_READ || READ_OLD) begin : g_side
+      logic side_sel;
+      logic [WIDTH-1:0] side_data;
+
+      always_ff @(posedge clk) begin
+        side_sel <= (HOLD_READ && !rd_en) || (rd_en && hit);
+        if (HOLD_READ && !rd_en) side_data <= rd_data;
+        else if (hit) side_data <= port_wr_data;
+      end
+
+      assign rd_data = side_sel ? side_data : macro_data;
+    end else begin : g_plain
+      assign rd_data = macro_data;
+    end
 
   end
 

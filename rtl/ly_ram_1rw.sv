@@ -1,12 +1,13 @@
 // Single-port RAM wrapper, read data one cycle after the address
 //
-// Read data changes only after a read and holds through writes and idle cycles.
 // Under LY_RAM_MACROS an array of more than 4,096 bits is built from the
 // platform's one-port SRAM macros, tiled by width and depth, and smaller arrays
-// stay in flip-flops.
+// stay in flip-flops. Read data holds through writes and idle cycles only under
+// HOLD_READ, and reads x there otherwise.
 module ly_ram_1rw #(
     parameter int unsigned WIDTH = 32,
-    parameter int unsigned DEPTH = 64
+    parameter int unsigned DEPTH = 64,
+    parameter bit HOLD_READ = 1'b1
 ) (
     input logic clk,
     input logic en,
@@ -20,11 +21,11 @@ module ly_ram_1rw #(
 
   logic [WIDTH-1:0] mem[DEPTH];
 
+  // The x word stands for what the macros return after a write or an idle cycle
   always_ff @(posedge clk) begin
-    if (en) begin
-      if (we) mem[addr] <= wr_data;
-      else rd_data <= mem[addr];
-    end
+    if (en && we) mem[addr] <= wr_data;
+    if (en && !we) rd_data <= mem[addr];
+    else if (!HOLD_READ) rd_data <= 'x;
   end
 
 `else
@@ -34,10 +35,9 @@ module ly_ram_1rw #(
     logic [WIDTH-1:0] mem[DEPTH];
 
     always_ff @(posedge clk) begin
-      if (en) begin
-        if (we) mem[addr] <= wr_data;
-        else rd_data <= mem[addr];
-      end
+      if (en && we) mem[addr] <= wr_data;
+      if (en && !we) rd_data <= mem[addr];
+      else if (!HOLD_READ) rd_data <= 'x;
     end
 
   end else begin : g_macro
@@ -100,22 +100,33 @@ module ly_ram_1rw #(
 
     // Read side
     //
-    // The macro's output is undefined after a write or an idle cycle, so a side
-    // register keeps the last word read until the next read.
+    // The macro's output is undefined after a write or an idle cycle. Under
+    // HOLD_READ a side register keeps the last word read until the next read.
     logic rd;
-    logic side_sel;
-    logic [WIDTH-1:0] side_data;
     logic [ROW_W-1:0] row_q;
+    logic [WIDTH-1:0] macro_data;
 
     assign rd = en && !we;
 
     always_ff @(posedge clk) begin
-      side_sel <= !rd;
-      if (!rd) side_data <= rd_data;
-      if (rd) row_q <= row;
+      row_q <= row;
     end
 
-    assign rd_data = side_sel ? side_data : row_data[row_q][WIDTH-1:0];
+    assign macro_data = row_data[row_q][WIDTH-1:0];
+
+    if (HOLD_READ) begin : g_side
+      logic side_sel;
+      logic [WIDTH-1:0] side_data;
+
+      always_ff @(posedge clk) begin
+        side_sel <= !rd;
+        if (!rd) side_data <= rd_data;
+      end
+
+      assign rd_data = side_sel ? side_data : macro_data;
+    end else begin : g_plain
+      assign rd_data = macro_data;
+    end
 
   end
 

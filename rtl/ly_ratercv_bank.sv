@@ -1,8 +1,9 @@
 // Half of both staging buffers (the even or the odd words) with its
 // read-modify-write pipeline. Each sub-stream has its own small queue, and we
 // take the oldest head (then the lowest sub-stream) each cycle, so the adds to
-// one word keep the order of the steps that closed them. The two results in
-// flight are forwarded to the add, so back-to-back words on one address count.
+// one word keep the order of the steps that closed them. The pick is registered
+// before it reads the RAM, and the two results in flight are forwarded to the
+// add, so back-to-back words on one address count.
 module ly_ratercv_bank
   import ly_pkg::*;
 #(
@@ -31,7 +32,7 @@ module ly_ratercv_bank
     input logic [$clog2(ROWS)-1:0] read_row,
     output logic [LLRS_PER_CYCLE-1:0][APP_W-1:0] read_data,
 
-    // Write of a word to a buffer, for the code block's drain count
+    // Word added into a buffer, for the code block's drain count
     output logic commit_valid,
     output logic commit_buffer
 );
@@ -63,8 +64,18 @@ module ly_ratercv_bank
   logic [LLRS_PER_CYCLE*APP_W-1:0] ram_data[STAGE_BUFFERS];
   logic [STAGE_BUFFERS-1:0] ram_write;
 
-  // Read-modify-write stages: add, write, and the word written last cycle
+  // Read-modify-write stages: issue, add, write, and the word written last cycle
+  logic issue_valid;
+  logic issue_buffer;
+  logic [STAGE_BUFFERS-1:0] issue_read;
+  logic [BANK_ROW_W-1:0] issue_row;
+  // Copies that drive only macro pins, kept apart from their equals
+  (* keep *) logic [BANK_ROW_W-1:0] issue_ram_row[STAGE_BUFFERS];
+  logic [LLRS_PER_CYCLE-1:0][CH_W-1:0] issue_llr;
   logic add_valid;
+  logic add_from_write;
+  logic add_from_late;
+  logic add_from_ram;
   logic add_buffer;
   logic [BANK_ROW_W-1:0] add_row;
   logic [LLRS_PER_CYCLE-1:0][CH_W-1:0] add_llr;
@@ -73,10 +84,8 @@ module ly_ratercv_bank
   logic write_valid;
   logic write_buffer;
   logic [BANK_ROW_W-1:0] write_row;
+  (* keep *) logic [BANK_ROW_W-1:0] write_ram_row;
   logic [LLRS_PER_CYCLE-1:0][APP_W-1:0] write_data;
-  logic late_valid;
-  logic late_buffer;
-  logic [BANK_ROW_W-1:0] late_row;
   logic [LLRS_PER_CYCLE-1:0][APP_W-1:0] late_data;
 
   logic stage_buffer;
@@ -129,35 +138,69 @@ module ly_ratercv_bank
     pick_row = queue_head[pick][WORD_BITS+STAMP_W+:BANK_ROW_W];
   end
 
+  // Issue register. The pick tree is too slow to drive the RAM's read port in
+  // its own cycle, so the read goes out a cycle later. The forwarding below
+  // does not change, because it counts from the read. The rows that drive
+  // macro pins are copies of their own, one per buffer, so that the compares
+  // don't wait for the slow edges of those wide nets.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issue_valid <= 1'b0;
+      issue_read  <= '0;
+    end else begin
+      issue_valid <= pick_valid;
+      for (int b = 0; b < STAGE_BUFFERS; b++) issue_read[b] <= pick_valid && pick_buffer == b[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    issue_buffer <= pick_buffer;
+    issue_row <= pick_row;
+    for (int b = 0; b < STAGE_BUFFERS; b++) issue_ram_row[b] <= pick_row;
+    issue_llr <= queue_head[pick][WORD_BITS-1:0];
+  end
+
   // RAM read ports: the stage port owns the buffer that is in phase 2
   always_comb begin
     for (int b = 0; b < STAGE_BUFFERS; b++) begin
-      ram_read[b] = (read_en && read_buffer == b[0]) || (pick_valid && pick_buffer == b[0]);
-      ram_read_row[b] = (read_en && read_buffer == b[0]) ? read_row : pick_row;
-      ram_write[b] = write_valid && write_buffer == b[0];
+      ram_read[b] = (read_en && read_buffer == b[0]) || issue_read[b];
+      ram_read_row[b] = (read_en && read_buffer == b[0]) ? read_row : issue_ram_row[b];
     end
   end
 
   for (genvar b = 0; b < STAGE_BUFFERS; b++) begin : g_ram
     ly_ram_1r1w #(
         .WIDTH(LLRS_PER_CYCLE * APP_W),
-        .DEPTH(ROWS)
+        .DEPTH(ROWS),
+        // A read that meets the write of its word takes the late result instead
+        .HOLD_READ(1'b0),
+        .READ_OLD(1'b0)
     ) u_ram (
         .clk(clk),
         .rd_en(ram_read[b]),
         .rd_addr(ram_read_row[b]),
         .rd_data(ram_data[b]),
         .wr_en(ram_write[b]),
-        .wr_addr(write_row),
+        .wr_addr(write_ram_row),
         .wr_data(write_data)
     );
   end
 
-  // Old word: forwarded result, RAM data, or zero for an unwritten word
+  // Old word: forwarded result, RAM data, or zero for an unwritten word. The
+  // choice is made in the issue cycle against the stages that will be one
+  // further on. A valid bit that the late write sets meanwhile needs no look,
+  // because that write is forwarded, and no buffer with a word in flight is
+  // cleared.
+  always_ff @(posedge clk) begin
+    add_from_write <= add_valid && add_buffer == issue_buffer && add_row == issue_row;
+    add_from_late <= write_valid && write_buffer == issue_buffer && write_row == issue_row;
+    add_from_ram <= word_valid[issue_buffer][issue_row];
+  end
+
   always_comb begin
-    if (write_valid && write_buffer == add_buffer && write_row == add_row) add_old = write_data;
-    else if (late_valid && late_buffer == add_buffer && late_row == add_row) add_old = late_data;
-    else if (word_valid[add_buffer][add_row]) add_old = ram_data[add_buffer];
+    if (add_from_write) add_old = write_data;
+    else if (add_from_late) add_old = late_data;
+    else if (add_from_ram) add_old = ram_data[add_buffer];
     else add_old = '0;
   end
 
@@ -175,23 +218,22 @@ module ly_ratercv_bank
     if (!rst_n) begin
       add_valid   <= 1'b0;
       write_valid <= 1'b0;
-      late_valid  <= 1'b0;
+      ram_write   <= '0;
     end else begin
-      add_valid   <= pick_valid;
+      add_valid   <= issue_valid;
       write_valid <= add_valid;
-      late_valid  <= write_valid;
+      for (int b = 0; b < STAGE_BUFFERS; b++) ram_write[b] <= add_valid && add_buffer == b[0];
     end
   end
 
   always_ff @(posedge clk) begin
-    add_buffer <= pick_buffer;
-    add_row <= pick_row;
-    add_llr <= queue_head[pick][WORD_BITS-1:0];
+    add_buffer <= issue_buffer;
+    add_row <= issue_row;
+    add_llr <= issue_llr;
     write_buffer <= add_buffer;
     write_row <= add_row;
+    write_ram_row <= add_row;
     write_data <= add_sum;
-    late_buffer <= write_buffer;
-    late_row <= write_row;
     late_data <= write_data;
   end
 
@@ -217,7 +259,11 @@ module ly_ratercv_bank
   end
   assign read_data = stage_word_valid ? ram_data[stage_buffer] : '0;
 
-  assign commit_valid = write_valid;
-  assign commit_buffer = write_buffer;
+  // A word counts as landed at its add, as it did before the issue register
+  // came in, so the staged report keeps its cycle. Its write follows a cycle
+  // later, while the report is still on its way, and the checker asserts that
+  // no stage read or clear of its buffer meets it.
+  assign commit_valid = add_valid;
+  assign commit_buffer = add_buffer;
 
 endmodule

@@ -26,6 +26,9 @@ module ly_ratercv_chk
     input logic [1:0][7:0] bank_full,
     input logic [1:0] bank_rmw_read,
     input logic [1:0] bank_rmw_buffer,
+    input logic [1:0] bank_choice_ok,
+    input logic [1:0] bank_write,
+    input logic [1:0] bank_write_buffer,
     input logic [3:0] qm,
     input logic [2:0] phase,
     input logic [7:0][5:0] share
@@ -54,6 +57,17 @@ module ly_ratercv_chk
   assert property (@(posedge clk) disable iff (!rst_n) stage_read |-> !(bank_rmw_read[0] && bank_rmw_buffer[0] == stage_buffer));
   read_port_free_1 :
   assert property (@(posedge clk) disable iff (!rst_n) stage_read |-> !(bank_rmw_read[1] && bank_rmw_buffer[1] == stage_buffer));
+  // The last write of a buffer lands before a stage read or a clear of it
+  read_after_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_read |-> !(bank_write[0] && bank_write_buffer[0] == stage_buffer) &&
+                                         !(bank_write[1] && bank_write_buffer[1] == stage_buffer));
+  clear_after_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) load |-> !(bank_write[0] && bank_write_buffer[0] == next_buffer) &&
+                                          !(bank_write[1] && bank_write_buffer[1] == next_buffer));
+
+  // The add's choice of old word, made a cycle ahead, against the stages it meets
+  forward_choice :
+  assert property (@(posedge clk) disable iff (!rst_n) &bank_choice_ok);
   count_bound_0 :
   assert property (@(posedge clk) disable iff (!rst_n) in_flight_0 <= 7'd64);
   count_bound_1 :
@@ -121,8 +135,20 @@ bind ly_ratercv ly_ratercv_chk u_ly_ratercv_chk (
     .staged_err(staged.err),
     .llr_ready(llr.ready),
     .bank_full(bank_full),
-    .bank_rmw_read({g_bank[1].u_bank.pick_valid, g_bank[0].u_bank.pick_valid}),
-    .bank_rmw_buffer({g_bank[1].u_bank.pick_buffer, g_bank[0].u_bank.pick_buffer}),
+    .bank_rmw_read({g_bank[1].u_bank.issue_valid, g_bank[0].u_bank.issue_valid}),
+    .bank_rmw_buffer({g_bank[1].u_bank.issue_buffer, g_bank[0].u_bank.issue_buffer}),
+    .bank_write({g_bank[1].u_bank.write_valid, g_bank[0].u_bank.write_valid}),
+    .bank_write_buffer({g_bank[1].u_bank.write_buffer, g_bank[0].u_bank.write_buffer}),
+    .bank_choice_ok({
+      !g_bank[1].u_bank.add_valid || (g_bank[1].u_bank.add_from_write == (g_bank[1].u_bank.write_valid &&
+          g_bank[1].u_bank.write_buffer == g_bank[1].u_bank.add_buffer && g_bank[1].u_bank.write_row == g_bank[1].u_bank.add_row)
+          && (g_bank[1].u_bank.add_from_write || g_bank[1].u_bank.add_from_late ||
+          g_bank[1].u_bank.add_from_ram == g_bank[1].u_bank.word_valid[g_bank[1].u_bank.add_buffer][g_bank[1].u_bank.add_row])),
+      !g_bank[0].u_bank.add_valid || (g_bank[0].u_bank.add_from_write == (g_bank[0].u_bank.write_valid &&
+          g_bank[0].u_bank.write_buffer == g_bank[0].u_bank.add_buffer && g_bank[0].u_bank.write_row == g_bank[0].u_bank.add_row)
+          && (g_bank[0].u_bank.add_from_write || g_bank[0].u_bank.add_from_late ||
+          g_bank[0].u_bank.add_from_ram == g_bank[0].u_bank.word_valid[g_bank[0].u_bank.add_buffer][g_bank[0].u_bank.add_row]))
+    }),
     .qm(qm),
     .phase(phase),
     .share({

@@ -107,7 +107,11 @@ module ly_sched_jobs
 
   ly_ram_1r1w #(
       .WIDTH($bits(table_t)),
-      .DEPTH(JOBS)
+      .DEPTH(JOBS),
+      // A tag is written while free and read only once it heads its queue
+      .HOLD_READ(1'b0),
+      .READ_OLD(1'b0),
+      .COLLIDE(1'b0)
   ) u_job_table (
       .clk(clk),
       .rd_en(commit),

@@ -197,7 +197,9 @@ module ly_tbcrc
   // in the read data, so it is forwarded.
   ly_ram_1r1w #(
       .WIDTH(ENTRY_W),
-      .DEPTH(JOBS)
+      .DEPTH(JOBS),
+      .HOLD_READ(1'b0),
+      .READ_OLD(1'b0)
   ) u_acc_ram (
       .clk(clk),
       .rd_en(step_valid_q[STEPS-1]),

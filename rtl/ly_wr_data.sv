@@ -80,7 +80,11 @@ module ly_wr_data
 
   ly_ram_1r1w #(
       .WIDTH($bits(job_fields_t)),
-      .DEPTH(JOBS)
+      .DEPTH(JOBS),
+      // A job's fields are written at its accept, before any of its code blocks is decoded
+      .HOLD_READ(1'b0),
+      .READ_OLD(1'b0),
+      .COLLIDE(1'b0)
   ) u_job_ram (
       .clk(clk),
       .rd_en(lookup_read),

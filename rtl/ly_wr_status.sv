@@ -317,7 +317,11 @@ module ly_wr_status
 
   ly_ram_1r1w #(
       .WIDTH($bits(job_fields_t)),
-      .DEPTH(JOBS)
+      .DEPTH(JOBS),
+      // Stage 2 takes the fields as long as stage 1 stalls
+      .HOLD_READ(1'b1),
+      .READ_OLD(1'b0),
+      .COLLIDE(1'b0)
   ) u_job_ram (
       .clk(clk),
       .rd_en(match_fire),

@@ -266,7 +266,11 @@ module ly_wr_track
 
   ly_ram_1r1w #(
       .WIDTH($bits(cpl_fields_t)),
-      .DEPTH(JOBS)
+      .DEPTH(JOBS),
+      // Only a completing job is read, and no tag is accepted again before it is freed
+      .HOLD_READ(1'b0),
+      .READ_OLD(1'b0),
+      .COLLIDE(1'b0)
   ) u_job_ram (
       .clk(clk),
       .rd_en(build_state == B_FETCH),

@@ -2,7 +2,10 @@
 // the harness picks, and reads every other address as a free value, so the banks stay small.
 module ly_ram_1r1w #(
     parameter int unsigned WIDTH = 32,
-    parameter int unsigned DEPTH = 64
+    parameter int unsigned DEPTH = 64,
+    parameter bit HOLD_READ = 1'b1,
+    parameter bit READ_OLD = 1'b1,
+    parameter bit COLLIDE = 1'b1
 ) (
     input logic clk,
     input logic rd_en,

@@ -5,69 +5,106 @@ module tb_ram;
 
   localparam int CYCLES = 20000;
 
+  // Shapes and parameters of the two-port cases: width, depth, HOLD_READ, READ_OLD, COLLIDE.
+  // The shapes are flip-flops, one row of tiles, several rows, and a depth that is no power of two.
+  localparam int CASES_1R1W = 12;
+  localparam int SETUP_1R1W[CASES_1R1W][5] = '{
+      '{46, 32, 1, 1, 1},
+      '{46, 32, 0, 0, 1},
+      '{46, 32, 0, 0, 0},
+      '{46, 32, 1, 0, 0},
+      '{46, 32, 0, 1, 1},
+      '{131, 32, 1, 1, 1},
+      '{131, 32, 0, 0, 1},
+      '{133, 128, 1, 1, 1},
+      '{133, 128, 0, 0, 1},
+      '{133, 128, 0, 0, 0},
+      '{133, 128, 1, 0, 0},
+      '{81, 200, 0, 1, 1}
+  };
+
+  // Single-port cases: width, depth, HOLD_READ
+  localparam int CASES_1RW = 6;
+  localparam int SETUP_1RW[CASES_1RW][3] = '{
+      '{30, 100, 1},
+      '{30, 100, 0},
+      '{70, 64, 1},
+      '{70, 64, 0},
+      '{66, 300, 1},
+      '{66, 300, 0}
+  };
+
   logic clk = 1'b0;
   int   errors = 0;
 
+  // Verilator has two states only and never shows the x words
+  logic probe = 1'bx;
+  logic four_state;
+
+  assign four_state = $isunknown(probe);
+
   always #1.5 clk = !clk;
 
-  // Shapes: flip-flops, one row of tiles, several rows, a depth that is no power of two
-  ram_1r1w_case #(
-      .WIDTH (46),
-      .DEPTH (32),
-      .CYCLES(CYCLES)
-  ) u_1r1w_small (
-      .clk(clk)
-  );
-  ram_1r1w_case #(
-      .WIDTH (131),
-      .DEPTH (32),
-      .CYCLES(CYCLES)
-  ) u_1r1w_cols (
-      .clk(clk)
-  );
-  ram_1r1w_case #(
-      .WIDTH (133),
-      .DEPTH (128),
-      .CYCLES(CYCLES)
-  ) u_1r1w_rows (
-      .clk(clk)
-  );
-  ram_1r1w_case #(
-      .WIDTH (81),
-      .DEPTH (200),
-      .CYCLES(CYCLES)
-  ) u_1r1w_odd (
-      .clk(clk)
-  );
-  ram_1rw_case #(
-      .WIDTH (30),
-      .DEPTH (100),
-      .CYCLES(CYCLES)
-  ) u_1rw_small (
-      .clk(clk)
-  );
-  ram_1rw_case #(
-      .WIDTH (70),
-      .DEPTH (64),
-      .CYCLES(CYCLES)
-  ) u_1rw_cols (
-      .clk(clk)
-  );
-  ram_1rw_case #(
-      .WIDTH (66),
-      .DEPTH (300),
-      .CYCLES(CYCLES)
-  ) u_1rw_rows (
-      .clk(clk)
-  );
+  int errors_1r1w[CASES_1R1W];
+  int collisions_1r1w[CASES_1R1W];
+  int unknowns_1r1w[CASES_1R1W];
+  int errors_1rw[CASES_1RW];
+  int unknowns_1rw[CASES_1RW];
+
+  for (genvar i = 0; i < CASES_1R1W; i++) begin : g_1r1w
+    ram_1r1w_case #(
+        .WIDTH(SETUP_1R1W[i][0]),
+        .DEPTH(SETUP_1R1W[i][1]),
+        .HOLD_READ(SETUP_1R1W[i][2] != 0),
+        .READ_OLD(SETUP_1R1W[i][3] != 0),
+        .COLLIDE(SETUP_1R1W[i][4] != 0),
+        .CYCLES(CYCLES)
+    ) u_case (
+        .clk(clk),
+        .four_state(four_state),
+        .errors(errors_1r1w[i]),
+        .collisions(collisions_1r1w[i]),
+        .unknowns(unknowns_1r1w[i])
+    );
+  end
+
+  for (genvar i = 0; i < CASES_1RW; i++) begin : g_1rw
+    ram_1rw_case #(
+        .WIDTH(SETUP_1RW[i][0]),
+        .DEPTH(SETUP_1RW[i][1]),
+        .HOLD_READ(SETUP_1RW[i][2] != 0),
+        .CYCLES(CYCLES)
+    ) u_case (
+        .clk(clk),
+        .four_state(four_state),
+        .errors(errors_1rw[i]),
+        .unknowns(unknowns_1rw[i])
+    );
+  end
 
   initial begin
     repeat (CYCLES + 10) @(posedge clk);
-    errors = u_1r1w_small.errors + u_1r1w_cols.errors + u_1r1w_rows.errors + u_1r1w_odd.errors
-        + u_1rw_small.errors + u_1rw_cols.errors + u_1rw_rows.errors;
-    if (u_1r1w_rows.collisions == 0 || u_1r1w_odd.collisions == 0) begin
-      $display("FAIL: no read met a write of its address");
-      errors++;
+    for (int i = 0; i < CASES_1R1W; i++) begin
+      errors += errors_1r1w[i];
+      if (SETUP_1R1W[i][4] != 0 && collisions_1r1w[i] < CYCLES / 50) begin
+        $display("FAIL: two-port case %0d, only %0d reads met a write of their word", i, collisions_1r1w[i]);
+        errors++;
+      end
+      if (SETUP_1R1W[i][4] == 0 && collisions_1r1w[i] != 0) begin
+        $display("FAIL: two-port case %0d, %0d collisions although the case has none", i, collisions_1r1w[i]);
+        errors++;
+      end
+      if (four_state && SETUP_1R1W[i][2] == 0 && unknowns_1r1w[i] == 0) begin
+        $display("FAIL: two-port case %0d never read x without a read", i);
+        errors++;
+      end
+    end
+    for (int i = 0; i < CASES_1RW; i++) begin
+      errors += errors_1rw[i];
+      if (four_state && SETUP_1RW[i][2] == 0 && unknowns_1rw[i] == 0) begin
+        $display("FAIL: single-port case %0d never read x without a read", i);
+        errors++;
+      end
     end
     if (errors != 0) $display("FAIL: %0d errors", errors);
     else $display("PASS");
@@ -76,14 +113,23 @@ module tb_ram;
 
 endmodule
 
-// One 1R1W wrapper: a read of the address being written returns the old word,
-// and read data holds while no read is issued
+// One 1R1W wrapper. The reference gives the old word to a read that meets a write of its
+// word under READ_OLD and x otherwise, and keeps the last word while no read is issued
+// under HOLD_READ and x otherwise. Where x is expected, a four-state simulator must see
+// every bit x, so that a user who relies on the case fails its own tests.
 module ram_1r1w_case #(
-    parameter int WIDTH  = 32,
-    parameter int DEPTH  = 32,
+    parameter int WIDTH = 32,
+    parameter int DEPTH = 32,
+    parameter bit HOLD_READ = 1'b1,
+    parameter bit READ_OLD = 1'b1,
+    parameter bit COLLIDE = 1'b1,
     parameter int CYCLES = 1000
 ) (
-    input logic clk
+    input logic clk,
+    input logic four_state,
+    output int errors,
+    output int collisions,
+    output int unknowns
 );
   localparam int ADDR_W = $clog2(DEPTH);
 
@@ -98,12 +144,14 @@ module ram_1r1w_case #(
   logic [DEPTH-1:0] written = '0;
   logic [WIDTH-1:0] expected;
   logic expected_known = 1'b0;
-  int errors = 0;
-  int collisions = 0;
+  logic expected_x = 1'b0;
 
   ly_ram_1r1w #(
       .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
+      .DEPTH(DEPTH),
+      .HOLD_READ(HOLD_READ),
+      .READ_OLD(READ_OLD),
+      .COLLIDE(COLLIDE)
   ) u_ram (
       .clk(clk),
       .rd_en(rd_en),
@@ -127,44 +175,76 @@ module ram_1r1w_case #(
   endfunction
 
   initial begin
+    logic [ADDR_W-1:0] next_rd_addr;
+    logic [ADDR_W-1:0] next_wr_addr;
+    logic next_rd_en;
+    logic next_wr_en;
+
+    errors = 0;
+    collisions = 0;
+    unknowns = 0;
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       @(posedge clk);
 
       // Check the word read at the last edge
-      if (expected_known && rd_data !== expected) begin
+      if (expected_x) begin
+        if (four_state) begin
+          if (rd_data !== {WIDTH{1'bx}}) begin
+            errors++;
+            if (errors <= 5) $display("FAIL: %m cycle %0d read %h, expected x", cycle, rd_data);
+          end
+          unknowns++;
+        end
+      end else if (expected_known && rd_data !== expected) begin
         errors++;
-        if (errors <= 5)
-          $display("FAIL: %m cycle %0d read %h, expected %h", cycle, rd_data, expected);
+        if (errors <= 5) $display("FAIL: %m cycle %0d read %h, expected %h", cycle, rd_data, expected);
       end
 
-      // The model sees this edge's read before its write
+      // The reference sees this edge's read before its write
       if (rd_en) begin
         expected = model[rd_addr];
         expected_known = written[rd_addr];
-        if (wr_en && wr_addr == rd_addr) collisions++;
+        expected_x = 1'b0;
+        if (wr_en && wr_addr == rd_addr) begin
+          collisions++;
+          expected_x = !READ_OLD;
+        end
+      end else if (!HOLD_READ) begin
+        expected_x = 1'b1;
       end
       if (wr_en) begin
         model[wr_addr]   = wr_data;
         written[wr_addr] = 1'b1;
       end
 
-      rd_en   <= $urandom_range(2) != 0;
-      rd_addr <= pick();
-      wr_en   <= $urandom_range(1) != 0;
-      wr_addr <= pick();
+      next_rd_en   = $urandom_range(2) != 0;
+      next_rd_addr = pick();
+      next_wr_en   = $urandom_range(1) != 0;
+      next_wr_addr = pick();
+      if (!COLLIDE && next_rd_en && next_wr_en && next_wr_addr == next_rd_addr)
+        next_wr_addr = ADDR_W'((int'(next_rd_addr) + 1) % DEPTH);
+      rd_en   <= next_rd_en;
+      rd_addr <= next_rd_addr;
+      wr_en   <= next_wr_en;
+      wr_addr <= next_wr_addr;
       wr_data <= word();
     end
   end
 
 endmodule
 
-// One single-port wrapper: read data changes only after a read
+// One single-port wrapper: a read's word, then the same word until the next read under
+// HOLD_READ, and x after a write or an idle cycle otherwise
 module ram_1rw_case #(
-    parameter int WIDTH  = 32,
-    parameter int DEPTH  = 32,
+    parameter int WIDTH = 32,
+    parameter int DEPTH = 32,
+    parameter bit HOLD_READ = 1'b1,
     parameter int CYCLES = 1000
 ) (
-    input logic clk
+    input logic clk,
+    input logic four_state,
+    output int errors,
+    output int unknowns
 );
   localparam int ADDR_W = $clog2(DEPTH);
 
@@ -178,11 +258,12 @@ module ram_1rw_case #(
   logic [DEPTH-1:0] written = '0;
   logic [WIDTH-1:0] expected;
   logic expected_known = 1'b0;
-  int errors = 0;
+  logic expected_x = 1'b0;
 
   ly_ram_1rw #(
       .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
+      .DEPTH(DEPTH),
+      .HOLD_READ(HOLD_READ)
   ) u_ram (
       .clk(clk),
       .en(en),
@@ -199,18 +280,30 @@ module ram_1rw_case #(
   endfunction
 
   initial begin
+    errors = 0;
+    unknowns = 0;
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       @(posedge clk);
 
-      if (expected_known && rd_data !== expected) begin
+      if (expected_x) begin
+        if (four_state) begin
+          if (rd_data !== {WIDTH{1'bx}}) begin
+            errors++;
+            if (errors <= 5) $display("FAIL: %m cycle %0d read %h, expected x", cycle, rd_data);
+          end
+          unknowns++;
+        end
+      end else if (expected_known && rd_data !== expected) begin
         errors++;
-        if (errors <= 5)
-          $display("FAIL: %m cycle %0d read %h, expected %h", cycle, rd_data, expected);
+        if (errors <= 5) $display("FAIL: %m cycle %0d read %h, expected %h", cycle, rd_data, expected);
       end
 
       if (en && !we) begin
         expected = model[addr];
         expected_known = written[addr];
+        expected_x = 1'b0;
+      end else if (!HOLD_READ) begin
+        expected_x = 1'b1;
       end
       if (en && we) begin
         model[addr]   = wr_data;
