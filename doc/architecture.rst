@@ -165,14 +165,36 @@ Pairing of reports and results
 
 ly_harq reports each first load to ly_wr once all its soft-buffer writes have
 their responses, and the status record needs that report and the decode or
-fail result, which can come in either order. ly_wr holds the half that came
-first in a 32-entry table. A code block is open from the start of its first
-phase 2 until its record is formed and holds at most one entry in that time.
-ly_wr counts open code blocks and ly_harq starts a first load only while fewer
-than 32 are open, so the table never overflows. Holding a first load back
-can't stall the table, because the only open code blocks that need ly_harq to
-make progress are evicted ones waiting in the reload pool, at most one per
-context, and a reload never waits for room.
+fail result, which can come in either order. Both sides follow one signal. When
+ly_harq takes a first load at its phase-2 port, it raises a start with the
+code block's tag and index, and the start opens the code block's entry in a
+32-entry table in ly_wr. ly_harq sends a report for every code block it
+started, whatever errors the code block meets on the way:
+
+* an error carried in from phase 1, such as an LLR read error or a deadline,
+* a soft-buffer read, write or window error in phase 2,
+* a deadline at the gate, as the load is taken or while it streams.
+
+A reload opens no entry and sends no report, because the first load of its code
+block already did. In ly_wr a result whose code block has an entry waits there
+for the report or completes it. A result without an entry comes from a code
+block that never reached phase 2 and forms its record at once. Neither side
+looks at the other's errors, so an entry can't be left open.
+
+For example, a code block handed to phase 2 with an LLR read error from phase 1
+skips its engines, opens an entry and reports without a write error. The
+scheduler's fail record of the code block then completes the entry, and the
+record carries LLR_READ. The writer's checker asserts that a report always
+finds its entry, that a result has one exactly when the scheduler marks its
+code block as loaded, that no entry outlives its job, and that a stored result
+gets its report within 65,536 cycles.
+
+A code block is open from its start until its record is formed and holds one
+entry in that time. ly_wr counts open code blocks and ly_harq starts a first
+load only while fewer than 32 are open, so the table never overflows. Holding
+a first load back can't stall the table, because the only open code blocks
+that need ly_harq to make progress are evicted ones waiting in the reload pool,
+at most one per context, and a reload never waits for room.
 
 The gate sits where ly_harq takes the phase-2 handoff. ly_sched's offer already
 holds its staging buffer and context, keeps them until ly_harq hands the code

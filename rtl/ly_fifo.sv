@@ -37,8 +37,7 @@ module ly_fifo #(
     end else begin
       if (push) wr_ptr <= (wr_ptr == PTR_W'(DEPTH - 1)) ? '0 : wr_ptr + 1'b1;
       if (pop) rd_ptr <= (rd_ptr == PTR_W'(DEPTH - 1)) ? '0 : rd_ptr + 1'b1;
-      if (push && !pop) level <= level + 1'b1;
-      else if (pop && !push) level <= level - 1'b1;
+      level <= level + LEVEL_W'(push) - LEVEL_W'(pop);
     end
   end
 

@@ -43,7 +43,6 @@ module ly_harq
   } entry_t;
 
   typedef struct packed {
-    logic report;
     logic last;
     logic ok;
     logic [TAG_W-1:0] tag;
@@ -75,7 +74,7 @@ module ly_harq
   err_e err;
   logic first;
   logic gap;
-  logic phase1_err;
+  logic paired;
   logic combined_flag;
   logic flush_flag;
 
@@ -506,7 +505,7 @@ module ly_harq
         DONE: state <= REPORT;
 
         REPORT: begin
-          if (loaded.ready) state <= (cb.reload ? IDLE : MARK);
+          if (loaded.ready) state <= (paired ? MARK : IDLE);
         end
 
         MARK: begin
@@ -523,9 +522,13 @@ module ly_harq
     end
   end
 
-  // A first load waits for room in the writer's pairing table, a reload never does
+  // A first load waits for room in the writer's pairing table, a reload never does.
+  // Every first load opens a pairing entry, and the entry's report is sent from the
+  // same bit (paired), so an error carried in from phase 1 can't leave it open.
   assign phase2.ready = rst_n && (state == IDLE) && (phase2.cb.reload || sbdone.room);
-  assign sbdone.start = phase2.valid && phase2.ready && !phase2.cb.reload && (phase2.err == ERR_NONE);
+  assign sbdone.start = phase2.valid && phase2.ready && !phase2.cb.reload;
+  assign sbdone.start_tag = phase2.cb.tag;
+  assign sbdone.start_cb = phase2.cb.cb;
 
   // A block starts a new job unless its tag has a job open. Blocks of a job
   // arrive in index order and those lost in phase 1 never arrive, so a skipped
@@ -537,14 +540,19 @@ module ly_harq
 
   always_ff @(posedge clk) begin
     if (state == IDLE && phase2.valid && phase2.ready) begin
-      sb_start <= phase2.cb.sb_base[ADDR_W-1:5] + (ADDR_W - 5)'(phase2.cb.sb_offset[31:5]);
       cb <= phase2.cb;
       buffer <= phase2.buffer;
       ctx <= phase2.ctx;
       first <= arrive_first && !phase2.cb.reload;
       gap <= !phase2.cb.reload && (phase2.cb.cb != (arrive_first ? '0 : job_next[phase2.cb.tag]));
-      phase1_err <= (phase2.err != ERR_NONE);
+      paired <= sbdone.start;
     end
+  end
+
+  // The buffer's start is added from the registered block, for timing. It is
+  // first compared in LOOKUP_DATA.
+  always_ff @(posedge clk) begin
+    if (state == LOOKUP) sb_start <= cb.sb_base[ADDR_W-1:5] + (ADDR_W - 5)'(cb.sb_offset[31:5]);
   end
 
   // Job flags for the status records
@@ -619,7 +627,6 @@ module ly_harq
   // End mark, after the block's last AW
   assign mark = (state == MARK) && wr_idle && mark_room;
   assign mark_data = '{
-          report: !phase1_err,
           last: cb.last,
           ok: (err == ERR_NONE),
           tag: cb.tag,
@@ -628,19 +635,20 @@ module ly_harq
           entry: '{ndi: cb.ndi, bg2: cb.bg2, zc: cb.zc, c: cb.c, ncb: cb.ncb, sb_start: sb_start, fill: fill_new}
       };
 
-  // Soft-buffer done reports and table updates, in block order. The report is registered and
-  // takes no new one in the cycle it is taken, so that neither the writer's pairing nor the table
-  // store sees the other's logic. Reports come at most one per block, so the lost cycle is free.
+  // Soft-buffer done reports and table updates, in block order, one report for every mark. The
+  // report is registered and takes no new one in the cycle it is taken, so that neither the writer's
+  // pairing nor the table store sees the other's logic. Reports come at most one per block, so the
+  // lost cycle is free.
   logic report_valid;
   logic report_room;
 
   assign report_room  = !report_valid;
-  assign done_ready   = !done_data.report || report_room;
+  assign done_ready   = report_room;
   assign sbdone.valid = rst_n && report_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) report_valid <= 1'b0;
-    else if (report_room) report_valid <= done_valid && done_data.report;
+    else if (report_room) report_valid <= done_valid;
     else if (sbdone.ready) report_valid <= 1'b0;
   end
 

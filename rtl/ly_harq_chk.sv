@@ -23,6 +23,9 @@ module ly_harq_chk
     input logic [TAG_W-1:0] sbdone_tag,
     input logic [C_W-1:0] sbdone_cb,
     input err_e sbdone_err,
+    input logic sbdone_start,
+    input logic [TAG_W-1:0] sbdone_start_tag,
+    input logic [C_W-1:0] sbdone_start_cb,
     input logic load_we,
     input logic load_done,
 
@@ -203,6 +206,46 @@ module ly_harq_chk
 
   first_load_room :
   assert property (@(posedge clk) disable iff (!rst_n) first_load |-> pair_room);
+  start_is_first_load :
+  assert property (@(posedge clk) disable iff (!rst_n) sbdone_start == first_load);
+  start_names_block :
+  assert property (@(posedge clk) disable iff (!rst_n) sbdone_start |-> sbdone_start_tag == phase2_cb.tag && sbdone_start_cb == phase2_cb.cb);
+
+  // Every start gets exactly one report, whatever errors its CB meets, and reports come in the
+  // order of the starts because blocks pass phase 2 one at a time and marks leave in order
+  localparam int unsigned STARTS_MAX = 64;
+  localparam int unsigned STARTS_W = $clog2(STARTS_MAX);
+
+  logic [TAG_W-1:0] started_tag[STARTS_MAX];
+  logic [C_W-1:0] started_cb[STARTS_MAX];
+  logic [STARTS_W-1:0] started_head;
+  logic [STARTS_W-1:0] started_tail;
+  logic [STARTS_W:0] started_count;
+  logic report_take;
+
+  assign report_take = sbdone_valid && sbdone_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      started_head  <= '0;
+      started_tail  <= '0;
+      started_count <= '0;
+    end else begin
+      if (sbdone_start) begin
+        started_tag[started_tail] <= sbdone_start_tag;
+        started_cb[started_tail] <= sbdone_start_cb;
+        started_tail <= started_tail + 1'b1;
+      end
+      if (report_take) started_head <= started_head + 1'b1;
+      started_count <= started_count + (STARTS_W + 1)'(sbdone_start) - (STARTS_W + 1)'(report_take);
+    end
+  end
+
+  starts_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) started_count < (STARTS_W + 1)'(STARTS_MAX));
+  report_of_started_block :
+  assert property (@(posedge clk) disable iff (!rst_n) sbdone_valid |->
+      (started_count != '0) && (sbdone_tag == started_tag[started_head]) && (sbdone_cb == started_cb[started_head]));
   job_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) first_load && arrive_open |-> phase2_cb.cb >= arrive_next);
 
@@ -282,6 +325,9 @@ bind ly_harq ly_harq_chk u_ly_harq_chk (
     .sbdone_tag(sbdone.tag),
     .sbdone_cb(sbdone.cb),
     .sbdone_err(sbdone.err),
+    .sbdone_start(sbdone.start),
+    .sbdone_start_tag(sbdone.start_tag),
+    .sbdone_start_cb(sbdone.start_cb),
     .load_we(load.we),
     .load_done(load.done),
     .ar_valid(rd.ar_valid),

@@ -50,6 +50,8 @@ module ly_mem
   localparam int unsigned WRITERS = 2;
   localparam int unsigned RD_SEL_W = $clog2(READERS);
   localparam int unsigned WR_SEL_W = $clog2(WRITERS);
+  localparam int unsigned RD_SLOTS = 1 << RD_SEL_W;
+  localparam int unsigned WR_SLOTS = 1 << WR_SEL_W;
   localparam int unsigned RD_COUNT_W = $clog2(READS_MAX + 1);
   localparam int unsigned WR_COUNT_W = $clog2(WRITES_MAX + 1);
   localparam int unsigned BEAT_W = $clog2(BURST_MAX);
@@ -58,9 +60,11 @@ module ly_mem
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam logic [1:0] RESP_DECERR = 2'b11;
 
-  // Requester order: reads desc, LLR, soft buffer; writes soft buffer, results
-  localparam logic [ID_W-1:0] RD_ID[READERS] = '{ID_DESC, ID_LLR, ID_SB_RD};
-  localparam logic [ID_W-1:0] WR_ID[WRITERS] = '{ID_SB_WR, ID_RESULT};
+  // Requester order: reads desc, LLR, soft buffer; writes soft buffer, results.
+  // Arrays read through a select have an entry for every value of the select, so no
+  // read goes past an array. The fourth read slot has no requester and is never eligible.
+  localparam logic [ID_W-1:0] RD_ID[RD_SLOTS] = '{ID_DESC, ID_LLR, ID_SB_RD, ID_DESC};
+  localparam logic [ID_W-1:0] WR_ID[WR_SLOTS] = '{ID_SB_WR, ID_RESULT};
   localparam logic [RD_COUNT_W-1:0] RD_QUOTA[READERS] = '{RD_COUNT_W'(QUOTA_RD_DESC), RD_COUNT_W'(QUOTA_RD_LLR), RD_COUNT_W'(QUOTA_RD_SB)};
   localparam logic [WR_COUNT_W-1:0] WR_QUOTA[WRITERS] = '{WR_COUNT_W'(QUOTA_WR_SB), WR_COUNT_W'(QUOTA_WR_RESULT)};
 
@@ -89,16 +93,16 @@ module ly_mem
 
   // Requester ports as arrays
   logic rd_req_valid[READERS];
-  logic [ADDR_W-1:0] rd_req_addr[READERS];
-  logic [LEN_W-1:0] rd_req_len[READERS];
+  logic [ADDR_W-1:0] rd_req_addr[RD_SLOTS];
+  logic [LEN_W-1:0] rd_req_len[RD_SLOTS];
   logic rd_grant[READERS];
 
   logic wr_req_valid[WRITERS];
-  logic [ADDR_W-1:0] wr_req_addr[WRITERS];
-  logic [LEN_W-1:0] wr_req_len[WRITERS];
+  logic [ADDR_W-1:0] wr_req_addr[WR_SLOTS];
+  logic [LEN_W-1:0] wr_req_len[WR_SLOTS];
   logic wr_grant[WRITERS];
-  logic wr_data_valid[WRITERS];
-  wr_beat_t wr_data_beat[WRITERS];
+  logic wr_data_valid[WR_SLOTS];
+  wr_beat_t wr_data_beat[WR_SLOTS];
   logic wr_data_take[WRITERS];
 
   assign rd_req_valid[0] = desc_rd.ar_valid;
@@ -110,6 +114,8 @@ module ly_mem
   assign rd_req_valid[2] = sb_rd.ar_valid;
   assign rd_req_addr[2] = sb_rd.ar_addr;
   assign rd_req_len[2] = sb_rd.ar_len;
+  assign rd_req_addr[3] = '0;
+  assign rd_req_len[3] = '0;
 
   assign wr_req_valid[0] = sb_wr.aw_valid;
   assign wr_req_addr[0] = sb_wr.aw_addr;
@@ -128,8 +134,9 @@ module ly_mem
   logic rd_done[READERS];
   logic wr_done[WRITERS];
 
-  // AR arbitration
+  // AR arbitration, round-robin over the slots
   logic [RD_SEL_W-1:0] rd_last_sel;
+  logic [RD_SLOTS-1:0] rd_eligible;
   logic rd_any;
   logic [RD_SEL_W-1:0] rd_sel;
   logic ar_fifo_in_ready;
@@ -138,15 +145,16 @@ module ly_mem
   logic [1:0] ar_level_unused;
 
   always_comb begin
+    rd_eligible = '0;
+    for (int unsigned i = 0; i < READERS; i++) rd_eligible[i] = rd_req_valid[i] && (rd_count[i] < RD_QUOTA[i]);
     rd_any = 1'b0;
     rd_sel = '0;
-    for (int unsigned step = 1; step <= READERS; step++) begin
-      int unsigned candidate;
-      candidate = 32'(rd_last_sel) + step;
-      if (candidate >= READERS) candidate = candidate - READERS;
-      if (!rd_any && rd_req_valid[candidate] && rd_count[candidate] < RD_QUOTA[candidate]) begin
+    for (int unsigned step = 1; step <= RD_SLOTS; step++) begin
+      logic [RD_SEL_W-1:0] candidate;
+      candidate = rd_last_sel + RD_SEL_W'(step);
+      if (!rd_any && rd_eligible[candidate]) begin
         rd_any = 1'b1;
-        rd_sel = RD_SEL_W'(candidate);
+        rd_sel = candidate;
       end
     end
     for (int unsigned i = 0; i < READERS; i++) rd_grant[i] = rst_n && ar_fifo_in_ready && rd_any && (rd_sel == RD_SEL_W'(i));
@@ -231,8 +239,9 @@ module ly_mem
     end
   end
 
-  // AW arbitration
+  // AW arbitration, round-robin over the slots
   logic [WR_SEL_W-1:0] wr_last_sel;
+  logic [WR_SLOTS-1:0] wr_eligible;
   logic wr_any;
   logic [WR_SEL_W-1:0] wr_sel;
   logic aw_fifo_in_ready;
@@ -241,15 +250,16 @@ module ly_mem
   logic [1:0] aw_level_unused;
 
   always_comb begin
+    wr_eligible = '0;
+    for (int unsigned i = 0; i < WRITERS; i++) wr_eligible[i] = wr_req_valid[i] && (wr_count[i] < WR_QUOTA[i]);
     wr_any = 1'b0;
     wr_sel = '0;
-    for (int unsigned step = 1; step <= WRITERS; step++) begin
-      int unsigned candidate;
-      candidate = 32'(wr_last_sel) + step;
-      if (candidate >= WRITERS) candidate = candidate - WRITERS;
-      if (!wr_any && wr_req_valid[candidate] && wr_count[candidate] < WR_QUOTA[candidate]) begin
+    for (int unsigned step = 1; step <= WR_SLOTS; step++) begin
+      logic [WR_SEL_W-1:0] candidate;
+      candidate = wr_last_sel + WR_SEL_W'(step);
+      if (!wr_any && wr_eligible[candidate]) begin
         wr_any = 1'b1;
-        wr_sel = WR_SEL_W'(candidate);
+        wr_sel = candidate;
       end
     end
     for (int unsigned i = 0; i < WRITERS; i++) wr_grant[i] = rst_n && aw_fifo_in_ready && wr_any && (wr_sel == WR_SEL_W'(i));

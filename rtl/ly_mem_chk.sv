@@ -179,24 +179,27 @@ module ly_mem_chk
   no_w_out_of_turn_res :
   assert property (@(posedge clk) disable iff (!rst_n) (!w_turn || !order_sel) |-> !res_w_ready);
 
-  // Outstanding bursts seen on the port, counted per ID
-  logic [COUNT_W-1:0] rd_out[ID_SB_RD+1];
-  logic [COUNT_W-1:0] wr_out[ID_RESULT+1];
+  // Outstanding bursts seen on the port, counted for every ID value
+  localparam int unsigned IDS = 1 << ID_W;
+  logic [COUNT_W-1:0] rd_out[IDS];
+  logic [COUNT_W-1:0] wr_out[IDS];
   logic [COUNT_W-1:0] rd_total;
   logic [COUNT_W-1:0] wr_total;
   logic [COUNT_W-1:0] w_pending;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int unsigned id = 0; id <= 32'(ID_SB_RD); id++) rd_out[id] <= '0;
-      for (int unsigned id = 0; id <= 32'(ID_RESULT); id++) wr_out[id] <= '0;
+      for (int unsigned id = 0; id < IDS; id++) begin
+        rd_out[id] <= '0;
+        wr_out[id] <= '0;
+      end
       w_pending <= '0;
     end else begin
-      for (int unsigned id = 0; id <= 32'(ID_SB_RD); id++) begin
+      for (int unsigned id = 0; id < IDS; id++) begin
         rd_out[id] <= rd_out[id] + COUNT_W'(m_axi_arvalid && m_axi_arready && m_axi_arid == ID_W'(id))
             - COUNT_W'(m_axi_rvalid && m_axi_rready && m_axi_rlast && m_axi_rid == ID_W'(id));
       end
-      for (int unsigned id = 0; id <= 32'(ID_RESULT); id++) begin
+      for (int unsigned id = 0; id < IDS; id++) begin
         wr_out[id] <= wr_out[id] + COUNT_W'(m_axi_awvalid && m_axi_awready && m_axi_awid == ID_W'(id))
             - COUNT_W'(m_axi_bvalid && m_axi_bready && m_axi_bid == ID_W'(id));
       end
@@ -206,9 +209,11 @@ module ly_mem_chk
 
   always_comb begin
     rd_total = '0;
-    for (int unsigned id = 0; id <= 32'(ID_SB_RD); id++) rd_total = rd_total + rd_out[id];
     wr_total = '0;
-    for (int unsigned id = 0; id <= 32'(ID_RESULT); id++) wr_total = wr_total + wr_out[id];
+    for (int unsigned id = 0; id < IDS; id++) begin
+      rd_total = rd_total + rd_out[id];
+      wr_total = wr_total + wr_out[id];
+    end
   end
 
   quota_rd_desc :
@@ -228,10 +233,9 @@ module ly_mem_chk
 
   // Only IDs in use come back, and only for bursts that were asked for
   r_id_known :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> (m_axi_rid <= ID_SB_RD && rd_out[m_axi_rid[1:0]] != '0));
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> (m_axi_rid <= ID_SB_RD && rd_out[m_axi_rid] != '0));
   b_id_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_bvalid |-> (m_axi_bid >= ID_SB_WR && m_axi_bid <= ID_RESULT && wr_out[m_axi_bid[2:0]] != '0));
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |-> (m_axi_bid >= ID_SB_WR && m_axi_bid <= ID_RESULT && wr_out[m_axi_bid] != '0));
   ar_id_known :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> m_axi_arid <= ID_SB_RD);
   aw_id_known :

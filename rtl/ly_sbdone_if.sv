@@ -9,8 +9,11 @@ interface ly_sbdone_if;
   logic [C_W-1:0] cb;
   err_e err;
 
-  // A first load enters phase 2, which it may only do while the writer has room to pair its report
+  // A first load enters phase 2, which it may only do while the writer has room to pair its report.
+  // Every start is followed by exactly one report of the same code block, whatever its errors.
   logic start;
+  logic [TAG_W-1:0] start_tag;
+  logic [C_W-1:0] start_cb;
   logic room;
 
   // Every record of a job is formed; clean when none of them carries an error
@@ -26,6 +29,8 @@ interface ly_sbdone_if;
       output cb,
       output err,
       output start,
+      output start_tag,
+      output start_cb,
       input ready,
       input room,
       input end_valid,
@@ -40,6 +45,8 @@ interface ly_sbdone_if;
       input cb,
       input err,
       input start,
+      input start_tag,
+      input start_cb,
       output ready,
       output room,
       output end_valid,

@@ -2,7 +2,12 @@
 module ly_wr_chk
   import ly_pkg::*;
   import ly_wr_pkg::*;
-(
+#(
+    parameter int unsigned PAIR_ENTRIES = 32,
+    // Cycles an entry may hold a result without its report. The report only waits for the
+    // CB's soft-buffer write responses, so this is far above any memory latency.
+    parameter int unsigned REPORT_WAIT_MAX = 65536
+) (
     input logic clk,
     input logic rst_n,
 
@@ -59,11 +64,26 @@ module ly_wr_chk
     input logic [TAG_W-1:0] free_tag,
     input logic [ UE_W-1:0] free_ue,
 
-    // Pairing table: loads started, and an event that needs a new entry
+    // Pairing table: loads started, entries opened, events matched and job ends
     input logic sb_start,
     input logic sb_room,
-    input logic entry_wanted,
-    input logic entry_free
+    input logic opening,
+    input logic [TAG_W-1:0] opening_tag,
+    input logic [C_W-1:0] opening_cb,
+    input logic free_found,
+    input logic pend_valid[PAIR_ENTRIES],
+    input logic [TAG_W-1:0] pend_tag[PAIR_ENTRIES],
+    input logic [C_W-1:0] pend_cb[PAIR_ENTRIES],
+    input logic pend_has_result[PAIR_ENTRIES],
+    input logic pend_has_report[PAIR_ENTRIES],
+    input logic match_fire,
+    input logic event_is_sb,
+    input logic event_loaded,
+    input logic event_hit,
+    input logic [$clog2(PAIR_ENTRIES+1)-1:0] blocks_open,
+    input logic pair_done,
+    input logic end_valid,
+    input logic [TAG_W-1:0] end_tag
 );
 
   // Shadow of the result windows and of the completion order
@@ -237,11 +257,61 @@ module ly_wr_chk
   hd_one_cb :
   assert property (@(posedge clk) disable iff (!rst_n) hd_valid && hd_inside |-> hd_tag == hd_open_tag && hd_cb == hd_open_cb);
 
-  // The loader starts a first load only with room, so an event never finds the table full
+  // Pairing entries
+  localparam int unsigned OPEN_W = $clog2(PAIR_ENTRIES + 1);
+  localparam int unsigned WAIT_W = $clog2(REPORT_WAIT_MAX + 1);
+
+  logic [OPEN_W-1:0] entries_valid;
+  logic opening_twice;
+  logic end_leaves_open;
+  logic [WAIT_W-1:0] report_wait[PAIR_ENTRIES];
+  logic report_late;
+
+  always_comb begin
+    entries_valid   = '0;
+    opening_twice   = 1'b0;
+    end_leaves_open = end_valid && opening && (opening_tag == end_tag);
+    for (int e = 0; e < PAIR_ENTRIES; e++) begin
+      if (pend_valid[e]) entries_valid = entries_valid + 1'b1;
+      if (pend_valid[e] && pend_tag[e] == opening_tag && pend_cb[e] == opening_cb) opening_twice = 1'b1;
+      if (pend_valid[e] && pend_tag[e] == end_tag) end_leaves_open = end_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < PAIR_ENTRIES; e++) begin
+      if (!rst_n || !pend_valid[e] || !pend_has_result[e] || pend_has_report[e]) report_wait[e] <= '0;
+      else if (report_wait[e] != '1) report_wait[e] <= report_wait[e] + 1'b1;
+    end
+  end
+
+  always_comb begin
+    report_late = 1'b0;
+    for (int e = 0; e < PAIR_ENTRIES; e++) if (report_wait[e] >= WAIT_W'(REPORT_WAIT_MAX)) report_late = 1'b1;
+  end
+
+  // A first load starts only with room, and its entry opens in a free place, once per CB
   start_with_room :
   assert property (@(posedge clk) disable iff (!rst_n) sb_start |-> sb_room);
-  pair_entry_found :
-  assert property (@(posedge clk) disable iff (!rst_n) entry_wanted |-> entry_free);
+  entry_free_at_open :
+  assert property (@(posedge clk) disable iff (!rst_n) opening |-> free_found);
+  entry_opened_once :
+  assert property (@(posedge clk) disable iff (!rst_n) opening |-> !opening_twice);
+  open_count_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) blocks_open == entries_valid + OPEN_W'(opening) + OPEN_W'(pair_done));
+
+  // A report always has its entry, and a result has one exactly when the scheduler says its CB
+  // reached phase 2
+  report_has_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) match_fire && event_is_sb |-> event_hit);
+  result_entry_as_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n) match_fire && !event_is_sb |-> event_hit == event_loaded);
+
+  // Every entry closes before its job ends, and a result never waits long for its report
+  entry_closed_by_job_end :
+  assert property (@(posedge clk) disable iff (!rst_n) !end_leaves_open);
+  report_follows_result :
+  assert property (@(posedge clk) disable iff (!rst_n) !report_late);
 
   // Nothing is taken or offered in reset
   quiet_in_reset :
@@ -297,6 +367,21 @@ bind ly_wr ly_wr_chk u_ly_wr_chk (
     .free_ue(tag_free.ue),
     .sb_start(sbdone.start),
     .sb_room(sbdone.room),
-    .entry_wanted(u_status.event_valid && u_status.event_pairs && !u_status.hit),
-    .entry_free(u_status.free_found)
+    .opening(u_status.opening),
+    .opening_tag(u_status.opening_tag),
+    .opening_cb(u_status.opening_cb),
+    .free_found(u_status.free_found),
+    .pend_valid(u_status.pend_valid),
+    .pend_tag(u_status.pend_tag),
+    .pend_cb(u_status.pend_cb),
+    .pend_has_result(u_status.pend_has_result),
+    .pend_has_report(u_status.pend_has_report),
+    .match_fire(u_status.match_fire),
+    .event_is_sb(u_status.event_is_sb),
+    .event_loaded(u_status.event_loaded),
+    .event_hit(u_status.hit),
+    .blocks_open(u_status.blocks_open),
+    .pair_done(u_status.pair_done),
+    .end_valid(sbdone.end_valid),
+    .end_tag(sbdone.end_tag)
 );

@@ -1,10 +1,10 @@
-// CB status record writer. Results from the core and the scheduler meet the loader's soft-buffer
-// done reports in a small associative table, because either can come first. The loader starts a
-// first load only while the table has room for it, so the table never overflows. A record is formed
-// once both halves are in (or at once for a CB that never reached phase 2), one a cycle, and
-// records that are contiguous in the job's status buffer are packed into one burst. A burst
-// closes at a 512-byte block boundary, at a record that does not follow on, or when no record
-// arrives in a cycle.
+// CB status record writer. Each first load that the loader starts opens an entry in a small
+// associative table, and the CB's result from the core or the scheduler meets the loader's
+// soft-buffer done report there, in either order. A result whose CB has no entry never reached
+// phase 2 and forms its record at once. The loader starts a first load only while the table has
+// room, so the table never overflows. Records are formed one a cycle, and records that are
+// contiguous in the job's status buffer are packed into one burst. A burst closes at a 512-byte
+// block boundary, at a record that does not follow on, or when no record arrives in a cycle.
 module ly_wr_status
   import ly_pkg::*;
   import ly_wr_pkg::*;
@@ -35,11 +35,10 @@ module ly_wr_status
     output beat_t  beat
 );
 
-  // One entry per half-reported CB. A CB counts as open from the start of its first phase 2 to
-  // its record and holds at most one entry meanwhile, and the loader starts no first load while
-  // PENDING CBs are open. The only open CBs that need the loader to make progress are evicted
-  // ones waiting for a reload, at most one per context, so holding back first loads never stalls
-  // the table.
+  // One entry per open CB, from the start of its first phase 2 to its record. The loader starts
+  // no first load while PENDING CBs are open. The only open CBs that need the loader to make
+  // progress are evicted ones waiting for a reload, at most one per context, so holding back
+  // first loads never stalls the table.
   localparam int unsigned PENDING = 32;
   localparam int unsigned OPEN_W = $clog2(PENDING + 1);
   localparam int unsigned PENDING_W = $clog2(PENDING);
@@ -61,7 +60,8 @@ module ly_wr_status
   logic pend_valid[PENDING];
   logic [TAG_W-1:0] pend_tag[PENDING];
   logic [C_W-1:0] pend_cb[PENDING];
-  logic pend_is_sb[PENDING];
+  logic pend_has_result[PENDING];
+  logic pend_has_report[PENDING];
   logic pend_decoded[PENDING];
   cb_result_t pend_result[PENDING];
   err_e pend_sb_err[PENDING];
@@ -124,27 +124,27 @@ module ly_wr_status
   logic in_valid[INPUT_SLOTS];
   logic [TAG_W-1:0] in_tag[INPUT_SLOTS];
   logic [C_W-1:0] in_cb[INPUT_SLOTS];
-  logic in_needs_pair[INPUT_SLOTS];
+  logic in_loaded[INPUT_SLOTS];
 
   assign in_valid[IN_FAIL] = fail_valid;
   assign in_tag[IN_FAIL] = fail_head.tag;
   assign in_cb[IN_FAIL] = fail_head.cb;
-  assign in_needs_pair[IN_FAIL] = fail_head.loaded;
+  assign in_loaded[IN_FAIL] = fail_head.loaded;
   assign in_valid[IN_DEC] = dec_valid;
   assign in_tag[IN_DEC] = dec_head.tag;
   assign in_cb[IN_DEC] = dec_head.cb;
-  assign in_needs_pair[IN_DEC] = dec_head.loaded;
+  assign in_loaded[IN_DEC] = dec_head.loaded;
   assign in_valid[IN_SB] = sbdone.valid;
   assign in_tag[IN_SB] = sbdone.tag;
   assign in_cb[IN_SB] = sbdone.cb;
-  assign in_needs_pair[IN_SB] = 1'b1;
+  assign in_loaded[IN_SB] = 1'b1;
   assign in_valid[INPUT_SLOTS-1] = 1'b0;
   assign in_tag[INPUT_SLOTS-1] = '0;
   assign in_cb[INPUT_SLOTS-1] = '0;
-  assign in_needs_pair[INPUT_SLOTS-1] = 1'b0;
+  assign in_loaded[INPUT_SLOTS-1] = 1'b0;
 
-  // Round-robin choice of one event a cycle. Every event can go on, because one that needs a
-  // table entry always finds one: the loader starts no more first loads than the table holds.
+  // Round-robin choice of one event a cycle. Every event can go on at once, because its entry,
+  // if it has one, was opened when its first load started.
   logic [1:0] last_pick;
   logic [1:0] pick;
   logic pick_valid;
@@ -178,7 +178,11 @@ module ly_wr_status
   logic event_valid;
   logic [TAG_W-1:0] event_tag;
   logic [C_W-1:0] event_cb;
-  logic event_pairs;
+  // The scheduler's view of whether the CB reached phase 2, read by the checker only, which
+  // asserts that it agrees with the table
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic event_loaded;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic event_is_sb;
   logic event_decoded;
   cb_result_t event_result;
@@ -198,7 +202,7 @@ module ly_wr_status
     if (pick_fire) begin
       event_tag <= in_tag[pick];
       event_cb <= in_cb[pick];
-      event_pairs <= in_needs_pair[pick];
+      event_loaded <= in_loaded[pick];
       event_is_sb <= (pick == 2'(IN_SB));
       event_decoded <= (pick == 2'(IN_DEC));
       event_result <= (pick == 2'(IN_DEC)) ? dec_head.result : fail_head.result;
@@ -206,11 +210,28 @@ module ly_wr_status
     end
   end
 
+  // Entries opened by the loader's starts, a cycle after the start
+  logic opening;
+  logic [TAG_W-1:0] opening_tag;
+  logic [C_W-1:0] opening_cb;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) opening <= 1'b0;
+    else opening <= sbdone.start;
+  end
+
+  always_ff @(posedge clk) begin
+    if (sbdone.start) begin
+      opening_tag <= sbdone.start_tag;
+      opening_cb  <= sbdone.start_cb;
+    end
+  end
+
   // Lookup
   logic hit;
   logic [PENDING_W-1:0] hit_index;
   logic [PENDING_W-1:0] free_index;
-  // Read by the checker only, which asserts that an event needing an entry finds one
+  // Read by the checker only, which asserts that an opening always finds a free entry
   /* verilator lint_off UNUSEDSIGNAL */
   logic free_found;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -234,14 +255,15 @@ module ly_wr_status
     end
   end
 
-  // Pairing
+  // Pairing. A result without an entry forms its record at once. A result or a report with an
+  // entry completes it when the entry holds the other half, and is kept there otherwise.
   logic completes;
   cb_result_t match_result;
   logic match_decoded;
   err_e match_sb_err;
   record_t formed;
 
-  assign completes = !event_pairs || (hit && (pend_is_sb[hit_index] != event_is_sb));
+  assign completes = event_is_sb ? (hit && pend_has_result[hit_index]) : (!hit || pend_has_report[hit_index]);
 
   always_comb begin
     if (event_is_sb) begin
@@ -251,7 +273,7 @@ module ly_wr_status
     end else begin
       match_result  = event_result;
       match_decoded = event_decoded;
-      match_sb_err  = (event_pairs && hit) ? pend_sb_err[hit_index] : ERR_NONE;
+      match_sb_err  = hit ? pend_sb_err[hit_index] : ERR_NONE;
     end
   end
 
@@ -269,12 +291,14 @@ module ly_wr_status
     formed.syndrome = match_result.syndrome;
   end
 
-  // Open CBs and the loader's room. A record lowers the count a cycle late, which only ever
-  // holds a first load back a cycle longer.
+  // Open CBs and the loader's room. A start counts at once and a closed entry a cycle late,
+  // which only ever holds a first load back a cycle longer.
   logic [OPEN_W-1:0] blocks_open;
   logic [OPEN_W-1:0] blocks_open_next;
+  logic pair_close;
   logic pair_done;
 
+  assign pair_close = match_fire && hit && completes;
   assign blocks_open_next = blocks_open + OPEN_W'(sbdone.start) - OPEN_W'(pair_done);
 
   always_ff @(posedge clk) begin
@@ -283,29 +307,39 @@ module ly_wr_status
       blocks_open <= '0;
       sbdone.room <= 1'b1;
     end else begin
-      pair_done   <= match_fire && event_pairs && completes;
+      pair_done   <= pair_close;
       blocks_open <= blocks_open_next;
       sbdone.room <= (blocks_open_next < OPEN_W'(PENDING));
     end
   end
 
+  // An opening takes a free entry and an event only ever changes a valid one, so the two never
+  // meet on one entry
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int e = 0; e < PENDING; e++) pend_valid[e] <= 1'b0;
-    end else if (match_fire && event_pairs) begin
-      if (completes) pend_valid[hit_index] <= 1'b0;
-      else if (!hit) pend_valid[free_index] <= 1'b1;
+    end else begin
+      if (opening) pend_valid[free_index] <= 1'b1;
+      if (pair_close) pend_valid[hit_index] <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (match_fire && event_pairs && !hit) begin
-      pend_tag[free_index] <= event_tag;
-      pend_cb[free_index] <= event_cb;
-      pend_is_sb[free_index] <= event_is_sb;
-      pend_result[free_index] <= match_result;
-      pend_decoded[free_index] <= match_decoded;
-      pend_sb_err[free_index] <= event_sb_err;
+    if (opening) begin
+      pend_tag[free_index] <= opening_tag;
+      pend_cb[free_index] <= opening_cb;
+      pend_has_result[free_index] <= 1'b0;
+      pend_has_report[free_index] <= 1'b0;
+    end
+    if (match_fire && hit && !completes) begin
+      if (event_is_sb) begin
+        pend_has_report[hit_index] <= 1'b1;
+        pend_sb_err[hit_index] <= event_sb_err;
+      end else begin
+        pend_has_result[hit_index] <= 1'b1;
+        pend_result[hit_index] <= event_result;
+        pend_decoded[hit_index] <= event_decoded;
+      end
     end
   end
 

@@ -8,6 +8,7 @@ BG_INFO = {0: 22, 1: 10}
 BG_ROWS = {0: 46, 1: 42}
 BG_NCB = {0: 66, 1: 50}
 
+ERR_LLR_READ = 0x10
 ERR_SB_READ = 0x11
 ERR_SB_WRITE = 0x12
 ERR_SB_WINDOW = 0x13
@@ -156,7 +157,8 @@ class Model:
                 if job["ok"]:
                     self.table[(cb["ue"], cb["harq"])] = {"ndi": cb["ndi"], "shape": shape_of(cb), "fill": fill_new}
         result["err"] = err
-        result["sbdone"] = (not cb["reload"]) and cb["err_in"] == 0
+        # Every first load opens a pairing entry with the writer and reports, whatever its errors
+        result["sbdone"] = not cb["reload"]
         result["sbdone_err"] = ERR_SB_WRITE if write_fail else 0
         return result
 
@@ -385,9 +387,34 @@ def main():
     tag += 1
     out.start_job(tag)
     cb = make_cb(rng, params, tag, 5, 6, 0, 1, mid_zc, 1, 0, 0.9, base_ue3 + 0x400000, 0)
-    cb["err_in"] = 0x10
+    cb["err_in"] = ERR_LLR_READ
     out.cb(cb, {})
     tag += 1
+
+    # Errors carried in from phase 1 on blocks of longer jobs. Each such block still opens a
+    # pairing entry and reports, its job can't be stored, and the next job on the process
+    # starts without combining. A reload that carries an error reports nothing, because its
+    # first load already did.
+    def job_errors(job_tag, ue, harq, c, fraction, errors, reload_error=None):
+        out.start_job(job_tag, ue, harq)
+        for index in range(c):
+            cb = make_cb(rng, params, job_tag, ue, harq, 0, 1, mid_zc, c, index, fraction, base_ue3 + 0x500000 + harq * 0x40000, 0)
+            cb["err_in"] = errors.get(index, 0)
+            out.cb(cb, random_staged(rng, cb, cb["fill_end"]) if cb["err_in"] == 0 else {})
+            if reload_error is not None and index == 0:
+                reload = dict(cb)
+                reload["reload"] = 1
+                reload["err_in"] = reload_error
+                out.cb(reload, {})
+        out.drain()
+
+    job_errors(tag, 11, 13, 2, 0.6, {})
+    job_errors(tag + 1, 11, 13, 3, 0.8, {1: ERR_LLR_READ})
+    job_errors(tag + 2, 11, 13, 2, 0.5, {})
+    job_errors(tag + 3, 11, 14, 2, 0.6, {0: ERR_DEADLINE})
+    job_errors(tag + 4, 11, 14, 2, 0.7, {}, reload_error=ERR_DEADLINE)
+    job_errors(tag + 5, 11, 14, 2, 0.5, {})
+    tag += 6
 
     # Blocks that fail in phase 1 never reach phase 2. A job whose first block
     # failed: its second block looks the process up and combines, and the

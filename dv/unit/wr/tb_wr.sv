@@ -13,6 +13,9 @@ module tb_wr;
   // Entries of the writer's pairing table, and the code blocks of each job that fills it
   localparam int unsigned PAIR_ENTRIES = 32;
   localparam int unsigned FILL_CBS = 24;
+  // Jobs whose code blocks each take one error path, and the number of paths
+  localparam int unsigned PATH_JOBS = 8;
+  localparam int unsigned PATHS = 12;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -89,6 +92,8 @@ module tb_wr;
     err_e sb_error;
     int items_left;
     bit started;
+    bit result_sent;
+    bit report_sent;
     bit formed;
     byte payload[];
   endclass
@@ -108,6 +113,7 @@ module tb_wr;
     longint res_limit;
     err_e reject;
     bit deadline_batch;
+    bit paths;
     bit hold;
     bit out_of_window;
     bit data_poison;
@@ -180,7 +186,7 @@ module tb_wr;
         item.error = (roll < 5) ? ERR_LLR_READ : ERR_DEADLINE;
       end else if (roll < 30) begin
         item.fate  = FATE_FAIL_LOADED;
-        item.error = (roll < 20) ? ERR_SB_READ : ERR_DEADLINE;
+        item.error = (roll < 18) ? ERR_SB_READ : (roll < 20) ? ERR_LLR_READ : ERR_DEADLINE;
         if (roll < 25) item.sb_error = ERR_SB_WRITE;
       end else if (roll < 45) begin
         item.pass = 0;
@@ -189,6 +195,69 @@ module tb_wr;
         item.iterations = 8;
       end else if (roll < 55) begin
         item.sb_error = ERR_SB_WRITE;
+      end
+    end
+    if (kind == 9) begin
+      // One path per code block. Every block that reached phase 2 sends a report, also when
+      // it carries an error from phase 1 or was evicted and failed later.
+      case (cb % PATHS)
+        // decoded, with and without a soft-buffer write error
+        0: ;
+        1: item.sb_error = ERR_SB_WRITE;
+        // phase-1 errors handed into phase 2
+        2: begin
+          item.fate  = FATE_FAIL_LOADED;
+          item.error = ERR_LLR_READ;
+        end
+        3: begin
+          item.fate  = FATE_FAIL_LOADED;
+          item.error = ERR_DEADLINE;
+        end
+        // phase-2 read and window errors, and a deadline stop in phase 2 with a write error
+        4: begin
+          item.fate  = FATE_FAIL_LOADED;
+          item.error = ERR_SB_READ;
+        end
+        5: begin
+          item.fate  = FATE_FAIL_LOADED;
+          item.error = ERR_SB_WINDOW;
+        end
+        6: begin
+          item.fate = FATE_FAIL_LOADED;
+          item.error = ERR_DEADLINE;
+          item.sb_error = ERR_SB_WRITE;
+        end
+        // stopped by its deadline while resident, with its hard decisions written
+        7: begin
+          item.error = ERR_DEADLINE;
+          item.pass = 0;
+          item.crc24b_ok = 0;
+          item.syndrome = $urandom_range(1, 400);
+        end
+        // evicted, then its reload failed on a read error after a clean first load, or its
+        // deadline passed in the reload pool after a first load with a write error
+        8: begin
+          item.fate  = FATE_FAIL_LOADED;
+          item.error = ERR_SB_READ;
+        end
+        9: begin
+          item.fate = FATE_FAIL_LOADED;
+          item.error = ERR_DEADLINE;
+          item.sb_error = ERR_SB_WRITE;
+        end
+        // lost before phase 2
+        10: begin
+          item.fate  = FATE_FAIL_UNLOADED;
+          item.error = ERR_LLR_READ;
+        end
+        default: begin
+          item.fate  = FATE_FAIL_UNLOADED;
+          item.error = ERR_DEADLINE;
+        end
+      endcase
+      if (item.fate != FATE_DECODED) begin
+        item.iterations = 0;
+        item.syndrome   = 16'hFFFF;
       end
     end
     if (job.deadline_batch && $urandom_range(0, 2) != 0) begin
@@ -217,6 +286,10 @@ module tb_wr;
     job.slot = $urandom_range(0, 65535);
     job.sw_tag = $urandom;
     job.c = (roll < 50) ? 1 : (roll < 85) ? $urandom_range(2, 5) : $urandom_range(6, 14);
+    if (kind == 9) begin
+      job.c = PATHS;
+      job.paths = 1;
+    end
     job.p = (roll % 3 == 0) ? $urandom_range(1, 40) : $urandom_range(41, 700);
     if ($urandom_range(0, 9) == 0) job.p = 1053;
     job.kp = 8 * job.p + ((job.c > 1) ? 24 : 0);
@@ -247,7 +320,7 @@ module tb_wr;
       default: ;
     endcase
     job.cbs = new[job.c];
-    for (int cb = 0; cb < job.c; cb++) job.cbs[cb] = make_cb(job, cb, (kind == 1 || kind == 8) ? 1 : 0);
+    for (int cb = 0; cb < job.c; cb++) job.cbs[cb] = make_cb(job, cb, (kind == 1 || kind == 8) ? 1 : (kind == 9) ? 9 : 0);
     jobs.push_back(job);
   endfunction
 
@@ -268,6 +341,7 @@ module tb_wr;
       int kind = $urandom_range(0, 12);
       if (kind > 8) kind = 0;
       add_job($urandom_range(0, UES_USED - 1), kind);
+      if (n % (count / PATH_JOBS) == 0) add_job($urandom_range(0, UES_USED - 1), 9);
     end
 
     // Two rounds that fill the pairing table, one with reports ahead of results and one the other
@@ -353,6 +427,7 @@ module tb_wr;
   int verdict_pool[$];
   int ue1_completed = 0;
   int jobs_done = 0;
+  int path_jobs_done = 0;
 
   // Code blocks enter the stubs' pools in fetch order, with a bounded number of them part way
   // reported, as the load path and the contexts bound it in the block
@@ -390,6 +465,8 @@ module tb_wr;
         if (item.fate != FATE_FAIL_UNLOADED && !item.started) begin
           if (!sb_bus.room) break;
           sb_bus.start = 1;
+          sb_bus.start_tag = TAG_W'(job.tag);
+          sb_bus.start_cb = C_W'(item.cb);
           item.started = 1;
           starts++;
           @(negedge clk);
@@ -501,6 +578,20 @@ module tb_wr;
     end
   endtask
 
+  // Order in which the two halves of a started block came, so that both orders are seen
+  int unsigned reports_first = 0;
+  int unsigned results_first = 0;
+
+  function automatic void note_half(input cb_item item, input bit report);
+    if (report) begin
+      item.report_sent = 1;
+      if (item.result_sent) results_first++;
+    end else begin
+      item.result_sent = 1;
+      if (item.report_sent) reports_first++;
+    end
+  endfunction
+
   task automatic drive_result(input bit decoded, input cb_item item);
     job_item job = jobs[item.job_index];
     if (decoded) begin
@@ -523,6 +614,7 @@ module tb_wr;
       end
       @(negedge clk);
       dec_bus.valid = 0;
+      note_half(item, 0);
       item_sent(item);
       job.results_left--;
       if (job.results_left == 0) verdict_pool.push_back(job.index);
@@ -546,6 +638,7 @@ module tb_wr;
       end
       @(negedge clk);
       fail_bus.valid = 0;
+      if (item.fate == FATE_FAIL_LOADED) note_half(item, 0);
       item_sent(item);
     end
   endtask
@@ -599,6 +692,7 @@ module tb_wr;
       end
       @(negedge clk);
       sb_bus.valid = 0;
+      note_half(item, 1);
       item_sent(item);
     end
   endtask
@@ -927,6 +1021,7 @@ module tb_wr;
           if (job.ue == 1) ue1_completed++;
           if (job.hold) check(ue1_completed >= HOLD_RELEASE_COUNT, "held job completed before its release");
           jobs_done++;
+          if (job.paths) path_jobs_done++;
         end
       end
     end
@@ -940,6 +1035,8 @@ module tb_wr;
     hd_bus.valid = 0;
     sb_bus.valid = 0;
     sb_bus.start = 0;
+    sb_bus.start_tag = '0;
+    sb_bus.start_cb = '0;
     verdict_bus.valid = 0;
     wr_bus.aw_ready = 0;
     wr_bus.w_ready = 0;
@@ -1018,6 +1115,8 @@ module tb_wr;
     check(cpl_err_seen == slverr_cpl, $sformatf("completion write error events %0d, SLVERR responses %0d", cpl_err_seen, slverr_cpl));
     check(slverr_cpl != 0 && slverr_results != 0, "scenario has no SLVERR");
     check(batched_bursts != 0, "no status burst carried more than one record");
+    check(reports_first != 0 && results_first != 0, $sformatf("pairing orders: %0d reports first, %0d results first", reports_first, results_first));
+    check(path_jobs_done == PATH_JOBS, $sformatf("%0d of %0d jobs with one error path per code block completed", path_jobs_done, PATH_JOBS));
     check(table_entries() == 0 && dut.u_status.blocks_open == 0, "pairing table not empty at the end");
     foreach (jobs[n]) begin
       if (jobs[n].reject == ERR_NONE) foreach (jobs[n].cbs[i]) check(jobs[n].cbs[i].formed, $sformatf("job %0d CB %0d has no record", n, i));
@@ -1027,6 +1126,8 @@ module tb_wr;
       $display("FAIL: %0d of %0d checks failed", errors, checks);
       $fatal(1, "result writer test failed");
     end
+    $display("%0d blocks paired with the report first, %0d with the result first, %0d jobs with one error path per code block", reports_first,
+             results_first, path_jobs_done);
     $display("PASS: %0d jobs, %0d checks, %0d batched status bursts, %0d cycles, latency up to %0d, UES %0d", jobs.size(), checks, batched_bursts,
              cycle, max_latency, UES);
     $finish;
