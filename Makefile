@@ -76,7 +76,8 @@ formal:
 
 # Deliberate one-line faults of dv/mutants/mutants.tsv, each on a scratch copy
 mutants:
-	$(PYTHON) dv/mutants/run.py --sim '$(SIM_CMD)' --elab '$(SIM_ELAB_CMD)' --equiv '$(MUTANT_EQUIV_CMD)' --jobs $(JOBS) --seed $(SEED)
+	$(PYTHON) dv/mutants/run.py --sim '$(SIM_CMD)' --elab '$(SIM_ELAB_CMD)' --equiv '$(MUTANT_EQUIV_CMD)' --jobs $(JOBS) --seed $(SEED) \
+	  --scratch $(BUILD_DIR)/mutants
 
 # Fixed-point against floating-point BLER; runs for about an hour on three processes, outside CI
 accuracy:

@@ -12,7 +12,7 @@ import subprocess
 import sys
 import time
 
-from run_tests import BUILDS, ROOT, TIMEOUT_S, read_list, rtl_files
+from run_tests import BUILDS, ROOT, TIMEOUT_S, TIMES, longest_first, read_list, read_times, rtl_files
 
 TARGET = 90.0
 EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
@@ -38,7 +38,9 @@ def benches():
         gen = unit_dir / "gen.py" if (unit_dir / "gen.py").exists() else None
         sources = [str(ROOT / extra) for extra in read_list(unit_dir / "files.f")] + [str(p) for p in sorted(unit_dir.glob("*.sv"))]
         for build in read_list(unit_dir / "builds") or BUILDS:
-            found.append(Bench(f"{unit}-{build}", f"tb_{unit}", build, sources, [Run(f"unit-{unit}-{build}", build, gen, [], [])]))
+            runs = [Run(f"unit-{unit}-{build}", build, gen, [], [])]
+            runs += [Run(f"unit-{unit}_{case}-{build}", build, gen, [], [f"+case={case}"]) for case in read_list(unit_dir / "cases")]
+            found.append(Bench(f"{unit}-{build}", f"tb_{unit}", build, sources, runs))
     return found
 
 
@@ -50,6 +52,41 @@ def logged(command, log, cwd):
         return subprocess.run(command, cwd=cwd, stdout=log_file, stderr=subprocess.STDOUT, timeout=TIMEOUT_S).returncode == 0
 
 
+# Every testbench links the same simulator runtime. This one is built ahead of
+# them so that the compiler cache holds the runtime when they start, and none of
+# them compiles it again.
+WARM_UP = """module warm_up;
+  logic clk = 1'b0;
+  int count = 0;
+  covergroup count_cg @(posedge clk);
+    coverpoint count;
+  endgroup
+  count_cg group = new;
+  always #1 clk = ~clk;
+  always @(posedge clk) count <= count + 1;
+  initial begin
+    assert (count == 0);
+    #10 $finish;
+  end
+endmodule
+"""
+
+
+def warm_up(args):
+    """Builds a small testbench with the coverage options, which puts the runtime into the compiler cache."""
+    start = time.time()
+    work = args.out / "build" / "warm_up"
+    work.mkdir(parents=True, exist_ok=True)
+    source = work / "warm_up.sv"
+    source.write_text(WARM_UP)
+    log = work / "build.log"
+    log.unlink(missing_ok=True)
+    jobs = min(args.build_jobs, args.jobs)
+    command = args.build_cmd.format(top="warm_up", dir=work / "obj", jobs=jobs, files=str(source))
+    passed = logged(shlex.split(command), log, ROOT)
+    return passed, f"{os.path.relpath(log, ROOT)}, {time.time() - start:.0f} s"
+
+
 def build_bench(args, bench):
     start = time.time()
     work = args.out / "build" / bench.name
@@ -57,11 +94,12 @@ def build_bench(args, bench):
     log = work / "build.log"
     log.unlink(missing_ok=True)
     files = rtl_files(bench.build) + list(dict.fromkeys(bench.sources))
-    command = args.build_cmd.format(top=bench.top, dir=work / "obj", jobs=args.build_jobs, files=" ".join(files))
+    command = args.build_cmd.format(top=bench.top, dir=work / "obj", jobs=min(args.build_jobs, args.jobs), files=" ".join(files))
     binary = work / "obj" / "sim"
     binary.unlink(missing_ok=True)
     passed = logged(shlex.split(command), log, ROOT) and binary.exists()
-    return passed, binary, f"{os.path.relpath(log, ROOT)}, {time.time() - start:.0f} s"
+    seconds = time.time() - start
+    return passed, binary, f"{os.path.relpath(log, ROOT)}, {seconds:.0f} s", seconds
 
 
 def run_case(args, run, binary):
@@ -73,14 +111,15 @@ def run_case(args, run, binary):
     log.unlink(missing_ok=True)
     data.unlink(missing_ok=True)
     if run.gen is not None and not logged([sys.executable, str(run.gen), str(work), run.build] + run.gen_args, log, ROOT):
-        return False, data, f"{os.path.relpath(log, ROOT)}, case generation failed"
+        return False, data, f"{os.path.relpath(log, ROOT)}, case generation failed", time.time() - start
     plusargs = " ".join([f"+cases={work}"] + run.plusargs)
     command = args.run_cmd.format(binary=binary, seed=args.seed, data=data, plusargs=plusargs)
     status = logged(shlex.split(command), log, work)
     notes = re.compile(args.run_notes)
     lines = [line for line in log.read_text(errors="replace").splitlines() if line.strip() and not notes.match(line)]
     passed = status and bool(lines) and "PASS" in lines[-1] and not any("FAIL" in line for line in lines)
-    return passed, data, f"{os.path.relpath(log, ROOT)}, {time.time() - start:.0f} s"
+    seconds = time.time() - start
+    return passed, data, f"{os.path.relpath(log, ROOT)}, {seconds:.0f} s", seconds
 
 
 def read_points(path):
@@ -258,9 +297,11 @@ def report_covers(per_build, known, failures):
 
 def schedule(args, found, known):
     """Builds and runs on a fixed number of cores. A build takes as many as it has compile jobs, a run one.
-    Runs go ahead of builds, so the runs of a finished build never queue behind later builds."""
+    Runs go ahead of builds, so the runs of a finished build never queue behind later builds, and the
+    longest runs of a build go first."""
     failures, data, results = [], collections.defaultdict(list), {}
     ready, order, free = [], 0, args.jobs
+    times = read_times(args.out / TIMES)
     for bench in found:
         heapq.heappush(ready, (1, order, bench))
         order += 1
@@ -284,9 +325,9 @@ def schedule(args, found, known):
                 item, cores = running.pop(future)
                 free += cores
                 try:
-                    passed, result, log = future.result()
+                    passed, result, log, seconds = future.result()
                 except (subprocess.TimeoutExpired, OSError) as error:
-                    passed, result, log = False, None, f"{type(error).__name__}"
+                    passed, result, log, seconds = False, None, f"{type(error).__name__}", 0.0
                 if isinstance(item, Bench):
                     print(f"{'built' if passed else 'FAIL':14s} build {item.name}  ({log})", flush=True)
                     if not passed:
@@ -295,14 +336,15 @@ def schedule(args, found, known):
                             if args.only in run.name:
                                 results[run.name] = False
                         continue
-                    for run in item.runs:
-                        if args.only in run.name:
-                            heapq.heappush(ready, (0, order, (run, result)))
-                            order += 1
+                    runs = {run.name: run for run in item.runs if args.only in run.name}
+                    for name in longest_first(list(runs), times):
+                        heapq.heappush(ready, (0, order, (runs[name], result)))
+                        order += 1
                     continue
 
                 # Only passing runs are merged
                 results[item.name] = passed
+                times[item.name] = seconds
                 state = "pass" if passed else ("known failure" if item.name in known else "FAIL")
                 print(f"{state:14s} {item.name}  ({log})", flush=True)
                 if passed and result.exists():
@@ -311,6 +353,7 @@ def schedule(args, found, known):
                     failures.append(f"{item.name} wrote no coverage data")
                 elif item.name not in known:
                     failures.append(f"{item.name} failed")
+    (args.out / TIMES).write_text("".join(f"{name} {seconds:.1f}\n" for name, seconds in sorted(times.items())))
     return failures, data, results
 
 
@@ -345,7 +388,12 @@ def main():
 
     known = {line.partition(" ")[0] for line in read_list(ROOT / "dv" / "known_failures.txt")}
     found = [bench for bench in benches() if any(args.only in run.name for run in bench.runs)]
-    failures, data, results = schedule(args, found, known)
+    warmed, log = warm_up(args)
+    print(f"{'built' if warmed else 'FAIL':14s} build warm_up  ({log})", flush=True)
+    if warmed:
+        failures, data, results = schedule(args, found, known)
+    else:
+        failures, data, results = ["the runtime build failed"], collections.defaultdict(list), {}
     run_time = time.time() - start
 
     # Merge, annotate and report each build

@@ -13,6 +13,12 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 BUILDS = ("large", "small")
 TIMEOUT_S = 1800
 
+# Tests that run longest go first, so that none of them starts near the end. A
+# run's own times, kept in its output folder, take over from this list.
+LONG_TESTS = ("bgpkg", "top-isolation", "unit-core-", "top-throughput", "top-utilization-", "top-weights", "model", "top-random_mix-",
+              "top-sweep-", "unit-tbcrc-", "top-eviction-", "unit-sched-", "top-multi_cb-")
+TIMES = "times.txt"
+
 
 def read_list(path):
     """Non-empty, non-comment lines of a text file."""
@@ -30,12 +36,19 @@ def rtl_files(build):
     return ["-F", str(ROOT / "rtl" / f"ly_{build}.f"), "-F", str(ROOT / "rtl" / "ly_chk.f"), "-F", str(ROOT / "dv" / "cover" / "ly_cover.f")]
 
 
-def sim_test(name, sim, build, top, sources, extra_files, gen, gen_args, plusargs, out, seed):
-    """A testbench run: optional case generation, then the simulator."""
+def sim_test(name, sim, build, top, sources, extra_files, gen, gen_args, plusargs, out, seed, cases_from=None):
+    """A testbench run: optional case generation, then the simulator. Cases that an earlier run of the same
+    test generated are read from there when a folder of such runs is given."""
     work = out / name
     work.mkdir(parents=True, exist_ok=True)
     log = work / "log.txt"
+    cases = work
+    if gen is not None and cases_from is not None and (cases_from / name).is_dir():
+        cases = cases_from / name
+        gen = None
     with log.open("w") as log_file:
+        if cases != work:
+            log_file.write(f"cases of {cases}\n")
         if gen is not None:
             command = [sys.executable, str(gen), str(work), build] + gen_args
             log_file.write("$ " + " ".join(command) + "\n")
@@ -47,7 +60,7 @@ def sim_test(name, sim, build, top, sources, extra_files, gen, gen_args, plusarg
         for extra in extra_files:
             files.append(str(ROOT / extra))
         files += [str(source) for source in sources]
-        args = [f"+cases={work}"] + plusargs
+        args = [f"+cases={cases}"] + plusargs
         command = sim.format(files=" ".join(files), top=top, seed=seed, plusargs=" ".join(args))
         log_file.write("$ " + command + "\n")
         log_file.flush()
@@ -67,6 +80,29 @@ def python_test(name, command, out):
         log_file.flush()
         result = subprocess.run(command, cwd=ROOT, stdout=log_file, stderr=subprocess.STDOUT, timeout=TIMEOUT_S)
     return result.returncode == 0, log
+
+
+def read_times(path):
+    """Seconds of each test in an earlier run, or nothing when there is none."""
+    times = {}
+    for line in read_list(path):
+        name, _, seconds = line.partition(" ")
+        try:
+            times[name] = float(seconds)
+        except ValueError:
+            continue
+    return times
+
+
+def longest_first(names, times):
+    """Known times first, longest ahead; then the listed long tests in their order; then the rest as collected."""
+    def rank(item):
+        index, name = item
+        if name in times:
+            return (0, -times[name], index)
+        hint = next((n for n, prefix in enumerate(LONG_TESTS) if name.startswith(prefix)), None)
+        return (1, hint, index) if hint is not None else (2, 0, index)
+    return [name for _, name in sorted(enumerate(names), key=rank)]
 
 
 def collect(args, out):
@@ -91,7 +127,12 @@ def collect(args, out):
         for build in builds:
             name = f"unit-{unit}-{build}"
             tests[name] = (lambda n=name, b=build, s=sources, e=extra, g=gen, t=f"tb_{unit}": sim_test(
-                n, args.sim, b, t, s, e, g if g.exists() else None, [], [], out, args.seed))
+                n, args.sim, b, t, s, e, g if g.exists() else None, [], [], out, args.seed, args.cases))
+            # Cases listed in a unit's cases file run on their own as unit-<unit>_<case>-<build>
+            for case in read_list(unit_dir / "cases"):
+                name = f"unit-{unit}_{case}-{build}"
+                tests[name] = (lambda n=name, b=build, s=sources, e=extra, g=gen, t=f"tb_{unit}", c=case: sim_test(
+                    n, args.sim, b, t, s, e, g if g.exists() else None, [], [f"+case={c}"], out, args.seed, args.cases))
 
     # Top-level cases
     top_dir = ROOT / "dv" / "top"
@@ -103,7 +144,7 @@ def collect(args, out):
         for build in builds:
             name = f"top-{case}-{build}"
             tests[name] = (lambda n=name, b=build, c=case, s=sources: sim_test(
-                n, args.sim, b, "tb_top", s, [], top_dir / "gen.py", [c], [f"+case={c}"], out, args.seed))
+                n, args.sim, b, "tb_top", s, [], top_dir / "gen.py", [c], [f"+case={c}"], out, args.seed, args.cases))
     return tests
 
 
@@ -114,6 +155,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", default="build/test")
     parser.add_argument("--only", default="")
+    parser.add_argument("--cases", type=pathlib.Path, help="output folder of an earlier run whose generated cases are used")
     args = parser.parse_args()
     out = (ROOT / args.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
@@ -130,19 +172,28 @@ def main():
         print("FAIL: no tests selected")
         return 1
 
+    def timed(run):
+        begin = time.time()
+        try:
+            passed, log = run()
+        except subprocess.TimeoutExpired:
+            passed, log = False, None
+        return passed, log, time.time() - begin
+
     start = time.time()
     results = {}
+    times = read_times(out / TIMES)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run): name for name, run in tests.items()}
+        futures = {pool.submit(timed, tests[name]): name for name in longest_first(list(tests), times)}
         for future in concurrent.futures.as_completed(futures):
             name = futures[future]
-            try:
-                passed, log = future.result()
-            except subprocess.TimeoutExpired:
-                passed, log = False, out / name / "log.txt"
+            passed, log, seconds = future.result()
+            log = log or out / name / "log.txt"
             results[name] = passed
+            times[name] = seconds
             state = "pass" if passed else ("known failure" if name in known else "FAIL")
-            print(f"{state:14s} {name}  ({log.relative_to(ROOT) if log.is_relative_to(ROOT) else log})", flush=True)
+            print(f"{state:14s} {name}  ({log.relative_to(ROOT) if log.is_relative_to(ROOT) else log}, {seconds:.0f} s)", flush=True)
+    (out / TIMES).write_text("".join(f"{name} {seconds:.1f}\n" for name, seconds in sorted(times.items())))
 
     failed = [name for name, passed in results.items() if not passed and name not in known]
     expected = [name for name, passed in results.items() if not passed and name in known]

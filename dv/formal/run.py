@@ -13,6 +13,7 @@ import time
 HERE = pathlib.Path(__file__).resolve().parent
 ROOT = HERE.parent.parent
 TIMEOUT_S = 900
+TIMES = "times.txt"
 
 
 def read_sby(path):
@@ -28,14 +29,20 @@ def read_sby(path):
             sections.setdefault(section, [])
         elif section is not None:
             sections[section].append(line)
-    tasks = [line.split()[0] for line in sections.get("tasks", [])] or [""]
+    # A task line names the task and then its tags, and a line prefixed with a tag holds for every task that has it
+    tags = {}
+    for line in sections.get("tasks", []):
+        words = line.split()
+        tags[words[0]] = set(words)
+    tasks = list(tags) or [""]
+    names = set().union(*tags.values()) if tags else set()
 
     def lines_for(name, task):
         picked = []
         for line in sections.get(name, []):
             head, colon, rest = line.partition(":")
-            if colon and " " not in head.strip() and head.strip() in tasks:
-                if head.strip() == task:
+            if colon and " " not in head.strip() and head.strip() in names:
+                if head.strip() in tags.get(task, ()):
                     picked.append(rest.strip())
             else:
                 picked.append(line)
@@ -108,6 +115,7 @@ def main():
     parser.add_argument("--out", default=str(ROOT / "build" / "formal"), help="folder for the task folders")
     parser.add_argument("--jobs", type=int, default=1, help="tasks run at once")
     parser.add_argument("--timeout", type=int, default=TIMEOUT_S, help="seconds a task may take before it counts as failed")
+    parser.add_argument("--only", default="", help="run only the tasks whose name holds this text")
     args = parser.parse_args()
 
     out = pathlib.Path(args.out).resolve()
@@ -120,11 +128,38 @@ def main():
     work = []
     for sby in files:
         for task, setting in read_sby(sby).items():
-            work.append((sby, task, setting))
+            if args.only in sby.stem + (f"_{task}" if task else ""):
+                work.append((sby, task, setting))
+    if not work:
+        print(f"FAIL: no formal task matches {args.only!r}")
+        return 1
+
+    # Each task takes one core. The longest start first: by the times of the last
+    # run in this folder where there are any, and by depth where there are none.
+    times = {}
+    for line in (out / TIMES).read_text().splitlines() if (out / TIMES).exists() else []:
+        name, _, seconds = line.partition(" ")
+        try:
+            times[name] = float(seconds)
+        except ValueError:
+            continue
+
+    def rank(item):
+        sby, task, setting = item
+        name = sby.stem + (f"_{task}" if task else "")
+        depth = int(setting["depth"]) if setting["depth"].isdigit() else 0
+        return (name not in times, -times.get(name, 0.0), -depth)
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(args.jobs, 1)) as pool:
-        futures = [pool.submit(run_task, sby, task, out, args.timeout) for sby, task, _ in work]
-        results = [future.result() for future in futures]
+        futures = {pool.submit(run_task, sby, task, out, args.timeout): index for index, (sby, task, _) in sorted(
+            enumerate(work), key=lambda pair: rank(pair[1]))}
+        results = [None] * len(work)
+        for future in concurrent.futures.as_completed(futures):
+            results[futures[future]] = future.result()
+    for name, status, seconds in results:
+        if status == "PASS":
+            times[name] = seconds
+    (out / TIMES).write_text("".join(f"{name} {seconds:.0f}\n" for name, seconds in sorted(times.items())))
 
     # A task listed with its reason in the known-failures list is reported, not failed
     known = set()

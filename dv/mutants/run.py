@@ -2,15 +2,16 @@
 """Runs every fault of mutants.tsv on its own copy of rtl/ and dv/ against its test."""
 
 import argparse
-import concurrent.futures
 import importlib.util
 import os
 import pathlib
+import queue
 import shlex
 import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
@@ -20,7 +21,7 @@ WAIVERS_MAX = 2
 RUNNER_TIMEOUT_S = 1800
 
 # Outcomes that count against the check
-CANNOT_RUN = ("line gone", "build error", "timeout", "no test", "baseline fails", "not proved")
+CANNOT_RUN = ("line gone", "build error", "timeout", "no test", "baseline fails", "not proved", "runner error")
 
 
 def read_table(path):
@@ -121,10 +122,10 @@ def bounded(command, cwd, timeout, log):
     return process.returncode, output
 
 
-def run_test(copy, test, sim, seed, timeout, log):
-    """The test under the copy's own runner."""
+def run_test(copy, test, sim, seed, timeout, log, cases=None):
+    """The test under the copy's own runner, on the cases of the baseline where they are given."""
     command = [sys.executable, "dv/run_tests.py", "--sim", sim, "--jobs", "1", "--seed", str(seed), "--out",
-               "build/test", "--only", test]
+               "build/test", "--only", test] + (["--cases", str(cases)] if cases else [])
     log.write("$ " + shlex.join(command) + "\n")
     log.flush()
     return bounded(command, copy, timeout, log)
@@ -147,6 +148,12 @@ def prove(row, args, scratch, copy, log):
     return code == 0
 
 
+def shares_cases(row):
+    """A fault in the RTL leaves the generated cases as they are. The case generators read packages, so a
+    fault in a package gets cases of its own."""
+    return row["file"].startswith("rtl/") and not row["file"].endswith("_pkg.sv")
+
+
 def run_row(row, args, scratch):
     start = time.time()
     copy = scratch / row["id"]
@@ -164,7 +171,8 @@ def run_row(row, args, scratch):
             elif not built:
                 result.update(outcome="build error", detail=f"{moved}see {row['id']}.log")
             else:
-                code, output = run_test(copy, row["test"], args.sim, args.seed, args.timeout, log)
+                cases = scratch / f"cases-{row['test']}" if shares_cases(row) else None
+                code, output = run_test(copy, row["test"], args.sim, args.seed, args.timeout, log, cases)
                 failed = [line.split()[1] for line in output.splitlines() if line.startswith("FAIL ")]
                 if code is None:
                     result.update(outcome="timeout", detail=f"{moved}no verdict within {args.timeout} s")
@@ -185,17 +193,91 @@ def run_row(row, args, scratch):
 
 
 def baseline(test, args, scratch):
-    """The unchanged copy must pass the test first, or no fault can be judged by it."""
+    """The unchanged copy must pass the test first, or no fault can be judged by it. Its generated cases
+    are kept for the rows of the same test."""
     copy = scratch / f"baseline-{test}"
     copy_tree(copy, args.rev)
+    cases = scratch / f"cases-{test}"
+    shutil.rmtree(cases, ignore_errors=True)
     with (scratch / f"baseline-{test}.log").open("w") as log:
         built, benches = build_check(copy, test, args.elab, log)
         code = None
         if built and benches:
             code, _ = run_test(copy, test, args.sim, args.seed, args.timeout, log)
+    passed = built and benches > 0 and code == 0
+    if passed:
+        shutil.move(copy / "build" / "test", cases)
     if not args.keep:
         shutil.rmtree(copy, ignore_errors=True)
-    return built and benches > 0 and code == 0
+    return passed
+
+
+def run_all(rows, args, scratch):
+    """Baselines first, then the rows of each passing baseline, on args.jobs workers. A row takes about
+    as long as the baseline of its test, so rows of the slowest tests are started first."""
+    work = queue.PriorityQueue()
+    lock = threading.Lock()
+    state = {"open": 0, "order": 0}
+    clean, results = {}, {}
+
+    def put(rank, job):
+        with lock:
+            state["open"] += 1
+            state["order"] += 1
+            work.put((rank, state["order"], job))
+
+    def finish_baseline(test, passed, seconds):
+        clean[test] = passed
+        print(f"baseline {test}: {'pass' if passed else 'FAIL'} ({seconds:.0f} s)", flush=True)
+        for row in rows:
+            if row["test"] != test:
+                continue
+            if passed:
+                put((1, -seconds), ("row", row))
+            else:
+                results[row["id"]] = {"id": row["id"], "file": row["file"], "line": row["line"], "test": row["test"],
+                                      "status": row["status"], "outcome": "baseline fails",
+                                      "detail": "the unchanged copy fails this test", "seconds": "0"}
+
+    def worker():
+        while True:
+            _, _, job = work.get()
+            if job is None:
+                return
+            kind, item = job
+            if kind == "baseline":
+                start = time.time()
+                try:
+                    passed = baseline(item, args, scratch)
+                except (OSError, subprocess.SubprocessError) as error:
+                    print(f"baseline {item}: {type(error).__name__}: {error}", flush=True)
+                    passed = False
+                finish_baseline(item, passed, time.time() - start)
+            else:
+                try:
+                    result = run_row(item, args, scratch)
+                except (OSError, subprocess.SubprocessError) as error:
+                    result = {"id": item["id"], "file": item["file"], "line": item["line"], "test": item["test"],
+                              "status": item["status"], "outcome": "runner error",
+                              "detail": f"{type(error).__name__}: {error}", "seconds": "0"}
+                results[result["id"]] = result
+                print(f"{result['id']}  {result['outcome']:12s} {result['test']:12s} {result['detail']}", flush=True)
+            with lock:
+                state["open"] -= 1
+                if state["open"] == 0:
+                    for stop in range(len(threads)):
+                        work.put(((9, 0), stop, None))
+
+    # Baselines of the tests with the most rows go first
+    tests = sorted({row["test"] for row in rows}, key=lambda test: -sum(row["test"] == test for row in rows))
+    for test in tests:
+        put((0, 0), ("baseline", test))
+    threads = [threading.Thread(target=worker) for _ in range(max(args.jobs, 1))]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
+    return clean, results
 
 
 def main():
@@ -210,6 +292,7 @@ def main():
     parser.add_argument("--table", default=str(HERE / "mutants.tsv"))
     parser.add_argument("--results", default=str(HERE / "results.tsv"))
     parser.add_argument("--keep", action="store_true", help="keep each row's copy")
+    parser.add_argument("--scratch", default=str(ROOT / "build" / "mutants"), help="folder for the copies and logs")
     parser.add_argument("--rev", default="", help="take rtl/ and dv/ from this git revision, not the work tree")
     args = parser.parse_args()
 
@@ -226,25 +309,9 @@ def main():
     if not rows:
         print("FAIL: no rows selected")
         return 1
-    scratch = ROOT / "build" / "mutants"
+    scratch = pathlib.Path(args.scratch).resolve()
     scratch.mkdir(parents=True, exist_ok=True)
-
-    # Baselines, then the rows
-    tests = sorted({row["test"] for row in rows})
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        clean = dict(zip(tests, pool.map(lambda test: baseline(test, args, scratch), tests)))
-        for test, passed in clean.items():
-            print(f"baseline {test}: {'pass' if passed else 'FAIL'}", flush=True)
-        runnable = [row for row in rows if clean[row["test"]]]
-        results = {row["id"]: {"id": row["id"], "file": row["file"], "line": row["line"], "test": row["test"],
-                               "status": row["status"], "outcome": "baseline fails",
-                               "detail": "the unchanged copy fails this test", "seconds": "0"}
-                   for row in rows if not clean[row["test"]]}
-        futures = {pool.submit(run_row, row, args, scratch): row["id"] for row in runnable}
-        for future in concurrent.futures.as_completed(futures):
-            result = future.result()
-            results[result["id"]] = result
-            print(f"{result['id']}  {result['outcome']:12s} {result['test']:12s} {result['detail']}", flush=True)
+    _, results = run_all(rows, args, scratch)
 
     # Table of outcomes
     fields = ("id", "file", "line", "test", "outcome", "detail", "seconds", "status")

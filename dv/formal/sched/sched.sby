@@ -1,6 +1,12 @@
+# Each cover of the scheduler has a task of its own, and cover_rest keeps every
+# cover that no other task names, so the tasks run side by side and together
+# reach all of them.
 [tasks]
 prove
-cover
+cover_eviction cover
+cover_wait cover
+cover_hold cover
+cover_rest cover
 
 [options]
 prove: mode bmc
@@ -17,6 +23,14 @@ cover: smtbmc yices
 prove: read_slang -DLY_SMALL ly_pkg.sv ly_cfg_if.sv ly_stat_if.sv ly_job_if.sv ly_tag_if.sv ly_cb_if.sv ly_ctl_if.sv ly_result_if.sv ly_fifo.sv ly_ram_1r1w.sv ly_sched_build.sv ly_sched_jobs.sv ly_sched_dispatch.sv ly_sched_ctx.sv ly_sched_fail.sv ly_sched_share.sv ly_sched.sv sched_formal.sv --top sched_formal
 cover: read_slang -DLY_SMALL -DSCHED_COVER ly_pkg.sv ly_cfg_if.sv ly_stat_if.sv ly_job_if.sv ly_tag_if.sv ly_cb_if.sv ly_ctl_if.sv ly_result_if.sv ly_fifo.sv ly_ram_1r1w.sv ly_sched_build.sv ly_sched_jobs.sv ly_sched_dispatch.sv ly_sched_ctx.sv ly_sched_fail.sv ly_sched_share.sv ly_sched.sv sched_formal.sv --top sched_formal
 prep -flatten -top sched_formal
+cover_eviction: select -assert-count 1 */cover_eviction
+cover_eviction: chformal -cover -remove */t:$check */cover_eviction %d
+cover_wait: select -assert-count 1 */cover_wait
+cover_wait: chformal -cover -remove */t:$check */cover_wait %d
+cover_hold: select -assert-count 1 */cover_hold_layer
+cover_hold: chformal -cover -remove */t:$check */cover_hold_layer %d
+cover_rest: chformal -cover -remove */cover_eviction */cover_wait */cover_hold_layer
+cover: select -assert-min 1 */t:$check r:FLAVOR=cover %i
 memory_map
 opt -fast
 splitcells

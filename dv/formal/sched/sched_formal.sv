@@ -471,10 +471,10 @@ module sched_formal
         assert (dry_refills[u] <= 2'd2);
       end
       if (spent_last) assert (dut.u_share.refill_q);
-      cover (stat.ev_eviction);
-      cover (wait_age[1] == AGE_W'(BOUND / 2));
-      cover (ctl.hold[0] && ctl.layer_valid && ctl.layer_ctx == '0);
-      cover (core_busy[1] && hold_last && !ctl.hold[1]);
+      cover_eviction: cover (stat.ev_eviction);
+      cover_wait: cover (wait_age[1] == AGE_W'(BOUND / 2));
+      cover_hold_layer: cover (ctl.hold[0] && ctl.layer_valid && ctl.layer_ctx == '0);
+      cover_hold_release: cover (core_busy[1] && hold_last && !ctl.hold[1]);
     end
   end
 

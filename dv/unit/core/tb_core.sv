@@ -4,6 +4,7 @@ module tb_core;
   import ly_ldpc_pkg::*;
 
   longint watchdog_cycles = 3_000_000;
+  localparam int ERRORS_MAX = 20;
   localparam int unsigned KIND_ABORT = 1;
   localparam int unsigned KIND_EVICT = 2;
   localparam int unsigned KIND_FIRST = 3;
@@ -119,6 +120,7 @@ module tb_core;
   task automatic fail(input string message);
     $display("FAIL %s", message);
     errors++;
+    if (errors >= ERRORS_MAX) $fatal(1, "FAIL too many errors");
   endtask
 
   // Case lists

@@ -4,6 +4,7 @@ module tb_core_mut;
   import ly_ldpc_pkg::*;
 
   localparam longint WATCHDOG_CYCLES = 2_000_000;
+  localparam int ERRORS_MAX = 20;
   localparam int ROUNDS = 6;
 
   typedef struct {
@@ -105,6 +106,7 @@ module tb_core_mut;
   task automatic fail(input string message);
     $display("FAIL %s", message);
     errors++;
+    if (errors >= ERRORS_MAX) $fatal(1, "FAIL too many errors");
   endtask
 
   task automatic read_cases(input string name, output case_t list[$]);

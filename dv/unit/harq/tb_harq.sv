@@ -5,6 +5,7 @@ module tb_harq;
   import tb_axi_pkg::*;
 
   localparam longint WATCHDOG = 400000;
+  localparam int ERRORS_MAX = 20;
   localparam int unsigned APP_ADDR_W = $clog2(COLS_MAX * FOLD_MAX);
 
   logic clk = 1'b0;
@@ -21,6 +22,7 @@ module tb_harq;
                u_dut.u_col.state, u_dut.rd_idle, u_dut.wr_idle, u_dut.issue_word, u_dut.words_app);
       $fatal(1, "watchdog");
     end
+    if (failures >= ERRORS_MAX) $fatal(1, "FAIL: too many errors");
   end
 
   ly_cb_if phase2 ();

@@ -4,6 +4,7 @@ module tb_jobq;
   import ly_pkg::*;
 
   localparam int WATCHDOG = 400000;
+  localparam int ERRORS_MAX = 20;
   localparam longint DESC_REGION = 64'h10_0000_0000;
   localparam longint WINDOW_BASE = 64'h20_0000_0000;
 
@@ -82,6 +83,7 @@ module tb_jobq;
       $display("FAIL: cycle watchdog");
       $fatal(1, "watchdog");
     end
+    if (errors >= ERRORS_MAX) $fatal(1, "FAIL: too many errors");
   end
 
   // Descriptor as the testbench builds it

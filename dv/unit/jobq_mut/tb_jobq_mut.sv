@@ -4,6 +4,7 @@ module tb_jobq_mut;
   import ly_pkg::*;
 
   localparam int WATCHDOG = 20000;
+  localparam int ERRORS_MAX = 20;
   localparam longint DESC_REGION = 64'h10_0000_0000;
   localparam longint WINDOW_BASE = 64'h20_0000_0000;
   localparam int QUIET_CYCLES = 300;
@@ -182,6 +183,7 @@ module tb_jobq_mut;
     if (!condition) begin
       $display("FAIL: %s", message);
       errors++;
+      if (errors >= ERRORS_MAX) $fatal(1, "FAIL: too many errors");
     end
   endtask
 

@@ -3,6 +3,7 @@ module tb_sched_mut;
   import ly_pkg::*;
 
   localparam int WATCHDOG = 200000;
+  localparam int ERRORS_MAX = 20;
   localparam int EVICT_WINDOW = 1000;
   localparam int WAITER_PHASE1 = 1500;
 
@@ -68,6 +69,7 @@ module tb_sched_mut;
       $display("FAIL: cycle watchdog");
       $fatal(1, "watchdog");
     end
+    if (errors >= ERRORS_MAX) $fatal(1, "FAIL: too many errors");
   end
 
   // Jobs as the testbench sent them
