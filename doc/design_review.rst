@@ -194,16 +194,25 @@ exist yet.
        waits with only a code block ready when the fourth context comes free. X
        and Y may not take it while W waits, and W is neither dispatched nor
        reserved it, so it stays idle until the 400-cycle rule evicts X's newest
-       block and the freed context stays idle too.
+       block and the freed context stays idle too. When both staging buffers
+       hold staged blocks of UEs holding a context, W gets no buffer at all, and
+       in the large build it waited more than 40,000 cycles past two decode ends
+       with two contexts idle after two evictions.
      - idle contexts and lost decode work
-     - Partly fixed. A UE out of credit with only a code block ready is reserved
-       a free context while no UE in credit waits. It is dispatched after the UEs
-       in credit and held once loaded, so the weighted shares still hold. When
-       both staging buffers already hold staged blocks of UEs that hold a context,
-       W still gets no buffer until one of their decodes ends, as before the
-       engine share.
-     - scheduler unit test (shares with the engine and with the load path
-       setting the pace); the exact case above has no directed test yet
+     - A UE out of credit with only a code block ready is reserved a free
+       context while no UE in credit waits. It is dispatched after the UEs in
+       credit and held once loaded, so the weighted shares still hold. When both
+       staging buffers are stuck behind the waiting rule, the staged block of
+       the UE holding fewer contexts takes the free context, or one reserved
+       for a UE without a buffer, and the buffer it frees is owed to a UE that
+       waits without one. This is done only while every wait is young, so the
+       waiting rule evicts the extra context again within its window. W now
+       starts its load 90 cycles after its post with 46 idle context-cycles in
+       the large build, and at the second decode end with 6 in the small build,
+       where it can't take a context before a decode ends.
+     - scheduler unit test ``unit-sched_stuck_buffers`` (case "stuck buffers",
+       ``make test``) and the scheduler checker's assertion that stuck buffers
+       move
    * - DR-23
      - 16 UEs in credit become ready at once in the small build. The last one in
        round-robin order is dispatched after about 19,400 cycles, beyond the

@@ -899,10 +899,11 @@ is round-robin over the UEs that qualify.
 Dispatch. Code blocks of a UE are dispatched in descriptor and code-block
 order. Among UEs with a code block ready, UEs in credit (see Engine share) go
 first, then those holding the fewest contexts and staging buffers, and ties are
-broken round-robin. A code block holds a staging buffer from dispatch to the
-end of its load, and takes a context when the second phase of its load starts.
-A UE takes a second staging buffer only while its first is in the second phase.
-A UE in credit with a code block ready is dispatched before the other UEs
+broken round-robin. A staging buffer owed to waiting UEs (see Stuck staging
+buffers) is the exception. A code block holds a staging buffer from dispatch
+to the end of its load, and takes a context when the second phase of its load
+starts. A UE takes a second staging buffer only while its first is in the
+second phase. A UE in credit with a code block ready is dispatched before the other UEs
 have been dispatched ``2 * UES`` times (32 in the small build, 128 in the
 large). The bound is given in dispatches because a staging buffer comes free
 only at the end of a load, so its length in cycles depends on the decode times
@@ -931,10 +932,10 @@ range within two cycles.
 
 Credit acts on dispatch, on contexts and on the engine. While a UE in credit
 has a code block ready for dispatch, a UE out of credit is not dispatched
-unless it already has a reserved context, and it is reserved a context for a
-code block not yet dispatched only while no UE in credit waits. A UE with a
-reserved context is dispatched ahead of the other UEs with the same credit
-state. A UE out of credit takes a free context only while no UE in credit has
+unless it already has a reserved context or a staging buffer is owed to it,
+and it is reserved a context for a code block not yet dispatched only while no
+UE in credit waits. A UE with a reserved context is dispatched ahead of the
+other UEs with the same credit state. A UE out of credit takes a free context only while no UE in credit has
 a code block in a staging buffer or the reload pool and no context, and it is
 reserved a context only after such UEs. The resident contexts of a UE out of
 credit are held: the engine gives a held context a layer turn only when no
@@ -962,6 +963,24 @@ loaded again straight from its soft buffer, without a staging buffer. It takes
 a context before any new code block of its UE, and the UE is not dispatched
 while it has one. An eviction needs a free entry in the reload pool, which has
 one entry per context.
+
+Stuck staging buffers. The waiting rule can block both staging buffers at
+once. Each holds a staged code block of a UE that already holds a context, so
+neither block may take a free context while a UE waits, and a waiting UE
+without a staging buffer gets none. When a context is free, or reserved for a
+UE without a staging buffer, no wait has lasted 128 cycles and the reload pool
+has a free entry, the staged block of the UE holding fewer contexts takes that
+context anyway within four cycles. Once a wait has lasted 256 cycles this is
+never done, because the extra context must be evicted within the window of
+every wait. The staging buffer it frees goes to a UE that waits with a code
+block ready and no staging buffer, in credit or not, in the dispatch order
+among such UEs. Only one such buffer is owed at a time. The UE of the moved
+block may then hold two contexts beside a waiting UE, and the waiting rule
+evicts one again within the window above. For example, UEs X and Y in credit
+hold two contexts each of four and have staged both buffers when W, out of
+credit, posts a job. W's second load phase starts at most 200 cycles plus one
+first load phase, one second load phase and two evictions at a layer boundary
+after the post.
 
 Deadlines. A job is past its deadline when ``deadline - CYCLE_LO``, taken as a
 signed 32-bit number, is negative. From then on its code blocks that were

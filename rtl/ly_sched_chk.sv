@@ -6,7 +6,11 @@ module ly_sched_chk
     // Dispatches of other UEs that a UE in credit with a code block ready may
     // see before its own. Counted in dispatches, because a staging buffer only
     // comes free when a load ends, so cycles depend on decode times.
-    parameter int unsigned DISPATCH_BOUND = 2 * UES
+    parameter int unsigned DISPATCH_BOUND = 2 * UES,
+    // Cycles a context may stay free while both staging buffers are stuck
+    // behind the waiting rule and a young wait has no buffer
+    parameter int unsigned STUCK_BOUND = 4,
+    parameter int unsigned STUCK_YOUNG = 128
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,6 +34,7 @@ module ly_sched_chk
     input logic release_evicted,
     input logic [2:0] buf_state[STAGE_BUFFERS],
     input logic [UE_W-1:0] buf_ue[STAGE_BUFFERS],
+    input logic buf_expired[STAGE_BUFFERS],
     input logic [1:0] ctx_state[CONTEXTS],
     input logic [UE_W-1:0] ctx_ue[CONTEXTS],
     input logic ctx_evict[CONTEXTS],
@@ -50,6 +55,7 @@ module ly_sched_chk
 
   localparam logic [2:0] BUF_FREE = 3'd0;
   localparam logic [2:0] BUF_PHASE1 = 3'd2;
+  localparam logic [2:0] BUF_STAGED = 3'd3;
   localparam logic [2:0] BUF_PHASE2 = 3'd4;
   localparam logic [1:0] CTX_FREE = 2'd0;
   localparam logic [1:0] CTX_RESERVED = 2'd1;
@@ -78,10 +84,18 @@ module ly_sched_chk
   evicted_when_asked :
   assert property (@(posedge clk) disable iff (!rst_n) release_valid && release_evicted |-> ctx_evict[release_ctx]);
 
-  // No context is handed out twice
+  // No context is handed out twice. A reservation goes to its own UE, or to a
+  // stuck staged block while its UE has a code block ready and no staging
+  // buffer.
+  logic assign_reserved_idle;
+  always_comb begin
+    assign_reserved_idle = ctx_state[assign_ctx] == CTX_RESERVED && fresh_q[ctx_ue[assign_ctx]];
+    for (int b = 0; b < STAGE_BUFFERS; b++) if (buf_state[b] != BUF_FREE && buf_ue[b] == ctx_ue[assign_ctx]) assign_reserved_idle = 1'b0;
+  end
   assign_free_or_own :
   assert property (@(posedge clk) disable iff (!rst_n)
-    assign_go |-> ctx_state[assign_ctx] == CTX_FREE || (ctx_state[assign_ctx] == CTX_RESERVED && ctx_ue[assign_ctx] == assign_ue));
+    assign_go |-> ctx_state[assign_ctx] == CTX_FREE || (ctx_state[assign_ctx] == CTX_RESERVED && ctx_ue[assign_ctx] == assign_ue) ||
+      assign_reserved_idle);
   reserve_free :
   assert property (@(posedge clk) disable iff (!rst_n) reserve_go |-> ctx_state[reserve_ctx] == CTX_FREE);
   assign_or_reserve :
@@ -162,6 +176,52 @@ module ly_sched_chk
   one_context_while_waiting :
   assert property (@(posedge clk) disable iff (!rst_n) long_wait |-> !multi_holder);
 
+  // Stuck staging buffers: each holds a staged code block of a UE that holds
+  // a context, a context is free or reserved for a UE without a buffer, and a
+  // UE with a code block ready has no buffer and no context. While every wait
+  // is young and the pool has room, one staged block must take the idle
+  // context within STUCK_BOUND cycles.
+  logic stuck;
+  int stuck_age;
+
+  always_comb begin
+    logic idle_ctx;
+    logic starved;
+    logic old_wait;
+    idle_ctx = 1'b0;
+    for (int k = 0; k < CONTEXTS; k++) begin
+      logic idle;
+      idle = ctx_state[k] == CTX_FREE || (ctx_state[k] == CTX_RESERVED && fresh_q[ctx_ue[k]]);
+      for (int b = 0; b < STAGE_BUFFERS; b++) if (ctx_state[k] == CTX_RESERVED && buf_state[b] != BUF_FREE && buf_ue[b] == ctx_ue[k]) idle = 1'b0;
+      if (idle) idle_ctx = 1'b1;
+    end
+    starved = 1'b0;
+    old_wait = 1'b0;
+    for (int u = 0; u < UES; u++) begin
+      logic busy;
+      busy = 1'b0;
+      for (int b = 0; b < STAGE_BUFFERS; b++) if (buf_state[b] != BUF_FREE && buf_ue[b] == UE_W'(u)) busy = 1'b1;
+      for (int k = 0; k < CONTEXTS; k++) if ((ctx_state[k] == CTX_LOADING || ctx_state[k] == CTX_RESIDENT) && ctx_ue[k] == UE_W'(u)) busy = 1'b1;
+      if (fresh_q[u] && !busy) starved = 1'b1;
+      if (wait_age[u] >= int'(STUCK_YOUNG)) old_wait = 1'b1;
+    end
+    stuck = idle_ctx && starved && !old_wait && pool_room && !phase2_valid;
+    for (int b = 0; b < STAGE_BUFFERS; b++) begin
+      logic held;
+      held = 1'b0;
+      for (int k = 0; k < CONTEXTS; k++) if (ctx_state[k] != CTX_FREE && ctx_ue[k] == buf_ue[b]) held = 1'b1;
+      if (buf_state[b] != BUF_STAGED || buf_expired[b] || !held) stuck = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) stuck_age <= 0;
+    else stuck_age <= stuck ? stuck_age + 1 : 0;
+  end
+
+  stuck_buffers_move :
+  assert property (@(posedge clk) disable iff (!rst_n) stuck_age <= int'(STUCK_BOUND));
+
   // Every UE in credit with a code block ready for dispatch is dispatched
   // before the other UEs are dispatched DISPATCH_BOUND times. A UE out of
   // credit starts its count again once it is back in credit, which the share
@@ -211,6 +271,7 @@ bind ly_sched ly_sched_chk u_ly_sched_chk (
     .release_evicted(ctl.release_evicted),
     .buf_state(buf_state_bits),
     .buf_ue(buf_ue),
+    .buf_expired(buf_expired),
     .ctx_state(ctx_state_bits),
     .ctx_ue(ctx_ue),
     .ctx_evict(ctx_evict),

@@ -3,7 +3,9 @@
 // starts second load phases, reserves free contexts for waiting UEs and evicts
 // the newest context of the UE holding the most while another waits. Credit
 // orders the candidates, and a UE out of credit stands back while a UE in
-// credit has a code block on its way to a context.
+// credit has a code block on its way to a context. When both staging buffers
+// are stuck behind that rule while a UE waits for a buffer, one staged block
+// takes a free context anyway and its buffer is owed to the waiting UEs.
 module ly_sched_ctx
   import ly_pkg::*;
 #(
@@ -95,6 +97,13 @@ module ly_sched_ctx
   localparam int unsigned EVICT_AGE = 400;
   localparam int unsigned AGE_W = $clog2(EVICT_AGE + 1);
 
+  // Wait ages in ticks of 128 cycles. A stuck buffer is only moved while no
+  // wait has seen two ticks, so every wait is younger than 256 cycles and the
+  // eviction of the extra context, at most EVICT_AGE later, still falls in
+  // the window of every wait.
+  localparam int unsigned TICK_W = 7;
+  localparam logic [1:0] YOUNG_TICKS = 2'd2;
+
   typedef enum logic [2:0] {
     BUF_FREE,
     BUF_DISPATCH,
@@ -123,11 +132,17 @@ module ly_sched_ctx
   logic reservable_q[UES];
   logic claim_q[UES];
   logic work_q[UES];
+  logic starved_q[UES];
   logic any_waiting_q;
   logic any_unserved_q;
   logic any_claim_q;
   logic any_credit_fresh_q;
   logic any_credit_waiting_q;
+  logic any_starved_q;
+  logic any_old_wait_q;
+  logic owed_q;
+  logic [TICK_W-1:0] tick_count;
+  logic [1:0] wait_ticks[UES];
   logic [COUNT_W-1:0] victim_count_q;
   logic any_free_ctx;
 
@@ -157,7 +172,7 @@ module ly_sched_ctx
   logic [COUNT_W-1:0] reserve_held;
   logic [COUNT_W-1:0] victim_held;
   logic pool_held[RELOADS];
-  logic buf_held[STAGE_BUFFERS];
+  logic [COUNT_W-1:0] buf_holds[STAGE_BUFFERS];
   logic [UE_W-1:0] reserve_ue;
   logic [UE_W-1:0] victim_ue_q;
 
@@ -165,13 +180,13 @@ module ly_sched_ctx
     reserve_held = '0;
     victim_held  = '0;
     for (int r = 0; r < RELOADS; r++) pool_held[r] = 1'b0;
-    for (int b = 0; b < STAGE_BUFFERS; b++) buf_held[b] = 1'b0;
+    for (int b = 0; b < STAGE_BUFFERS; b++) buf_holds[b] = '0;
     for (int k = 0; k < CONTEXTS; k++) begin
       if (ctx_state[k] != CTX_FREE) begin
         if (ctx_ue[k] == reserve_ue) reserve_held = reserve_held + 1'b1;
         if (ctx_ue[k] == victim_ue_q) victim_held = victim_held + 1'b1;
         for (int r = 0; r < RELOADS; r++) if (ctx_ue[k] == pool_rec[r].ue) pool_held[r] = 1'b1;
-        for (int b = 0; b < STAGE_BUFFERS; b++) if (ctx_ue[k] == buf_rec[b].ue) buf_held[b] = 1'b1;
+        for (int b = 0; b < STAGE_BUFFERS; b++) if (ctx_ue[k] == buf_rec[b].ue) buf_holds[b] = buf_holds[b] + 1'b1;
       end
     end
   end
@@ -191,24 +206,34 @@ module ly_sched_ctx
         claim_q[u] <= 1'b0;
         fresh_q[u] <= 1'b0;
         work_q[u] <= 1'b0;
+        starved_q[u] <= 1'b0;
         backlogged_q[u] <= 1'b0;
+        wait_ticks[u] <= '0;
       end
+      tick_count <= '0;
       any_waiting_q <= 1'b0;
       any_unserved_q <= 1'b0;
       any_claim_q <= 1'b0;
       any_credit_fresh_q <= 1'b0;
       any_credit_waiting_q <= 1'b0;
+      any_starved_q <= 1'b0;
+      any_old_wait_q <= 1'b0;
     end else begin
       logic any_waiting;
       logic any_unserved;
       logic any_claim;
       logic any_credit_fresh;
       logic any_credit_waiting;
+      logic any_starved;
+      logic any_old_wait;
       any_waiting = 1'b0;
       any_unserved = 1'b0;
       any_claim = 1'b0;
       any_credit_fresh = 1'b0;
       any_credit_waiting = 1'b0;
+      any_starved = 1'b0;
+      any_old_wait = 1'b0;
+      tick_count <= tick_count + 1'b1;
       for (int u = 0; u < UES; u++) begin
         logic [COUNT_W-1:0] holds;
         logic [COUNT_W-1:0] loaded_holds;
@@ -221,6 +246,7 @@ module ly_sched_ctx
         logic fresh;
         logic waiting;
         logic loading;
+        logic starved;
         holds = '0;
         loaded_holds = '0;
         buffers = '0;
@@ -251,26 +277,35 @@ module ly_sched_ctx
         // A reservation is not a context yet, so its UE still waits
         waiting = (fresh || reload || staged_here) && (loaded_holds == '0);
         loading = reload || (buffers != '0 && !phase2_only);
+        starved = fresh && (buffers == '0) && (loaded_holds == '0);
         key_q[u] <= {!in_credit[u], reserved ? (KEY_W - 1)'(0) : (KEY_W - 1)'(COUNT_W'(1) + holds + buffers)};
-        eligible_q[u] <= fresh && (buffers == '0 || (buffers == COUNT_W'(1) && phase2_only)) && (in_credit[u] || reserved || !any_credit_fresh_q);
+        if (owed_q) eligible_q[u] <= starved;
+        else eligible_q[u] <= fresh && (buffers == '0 || (buffers == COUNT_W'(1) && phase2_only)) && (in_credit[u] || reserved || !any_credit_fresh_q);
         waiting_q[u] <= waiting;
         pending_q[u] <= (fresh || loading) && (holds == '0);
         reservable_q[u] <= (fresh || loading) && (holds == '0) && (in_credit[u] || loading || !any_credit_fresh_q || !any_credit_waiting_q);
         claim_q[u] <= loading && (holds == '0) && in_credit[u];
         fresh_q[u] <= fresh;
         work_q[u] <= fresh || loading;
+        starved_q[u] <= starved;
         backlogged_q[u] <= has_job[u] || (loaded_holds != '0) || (buffers != '0) || pooled;
         any_waiting = any_waiting || waiting;
         any_unserved = any_unserved || (waiting && !reserved);
         any_claim = any_claim || (loading && (holds == '0) && in_credit[u]);
         any_credit_fresh = any_credit_fresh || (fresh && in_credit[u]);
         any_credit_waiting = any_credit_waiting || (waiting && in_credit[u]);
+        any_starved = any_starved || starved;
+        any_old_wait = any_old_wait || (waiting && wait_ticks[u] >= YOUNG_TICKS);
+        if (!waiting_q[u]) wait_ticks[u] <= '0;
+        else if (tick_count == '1 && wait_ticks[u] != '1) wait_ticks[u] <= wait_ticks[u] + 1'b1;
       end
       any_waiting_q <= any_waiting;
       any_unserved_q <= any_unserved;
       any_claim_q <= any_claim;
       any_credit_fresh_q <= any_credit_fresh;
       any_credit_waiting_q <= any_credit_waiting;
+      any_starved_q <= any_starved;
+      any_old_wait_q <= any_old_wait;
     end
   end
 
@@ -378,11 +413,42 @@ module ly_sched_ctx
           buf_reserved_ctx[b] = CTX_W'(k);
         end
       end
-      buf_rank[b] = rank_of(buf_reserved[b], buf_held[b], in_credit[buf_rec[b].ue]);
+      buf_rank[b] = rank_of(buf_reserved[b], buf_holds[b] != '0, in_credit[buf_rec[b].ue]);
     end
   end
 
+  // Both buffers stuck: each holds a staged block of a UE that holds a
+  // context, so neither may take a free one while a UE waits, and a UE
+  // without a buffer can't get one either. The block of the UE holding fewer
+  // contexts takes a free context, or else one reserved for a UE without a
+  // buffer, and the buffer it frees is owed to a UE without one. The extra
+  // context is evicted again under the waiting rule, so this needs room in
+  // the pool and only young waits.
+  logic stuck;
+  logic stuck_buf;
+  logic stuck_idle;
+  logic [CTX_W-1:0] stuck_ctx;
+
+  always_comb begin
+    pool_count = '0;
+    for (int r = 0; r < RELOADS; r++) if (pool_valid[r]) pool_count = pool_count + 1'b1;
+    stuck_idle = any_free_ctx;
+    stuck_ctx  = free_ctx;
+    for (int k = CONTEXTS - 1; k >= 0; k--) begin
+      if (!any_free_ctx && ctx_state[k] == CTX_RESERVED && starved_q[ctx_ue[k]]) begin
+        stuck_idle = 1'b1;
+        stuck_ctx  = CTX_W'(k);
+      end
+    end
+    stuck = stuck_idle && any_starved_q && !any_old_wait_q && !owed_q && (pool_count < (POOL_W + 1)'(RELOADS));
+    for (int b = 0; b < STAGE_BUFFERS; b++) if (buf_state[b] != BUF_STAGED || buf_expired[b] || buf_holds[b] == '0) stuck = 1'b0;
+    stuck_buf = older_buffer;
+    if (buf_holds[!older_buffer] < buf_holds[older_buffer]) stuck_buf = !older_buffer;
+  end
+
   // The pool wins ties, and the older staged buffer wins between buffers
+  logic swap_go;
+
   always_comb begin
     logic [RANK_W-1:0] best_rank;
     logic [ BUF_W-1:0] b;
@@ -414,7 +480,15 @@ module ly_sched_ctx
         assign_rec = buf_rec[b];
       end
     end
+    swap_go = !assign_go && stuck;
+    if (swap_go) begin
+      assign_go = 1'b1;
+      assign_buf = stuck_buf;
+      assign_ctx = stuck_ctx;
+      assign_rec = buf_rec[stuck_buf];
+    end
     assign_go = assign_go && !phase2_valid_q && !(assign_from_pool && pool_flush && flush_index == assign_pool);
+    swap_go = swap_go && assign_go;
     assign_rec.reload = assign_from_pool;
   end
 
@@ -467,8 +541,6 @@ module ly_sched_ctx
   always_comb begin
     evict_pending = 1'b0;
     for (int k = 0; k < CONTEXTS; k++) if (ctx_evict[k]) evict_pending = 1'b1;
-    pool_count = '0;
-    for (int r = 0; r < RELOADS; r++) if (pool_valid[r]) pool_count = pool_count + 1'b1;
     for (int k = 0; k < CONTEXTS; k++) begin
       victim_ctx[k] = (ctx_state[k] == CTX_RESIDENT) && (ctx_ue[k] == victim_ue_q) && !ctx_abort[k] && !ctx_expired[k];
     end
@@ -497,11 +569,14 @@ module ly_sched_ctx
     if (!rst_n) begin
       phase2_valid_q <= 1'b0;
       reserve_next <= '0;
+      owed_q <= 1'b0;
       evict_hold <= '0;
     end else begin
       if (assign_go) phase2_valid_q <= 1'b1;
       else if (phase2.ready) phase2_valid_q <= 1'b0;
       if (reserve_go) reserve_next <= reserve_ue + 1'b1;
+      if (swap_go) owed_q <= 1'b1;
+      else if (commit || !any_starved_q) owed_q <= 1'b0;
 
       // The per-UE view lags by two cycles, so give it time to see a new
       // owner before deciding that someone still waits

@@ -4,6 +4,7 @@ module tb_sched;
 
   // The share windows grow with the quantum, which is four times longer in the small build
   localparam int WATCHDOG = 2000000 * FOLD_MAX;
+  localparam int ERRORS_MAX = 20;
   localparam int SCAN_SLACK = JOBS + 40;
   localparam int EVICT_WINDOW = 1000;
 
@@ -78,6 +79,7 @@ module tb_sched;
       $display("FAIL: cycle watchdog");
       $fatal(1, "watchdog");
     end
+    if (errors >= ERRORS_MAX) $fatal(1, "FAIL: too many errors");
   end
 
   // Jobs as the testbench sent them
@@ -115,6 +117,7 @@ module tb_sched;
   int deadline_fails;
   int pooled_deadline_records;
   int reloads_seen;
+  int decodes_ended;
 
   // Port-side view of contexts, staging buffers and job progress
   int accounted[JOBS];
@@ -440,6 +443,7 @@ module tb_sched;
             last_evict_at = cycle_count;
           end else begin
             take_result(int'(core_cb[k].tag), int'(core_cb[k].cb), "core");
+            decodes_ended++;
           end
           core_busy[k] = 0;
           break;
@@ -699,6 +703,7 @@ module tb_sched;
     deadline_fails = 0;
     pooled_deadline_records = 0;
     reloads_seen   = 0;
+    decodes_ended  = 0;
     longest_wait   = 0;
     repeat (4) @(posedge clk);
     @(negedge clk);
@@ -855,6 +860,93 @@ module tb_sched;
     wait_done("held before wait");
     p2_min = 5;
     p2_max = 30;
+  endtask
+
+  // Test 2d: both staging buffers hold staged code blocks of UEs that hold a
+  // context when UE 3 starts to wait with only a code block ready. In the
+  // large build UE 3 first decodes a block until it is out of credit, UE 1
+  // and UE 2 take all four contexts, and UE 3 then posts a job. The eviction
+  // for its wait frees a context, and one of the staged blocks must take it
+  // so that UE 3 gets a buffer: UE 3 loads within a first and a second load
+  // phase and two evictions, not after a whole decode. In the small build
+  // UE 1 and UE 2 hold both contexts when UE 3 posts, so it cannot load
+  // before a decode ends, but it must load at the second end at the latest
+  // and no context may stay idle.
+  task automatic test_stuck_buffers();
+    int tag_x;
+    int tag_y;
+    int tag_w;
+    int tag_next;
+    int start;
+    int ends_before;
+    int waited;
+    int idle;
+    int limit;
+    bit ready;
+    do_reset();
+    if (CONTEXTS >= 4) begin
+      weight[1] = 255;
+      weight[2] = 255;
+      weight[3] = 1;
+      send(1, 8, 0, 400000, 40000, tag_x);
+      send(2, 8, 0, 400000, 40000, tag_y);
+      send(3, 1, 0, 400000, 5000, tag_w);
+    end else begin
+      send(1, 8, 0, 400000, 3000, tag_x);
+      send(2, 8, 0, 400000, 4500, tag_y);
+    end
+
+    // Every context decoding and both buffers staged by UE 1 and UE 2
+    if (CONTEXTS >= 4) while (results[tag_w] == 0) @(negedge clk);
+    start = cycle_count;
+    do begin
+      @(negedge clk);
+      ready = buf_staged[0] && buf_staged[1] && jobs[buf_staged_tag[0]].ue != 3 && jobs[buf_staged_tag[1]].ue != 3;
+      for (int k = 0; k < CONTEXTS; k++) if (ctx_owner[k] < 0 || ctx_loading[k]) ready = 0;
+    end while (!ready && cycle_count - start < 20000);
+    if (!ready) begin
+      $display("FAIL: stuck buffers: the contexts and buffers never filled");
+      errors++;
+    end
+
+    if (CONTEXTS >= 4) begin
+      for (int u = 0; u < UES; u++) held[u] = 0;
+      for (int k = 0; k < CONTEXTS; k++) if (ctx_owner[k] >= 0) held[ctx_owner[k]]++;
+      if (held[1] + held[2] != CONTEXTS || dut.in_credit[3] || !dut.in_credit[1] || !dut.in_credit[2]) begin
+        $display("FAIL: stuck buffers: the case did not come about (UE 1 holds %0d, UE 2 %0d, buffers staged %0d %0d, credit %0d %0d %0d)",
+                 held[1], held[2], buf_staged[0], buf_staged[1], dut.in_credit[1], dut.in_credit[2], dut.in_credit[3]);
+        errors++;
+      end
+    end
+    send(3, 1, 1, 400000, 200, tag_next);
+
+    // Wait of UE 3 and context-cycles left idle meanwhile
+    start = cycle_count;
+    ends_before = decodes_ended;
+    idle = 0;
+    while (phase2_starts[3] < ((CONTEXTS >= 4) ? 2 : 1) && cycle_count - start < 40000) begin
+      @(negedge clk);
+      for (int k = 0; k < CONTEXTS; k++) if (ctx_owner[k] < 0) idle++;
+    end
+    waited = cycle_count - start;
+    $display("stuck buffers: UE 3 loading after %0d cycles and %0d decode ends, %0d idle context-cycles, %0d evictions", waited,
+             decodes_ended - ends_before, idle, evictions_seen);
+    limit = 200 + p1_max + p2_max + 2 * core_stop_max;
+    if (CONTEXTS >= 4 && (waited > limit || idle > limit)) begin
+      $display("FAIL: stuck buffers: UE 3 waited %0d cycles with %0d idle context-cycles, limit %0d", waited, idle, limit);
+      errors++;
+    end
+    if (CONTEXTS < 4 && (decodes_ended - ends_before > 2 || idle > limit)) begin
+      $display("FAIL: stuck buffers: UE 3 loaded after %0d decode ends with %0d idle context-cycles, limits 2 and %0d",
+               decodes_ended - ends_before, idle, limit);
+      errors++;
+    end
+
+    // Shorten the long decodes so the test ends
+    jobs[tag_x].decode = 200;
+    jobs[tag_y].decode = 200;
+    for (int k = 0; k < CONTEXTS; k++) if (core_busy[k] && core_due[k] > cycle_count + 200) core_due[k] = cycle_count + 200;
+    wait_done("stuck buffers");
   endtask
 
   // Test 3: a deadline at each stage of a code block
@@ -1119,8 +1211,18 @@ module tb_sched;
     wait_done("reset");
   endtask
 
+  string only_case;
+
   initial begin
     for (int u = 0; u < UES; u++) weight[u] = 1;
+    // The stuck-buffer case has a run of its own
+    if ($value$plusargs("case=%s", only_case)) begin
+      if (only_case != "stuck_buffers") $fatal(1, "FAIL: unknown case %s", only_case);
+      test_stuck_buffers();
+      if (errors == 0) $display("PASS: tb_sched case %s (%0d UEs, %0d contexts)", only_case, UES, CONTEXTS);
+      else $fatal(1, "FAIL: tb_sched case %s with %0d errors", only_case, errors);
+      $finish;
+    end
     test_streams(2, 6);
     test_streams(UES, 3);
     test_eviction();
