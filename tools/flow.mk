@@ -75,6 +75,10 @@ SIM_MACRO_CMD = poppy sim +define+LY_RAM_MACROS -F $(abspath dv/macros/ly_macros
 # (pnr_synth.tcl), laypnr under the OpenROAD flow, and the eqcheck proof of the
 # routed netlist against the RTL (pnr.sh)
 PNR_CMD = sh tools/pnr.sh
+# Layout of the small top. Its global placement skips the router's own
+# routability pass, which took over 40 minutes on 600,000 cells without easing
+# the congested spots.
+PNR_TOP_CMD = env GLOBAL_PLACEMENT_ARGS=-skip_routability sh tools/pnr.sh
 # Gate-level checks of the synthesized top in Poppy from unknown start values:
 # one top-level test and the reset of every control output (gate_sim.sh)
 GATE_SIM_CMD = PYTHON='$(PYTHON)' ERRORS_MAX=$(SIM_ERRORS_MAX) sh tools/gate_sim.sh
