@@ -97,6 +97,7 @@ module ly_harq
   logic [NCB_W-1:0] fill_old;
   logic [NCB_W-1:0] fill_new;
   logic [15:0] remainder;
+  logic [16:0] divisor;
   logic [QUOTIENT_BITS-1:0] quotient;
   logic [2:0] bit_index;
   logic [ROW_W-1:0] layers;
@@ -189,10 +190,20 @@ module ly_harq
 
   logic [NCB_W-1:0] lookup_new;
 
+  logic [1:0] lookup_pick;
+
   always_comb begin
-    if (!first) lookup_new = job_new[cb.tag];
-    else if (lookup_old > cb.fill_end) lookup_new = lookup_old;
-    else lookup_new = cb.fill_end;
+    if (!first) lookup_pick = 2'd0;
+    else if (lookup_old > cb.fill_end) lookup_pick = 2'd1;
+    else lookup_pick = 2'd2;
+  end
+
+  always_comb begin
+    case (lookup_pick)
+      2'd0: lookup_new = job_new[cb.tag];
+      2'd1: lookup_new = lookup_old;
+      default: lookup_new = cb.fill_end;
+    endcase
   end
 
   // Engines
@@ -571,21 +582,44 @@ module ly_harq
     cb_out.flush_warn = flush_flag;
   end
 
-  // Sizes: fill lengths, then ceil(L_new / Zc) by restoring division
+  // Sizes: fill lengths, then ceil(L_new / Zc) by restoring division. The
+  // dividend is added for every fill candidate and picked after the compare.
+  // The sums are kept apart, because one shared adder behind the pick would
+  // sit on the compare's path again. The old fill only wins on a
+  // retransmission, so its sum is taken from the stored entry directly.
+  (* keep *) logic [15:0] sum_job;
+  (* keep *) logic [15:0] sum_stored;
+  (* keep *) logic [15:0] sum_fill;
+  logic [15:0] remainder_start;
+
+  assign sum_job = 16'(job_new[cb.tag]) + 16'(cb.zc) - 16'd1;
+  assign sum_stored = 16'(stored_entry.fill) + 16'(cb.zc) - 16'd1;
+  assign sum_fill = 16'(cb.fill_end) + 16'(cb.zc) - 16'd1;
+
+  always_comb begin
+    case (lookup_pick)
+      2'd0: remainder_start = sum_job;
+      2'd1: remainder_start = sum_stored;
+      default: remainder_start = sum_fill;
+    endcase
+  end
+
   always_ff @(posedge clk) begin
     if (state == LOOKUP_DATA) begin
       fill_old  <= first ? lookup_old : job_old[cb.tag];
       fill_new  <= lookup_new;
-      remainder <= 16'(lookup_new) + 16'(cb.zc) - 16'd1;
+      remainder <= remainder_start;
+      divisor   <= 17'(cb.zc) << (QUOTIENT_BITS - 1);
       bit_index <= 3'(QUOTIENT_BITS - 1);
       quotient  <= '0;
     end
 
     if (state == SIZE) begin
-      if (17'(remainder) >= (17'(cb.zc) << bit_index)) begin
-        remainder <= remainder - 16'((17'(cb.zc) << bit_index));
+      if (17'(remainder) >= divisor) begin
+        remainder <= remainder - 16'(divisor);
         quotient[bit_index] <= 1'b1;
       end
+      divisor   <= divisor >> 1;
       bit_index <= bit_index - 1'b1;
     end
 

@@ -149,6 +149,12 @@ module ly_ldpc
   logic d_valid;
   edge_tag_t d_tag;
   logic [APP_ADDR_W-1:0] d_addr;
+  // Copy that drives only the APP RAMs' address pins, kept apart from d_addr
+  // so that the hazard lookup does not wait for the slow edges of that load
+  (* keep *) logic [APP_ADDR_W-1:0] d_ram_addr;
+  // One copy per context for the hazard lookup, which decodes every bit
+  (* keep *) logic [APP_ADDR_W-1:0] d_lookup_addr[CONTEXTS];
+  logic [CONTEXTS-1:0] d_lookup_hit;
   logic [ZC_W-1:0] d_down;
   logic [ZC_W-1:0] d_up;
 
@@ -587,6 +593,8 @@ module ly_ldpc
     if (advance) begin
       d_tag  <= c_tag;
       d_addr <= c_addr;
+      d_ram_addr <= c_addr;
+      for (int c = 0; c < CONTEXTS; c++) d_lookup_addr[c] <= c_addr;
       d_down <= c_down;
       d_up   <= c_up;
     end
@@ -596,7 +604,11 @@ module ly_ldpc
   // pass at one edge a cycle and never stalls, so at most a row's edges plus the
   // four cycles to the record are outstanding (23 of 32 slots, 9 of 16 passes).
   // The checker asserts both bounds and the two facts they rest on.
-  assign d_pending = pending[d_tag.ctx][d_addr];
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) d_lookup_hit[c] = pending[c][d_lookup_addr[c]];
+  end
+
+  assign d_pending = d_lookup_hit[d_tag.ctx];
   assign advance = !(d_valid && d_pending);
   assign issue = d_valid && advance;
 
@@ -614,7 +626,7 @@ module ly_ldpc
 
   assign bank.app_rd_en   = issue;
   assign bank.app_rd_ctx  = d_tag.ctx;
-  assign bank.app_rd_addr = d_addr;
+  assign bank.app_rd_addr = d_ram_addr;
 
   always_ff @(posedge clk) begin
     if (!rst_n) v2c_wptr <= '0;

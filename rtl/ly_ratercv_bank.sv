@@ -54,9 +54,9 @@ module ly_ratercv_bank
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic pick_valid;
-  logic [STREAM_W-1:0] pick;
   logic pick_buffer;
   logic [BANK_ROW_W-1:0] pick_row;
+  logic [ENTRY_W-1:0] pick_head;
 
   logic [STAGE_BUFFERS-1:0][ROWS-1:0] word_valid;
   logic [STAGE_BUFFERS-1:0] ram_read;
@@ -111,15 +111,19 @@ module ly_ratercv_bank
   end
 
   // Oldest head first, then the lowest sub-stream. Pairs are compared in a
-  // tree, and the right one wins only when it is strictly older.
+  // tree, and the right one wins only when it is strictly older. Each node
+  // carries its head and a one-hot pop along, so that no mux or decode by the
+  // picked index follows the last compare.
   always_comb begin
     logic [STREAMS-1:0] node_valid;
     logic [STAMP_W-1:0] node_age[STREAMS];
-    logic [STREAM_W-1:0] node_index[STREAMS];
+    logic [STREAMS-1:0] node_pop[STREAMS];
+    logic [ENTRY_W-1:0] node_head[STREAMS];
     for (int s = 0; s < STREAMS; s++) begin
       node_valid[s] = queue_valid[s];
       node_age[s]   = stamp - queue_head[s][WORD_BITS+:STAMP_W];
-      node_index[s] = STREAM_W'(s);
+      node_pop[s]   = STREAMS'(1) << s;
+      node_head[s]  = queue_head[s];
     end
     for (int level = 1; level <= STREAM_W; level++) begin
       for (int n = 0; n < (STREAMS >> level); n++) begin
@@ -127,15 +131,15 @@ module ly_ratercv_bank
         take_right = node_valid[2*n+1] && (!node_valid[2*n] || node_age[2*n+1] > node_age[2*n]);
         node_valid[n] = node_valid[2*n] || node_valid[2*n+1];
         node_age[n] = take_right ? node_age[2*n+1] : node_age[2*n];
-        node_index[n] = take_right ? node_index[2*n+1] : node_index[2*n];
+        node_pop[n] = take_right ? node_pop[2*n+1] : node_pop[2*n];
+        node_head[n] = take_right ? node_head[2*n+1] : node_head[2*n];
       end
     end
     pick_valid = node_valid[0];
-    pick = node_index[0];
-    queue_pop = '0;
-    queue_pop[pick] = pick_valid;
-    pick_buffer = queue_head[pick][ENTRY_W-1];
-    pick_row = queue_head[pick][WORD_BITS+STAMP_W+:BANK_ROW_W];
+    pick_head = node_head[0];
+    queue_pop = pick_valid ? node_pop[0] : '0;
+    pick_buffer = pick_head[ENTRY_W-1];
+    pick_row = pick_head[WORD_BITS+STAMP_W+:BANK_ROW_W];
   end
 
   // Issue register. The pick tree is too slow to drive the RAM's read port in
@@ -157,7 +161,7 @@ module ly_ratercv_bank
     issue_buffer <= pick_buffer;
     issue_row <= pick_row;
     for (int b = 0; b < STAGE_BUFFERS; b++) issue_ram_row[b] <= pick_row;
-    issue_llr <= queue_head[pick][WORD_BITS-1:0];
+    issue_llr <= pick_head[WORD_BITS-1:0];
   end
 
   // RAM read ports: the stage port owns the buffer that is in phase 2

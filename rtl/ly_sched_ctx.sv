@@ -446,48 +446,85 @@ module ly_sched_ctx
     if (buf_holds[!older_buffer] < buf_holds[older_buffer]) stuck_buf = !older_buffer;
   end
 
-  // The pool wins ties, and the older staged buffer wins between buffers
+  // Lowest rank wins, the pool wins ties in its own order, and the older
+  // staged buffer wins between buffers. Every pair of candidates is compared
+  // at once and the winner picked one-hot, because a compare chain through
+  // the candidates was too slow for the context writes behind it.
+  localparam int unsigned CANDIDATES = RELOADS + STAGE_BUFFERS;
+
   logic swap_go;
+  logic [CANDIDATES-1:0] cand_valid;
+  logic [CANDIDATES-1:0] cand_win;
+  logic [RANK_W-1:0] cand_rank[CANDIDATES];
+  logic [CTX_W-1:0] cand_ctx[CANDIDATES];
+  logic [BUF_W-1:0] cand_buf[CANDIDATES];
+  cb_t cand_rec[CANDIDATES];
 
   always_comb begin
-    logic [RANK_W-1:0] best_rank;
-    logic [ BUF_W-1:0] b;
-    best_rank = '0;
-    assign_go = 1'b0;
-    assign_from_pool = 1'b0;
-    assign_pool = '0;
-    assign_buf = '0;
-    assign_ctx = free_ctx;
-    assign_rec = buf_rec[0];
-    for (int r = RELOADS - 1; r >= 0; r--) begin
-      if (pool_valid[r] && !pool_expired[r] && rank_allowed[pool_rank[r]] && (!assign_go || pool_rank[r] <= best_rank)) begin
-        best_rank = pool_rank[r];
-        assign_go = 1'b1;
-        assign_from_pool = 1'b1;
-        assign_pool = POOL_W'(r);
-        assign_ctx = pool_reserved[r] ? pool_reserved_ctx[r] : free_ctx;
-        assign_rec = pool_rec[r];
-      end
+    for (int r = 0; r < RELOADS; r++) begin
+      cand_valid[r] = pool_valid[r] && !pool_expired[r] && rank_allowed[pool_rank[r]];
+      cand_rank[r] = pool_rank[r];
+      cand_ctx[r] = pool_reserved[r] ? pool_reserved_ctx[r] : free_ctx;
+      cand_buf[r] = '0;
+      cand_rec[r] = pool_rec[r];
     end
     for (int i = 0; i < STAGE_BUFFERS; i++) begin
+      logic [BUF_W-1:0] b;
       b = (i == 0) ? older_buffer : !older_buffer;
-      if (buf_state[b] == BUF_STAGED && !buf_expired[b] && rank_allowed[buf_rank[b]] && (!assign_go || buf_rank[b] < best_rank)) begin
-        best_rank = buf_rank[b];
-        assign_go = 1'b1;
-        assign_from_pool = 1'b0;
-        assign_buf = b;
-        assign_ctx = buf_reserved[b] ? buf_reserved_ctx[b] : free_ctx;
-        assign_rec = buf_rec[b];
+      cand_valid[RELOADS+i] = buf_state[b] == BUF_STAGED && !buf_expired[b] && rank_allowed[buf_rank[b]];
+      cand_rank[RELOADS+i] = buf_rank[b];
+      cand_ctx[RELOADS+i] = buf_reserved[b] ? buf_reserved_ctx[b] : free_ctx;
+      cand_buf[RELOADS+i] = b;
+      cand_rec[RELOADS+i] = buf_rec[b];
+    end
+    for (int i = 0; i < CANDIDATES; i++) begin
+      cand_win[i] = cand_valid[i];
+      for (int j = 0; j < CANDIDATES; j++) begin
+        if (j != i && cand_valid[j] && (cand_rank[j] < cand_rank[i] || (cand_rank[j] == cand_rank[i] && j < i))) cand_win[i] = 1'b0;
       end
     end
-    swap_go = !assign_go && stuck;
+  end
+
+  always_comb begin
+    logic any_win;
+    logic pool_flushed;
+    logic [CTX_W-1:0] win_ctx;
+    logic [BUF_W-1:0] win_buf;
+    logic [$bits(cb_t)-1:0] win_rec;
+    any_win = |cand_win;
+    swap_go = !any_win && stuck;
+    assign_from_pool = 1'b0;
+    assign_pool = '0;
+    pool_flushed = 1'b0;
+    win_ctx = '0;
+    win_buf = '0;
+    win_rec = '0;
+    for (int i = 0; i < CANDIDATES; i++) begin
+      win_ctx = win_ctx | (cand_win[i] ? cand_ctx[i] : '0);
+      win_buf = win_buf | (cand_win[i] ? cand_buf[i] : '0);
+      win_rec = win_rec | (cand_win[i] ? cand_rec[i] : '0);
+    end
+    for (int r = 0; r < RELOADS; r++) begin
+      assign_from_pool = assign_from_pool || cand_win[r];
+      assign_pool = assign_pool | (cand_win[r] ? POOL_W'(r) : '0);
+      pool_flushed = pool_flushed || (cand_win[r] && pool_flush && flush_index == POOL_W'(r));
+    end
+
+    // No winner leaves the free context and buffer 0 on the outputs
     if (swap_go) begin
-      assign_go = 1'b1;
       assign_buf = stuck_buf;
       assign_ctx = stuck_ctx;
       assign_rec = buf_rec[stuck_buf];
+    end else if (any_win) begin
+      assign_buf = win_buf;
+      assign_ctx = win_ctx;
+      assign_rec = cb_t'(win_rec);
+    end else begin
+      assign_buf = '0;
+      assign_ctx = free_ctx;
+      assign_rec = buf_rec[0];
     end
-    assign_go = assign_go && !phase2_valid_q && !(assign_from_pool && pool_flush && flush_index == assign_pool);
+    assign_go = (any_win || swap_go) && !phase2_valid_q && !pool_flushed;
     swap_go = swap_go && assign_go;
     assign_rec.reload = assign_from_pool;
   end

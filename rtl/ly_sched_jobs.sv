@@ -136,9 +136,12 @@ module ly_sched_jobs
   //--------------------------------------------------------------------------
   logic job_ready_q;
   logic job_take;
-  logic head_action;
+  logic head_act[UES];
+  logic head_pop[UES];
+  logic action_refill;
   logic [UE_W-1:0] action_ue;
-  logic action_pop;
+  logic [TAG_W-1:0] commit_refill_tag;
+  logic [TAG_W-1:0] step_refill_tag;
   logic scan_hit;
   logic refill_q;
   logic [UE_W-1:0] refill_ue_q;
@@ -146,9 +149,22 @@ module ly_sched_jobs
 
   assign job.ready = job_ready_q;
   assign job_take = job.valid && job.ready;
-  assign head_action = commit || step;
   assign action_ue = commit ? commit_ue : step_ue;
-  assign action_pop = head_action && head_last[action_ue];
+
+  // Head action: a dispatch, or else a deadline fail step. Commit comes late,
+  // so everything it selects is worked out per UE and per tag for both
+  // candidates and picked by commit last.
+  always_comb begin
+    action_refill = 1'b0;
+    for (int u = 0; u < UES; u++) begin
+      head_act[u] = commit ? (commit_ue == UE_W'(u)) : (step && step_ue == UE_W'(u));
+      head_pop[u] = head_act[u] && head_last[u];
+      if (head_pop[u] && queue_count[u] > COUNT_W'(1)) action_refill = 1'b1;
+    end
+  end
+
+  assign commit_refill_tag = queue_tag[commit_ue][queue_rd[commit_ue]+1'b1];
+  assign step_refill_tag = queue_tag[step_ue][queue_rd[step_ue]+1'b1];
 
   // Deadline scan, one tag a cycle over two stages. A tag freed or taken while
   // in the scan is dropped, so an old deadline never marks a new job.
@@ -210,12 +226,16 @@ module ly_sched_jobs
         if (queue_count[scan_ue_q] != '0 && head_tag[scan_ue_q] == scan_tag_q) head_expired[scan_ue_q] <= 1'b1;
       end
 
-      // Head action: a dispatch or a deadline fail step
-      if (head_action) begin
-        cursor[action_ue] <= action_pop ? '0 : cursor[action_ue] + 1'b1;
-        tag_started[head_tag[action_ue]] <= 1'b1;
-        head_started[action_ue] <= 1'b1;
-        harq_busy[action_ue][head_harq[action_ue]] <= 1'b1;
+      // Head action
+      for (int t = 0; t < JOBS; t++) begin
+        if (commit ? (commit_tag == TAG_W'(t)) : (step && step_tag == TAG_W'(t))) tag_started[t] <= 1'b1;
+      end
+      for (int u = 0; u < UES; u++) begin
+        if (head_act[u]) begin
+          cursor[u] <= head_last[u] ? '0 : cursor[u] + 1'b1;
+          head_started[u] <= 1'b1;
+          harq_busy[u][head_harq[u]] <= 1'b1;
+        end
       end
 
       // Queue push and pop; the head cache follows the queue
@@ -223,7 +243,7 @@ module ly_sched_jobs
         logic push;
         logic pop;
         push = job_take && (job.job.ue == UE_W'(u));
-        pop  = action_pop && (action_ue == UE_W'(u));
+        pop  = head_pop[u];
         if (push) queue_tag[u][QUEUE_W'(queue_rd[u]+QUEUE_W'(queue_count[u]))] <= job.job.tag;
         if (pop) queue_rd[u] <= queue_rd[u] + 1'b1;
         queue_count[u] <= queue_count[u] + (push ? COUNT_W'(1) : '0) - (pop ? COUNT_W'(1) : '0);
@@ -239,9 +259,9 @@ module ly_sched_jobs
       end
 
       // Refill of a popped head from the next queued tag, a cycle later
-      refill_q <= action_pop && (queue_count[action_ue] > COUNT_W'(1));
+      refill_q <= action_refill;
       refill_ue_q <= action_ue;
-      refill_tag_q <= queue_tag[action_ue][queue_rd[action_ue]+1'b1];
+      refill_tag_q <= commit ? commit_refill_tag : step_refill_tag;
       if (refill_q) begin
         head_stale[refill_ue_q] <= 1'b0;
         head_tag[refill_ue_q] <= refill_tag_q;

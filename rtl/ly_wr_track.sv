@@ -156,27 +156,35 @@ module ly_wr_track
   build_e build_state;
   logic pick;
 
+  // Round robin from the tag after the last pick. The lowest set tag of each
+  // vector is found with a prefix OR of log depth, because the plain priority
+  // loop came out as a chain through every tag.
+  logic [JOBS-1:0] pick_onehot;
+
   always_comb begin
+    logic [JOBS-1:0] ready_vector;
     logic [JOBS-1:0] upper;
+    logic [JOBS-1:0] upper_below;
+    logic [JOBS-1:0] ready_below;
     logic upper_found;
-    logic [TAG_W-1:0] upper_index;
-    logic [TAG_W-1:0] lower_index;
-    for (int t = 0; t < JOBS; t++) upper[t] = ready_tags[t] && (TAG_W'(t) > last_picked);
-    upper_found = 1'b0;
-    upper_index = '0;
-    lower_index = '0;
-    pick_found  = 1'b0;
-    for (int t = JOBS - 1; t >= 0; t--) begin
-      if (upper[t]) begin
-        upper_found = 1'b1;
-        upper_index = TAG_W'(t);
-      end
-      if (ready_tags[t]) begin
-        pick_found  = 1'b1;
-        lower_index = TAG_W'(t);
-      end
+    for (int t = 0; t < JOBS; t++) begin
+      ready_vector[t] = ready_tags[t];
+      upper[t] = ready_tags[t] && (TAG_W'(t) > last_picked);
     end
-    pick_index = upper_found ? upper_index : lower_index;
+
+    // Bit t of each prefix is set when a lower tag is set
+    upper_below = upper << 1;
+    ready_below = ready_vector << 1;
+    for (int level = 0; level < TAG_W; level++) begin
+      upper_below = upper_below | (upper_below << (1 << level));
+      ready_below = ready_below | (ready_below << (1 << level));
+    end
+
+    upper_found = |upper;
+    pick_found = |ready_vector;
+    pick_onehot = upper_found ? (upper & ~upper_below) : (ready_vector & ~ready_below);
+    pick_index = '0;
+    for (int t = 0; t < JOBS; t++) pick_index = pick_index | (pick_onehot[t] ? TAG_W'(t) : '0);
   end
 
   assign pick = (build_state == B_IDLE) && pick_found;
@@ -199,7 +207,7 @@ module ly_wr_track
           is_head[t] <= (count_after_pop == '0);
         end else begin
           if (cpl_retire && retire_tag == TAG_W'(t)) live[t] <= 1'b0;
-          if (pick && pick_index == TAG_W'(t)) issued[t] <= 1'b1;
+          if (pick && pick_onehot[t]) issued[t] <= 1'b1;
           if (cpl_retire && retire_tag == TAG_W'(t)) is_head[t] <= 1'b0;
           else if (next_head_valid && next_head_tag == TAG_W'(t)) is_head[t] <= 1'b1;
         end
