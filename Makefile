@@ -9,7 +9,7 @@ SEED ?= 1
 COV_JOBS ?= $(JOBS)
 COV_BUILD_JOBS ?= 4
 
-.PHONY: all setup lint test elab coverage formal synth pnr mutants accuracy clean
+.PHONY: all setup lint test elab coverage formal synth pnr pnr-top mutants accuracy clean
 
 all: lint elab test
 
@@ -55,19 +55,32 @@ synth:
 	done; done; exit $$status
 
 # The test list with the RAM macros' models, then layout of each unit of PNR_UNITS at
-# the small build's sizes from pnr/config.mk and pnr/constraints.sdc, with the report
-# check, the equivalence proof of each routed netlist and the gate-level checks of the
-# synthesized small top; runs outside CI
-PNR_UNITS := ly_tbcrc ly_llrin ly_sched ly_reg ly_term ly_mem ly_jobq
+# the small build's sizes from pnr/config.mk and pnr/constraints.sdc, PNR_JOBS units at
+# a time, with the report check, the equivalence proof of each routed netlist and the
+# gate-level checks of the synthesized small top; runs outside CI. The report check
+# judges each unit's run by the exit status left in pnr.exit, and lets only its listed
+# known issues pass.
+PNR_UNITS := ly_ldpc ly_harq ly_ratercv ly_wr ly_ctx ly_sched ly_jobq ly_reg ly_term ly_llrin ly_tbcrc ly_mem
+PNR_JOBS ?= 1
 pnr:
 	@mkdir -p $(BUILD_DIR)/layout; status=0; \
 	$(PYTHON) dv/run_tests.py --sim '$(SIM_MACRO_CMD)' --jobs $(JOBS) --seed $(SEED) --out $(BUILD_DIR)/layout/test || status=1; \
-	for u in $(PNR_UNITS); do \
-	  echo "pnr $$u"; \
-	  $(PNR_CMD) $$u rtl/ly_small.f $(BUILD_DIR)/layout/$$u || status=1; \
-	done; \
+	for u in $(PNR_UNITS); do echo $$u; done | xargs -P $(PNR_JOBS) -I UNIT sh -c '\
+	  out=$(BUILD_DIR)/layout/UNIT; mkdir -p $$out; rm -f $$out/pnr.exit; \
+	  $(PNR_CMD) UNIT rtl/ly_small.f $$out > $$out/pnr.log 2>&1; echo $$? > $$out/pnr.exit; \
+	  echo "pnr UNIT: exit $$(cat $$out/pnr.exit)"'; \
 	$(PYTHON) pnr/check_reports.py $(addprefix $(BUILD_DIR)/layout/,$(PNR_UNITS)) || status=1; \
 	$(GATE_SIM_CMD) small $(BUILD_DIR)/layout/gate || status=1; \
+	exit $$status
+
+# Layout of the whole small top from the same config and SDC, the report check and
+# the gate-level checks of its routed netlist; outside CI, and a known issue today
+pnr-top:
+	@mkdir -p $(BUILD_DIR)/layout/ly_top; status=0; \
+	$(PNR_TOP_CMD) ly_top rtl/ly_small.f $(BUILD_DIR)/layout/ly_top > $(BUILD_DIR)/layout/ly_top/pnr.log 2>&1; \
+	echo $$? > $(BUILD_DIR)/layout/ly_top/pnr.exit; \
+	$(PYTHON) pnr/check_reports.py $(BUILD_DIR)/layout/ly_top || status=1; \
+	$(GATE_SIM_CMD) small $(BUILD_DIR)/layout/top_gate $(BUILD_DIR)/layout/ly_top/flow/results/asap7/ly_top/base/6_final.v || status=1; \
 	exit $$status
 
 # Proofs of every dv/formal/*/*.sby; an undecided or timed-out proof fails

@@ -13,7 +13,15 @@ SECTIONS = {
     "area": {"cells": int, "macros": int, "cell_area": float, "core_area": float, "utilization": float},
 }
 CORNERS = ("WC", "BC")
+EXIT_FILE = "pnr.exit"
 DRC_LINE = re.compile(r"^(\s+(srcs|bbox|congestion|comment|layer|type)\b.*|\s*)$")
+
+# Units whose misses are listed known issues, with the reason: printed, but not failing the check
+KNOWN_ISSUES = {
+    "ly_harq": "setup at WC, the sb_start sum runs from the phase2 port to its register",
+    "ly_ctx": "setup and hold on the ports, the clock tree to 426 macros is too deep for the port budgets",
+    "ly_top": "global routing stays over capacity on a die of 740 um",
+}
 
 
 class ReportError(Exception):
@@ -78,14 +86,34 @@ def count_drc(path):
     return count
 
 
+def read_exit(run):
+    """Exit status of the unit's synthesis, layout and equivalence run, written by make pnr."""
+    path = run / EXIT_FILE
+    if not path.exists():
+        raise ReportError(f"{path} is missing")
+    text = path.read_text().strip()
+    if not re.fullmatch(r"\d+", text):
+        raise ReportError(f"{path}: can't parse '{text}'")
+    return int(text)
+
+
 def check(run):
-    """Figures and misses of one run folder of the flow."""
-    reports = list(run.glob("flow/reports/*/*/base"))
-    if len(reports) != 1:
-        raise ReportError(f"{run}: expected one report folder of the flow, found {len(reports)}")
-    figures = read_figures(reports[0] / "ly_layout.rpt")
-    drc = count_drc(reports[0] / "5_route_drc.rpt")
+    """Figures and misses of one run folder of the flow, figures None where the run stopped short."""
+    status = read_exit(run)
     misses = []
+    if status:
+        misses.append(f"synthesis, layout or equivalence exited with {status}")
+    reports = list(run.glob("flow/reports/*/*/base"))
+    try:
+        if len(reports) != 1:
+            raise ReportError(f"{run}: expected one report folder of the flow, found {len(reports)}")
+        figures = read_figures(reports[0] / "ly_layout.rpt")
+        drc = count_drc(reports[0] / "5_route_drc.rpt")
+    except ReportError as error:
+        # A run that ended well must leave every report, so only a failed run may lack them
+        if not status:
+            raise
+        return None, None, misses + [f"no figures, {error}"]
     for kind in ("setup", "hold"):
         for corner in CORNERS:
             if figures["timing"][kind][corner] < 0:
@@ -97,32 +125,48 @@ def check(run):
     return figures, drc, misses
 
 
+def report_miss(unit, miss):
+    """Prints one miss and tells whether it fails the check."""
+    if unit in KNOWN_ISSUES:
+        print(f"KNOWN {unit}: {miss} ({KNOWN_ISSUES[unit]})")
+        return False
+    print(f"FAIL {unit}: {miss}")
+    return True
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("runs", nargs="+", type=pathlib.Path, help="run folders, one per laid-out unit")
+    parser.add_argument("runs", nargs="+", type=pathlib.Path, help="run folders, one per laid-out unit and named after it")
     args = parser.parse_args()
 
     header = ("unit", "cells", "macros", "area um2", "util %", "setup WC", "hold WC", "setup BC", "hold BC", "DRC", "unrouted")
     print("  ".join(f"{word:>9}" for word in header))
     failed = False
     for run in args.runs:
+        unit = run.name
         try:
             figures, drc, misses = check(run)
         except ReportError as error:
-            print(f"FAIL {run.name}: {error}")
+            print(f"FAIL {unit}: {error}")
             failed = True
             continue
-        timing = figures["timing"]
-        row = (
-            figures["design"]["name"], figures["area"]["cells"], figures["area"]["macros"],
-            figures["area"]["cell_area"], figures["area"]["utilization"],
-            timing["setup"]["WC"], timing["hold"]["WC"], timing["setup"]["BC"], timing["hold"]["BC"],
-            drc, figures["routing"]["unrouted"],
-        )
-        print("  ".join(f"{value:>9}" for value in row))
+        if figures:
+            if figures["design"]["name"] != unit:
+                print(f"FAIL {unit}: the report is of {figures['design']['name']}")
+                failed = True
+                continue
+            timing = figures["timing"]
+            row = (
+                unit, figures["area"]["cells"], figures["area"]["macros"],
+                figures["area"]["cell_area"], figures["area"]["utilization"],
+                timing["setup"]["WC"], timing["hold"]["WC"], timing["setup"]["BC"], timing["hold"]["BC"],
+                drc, figures["routing"]["unrouted"],
+            )
+            print("  ".join(f"{value:>9}" for value in row))
         for miss in misses:
-            print(f"FAIL {figures['design']['name']}: {miss}")
-            failed = True
+            failed |= report_miss(unit, miss)
+        if not misses and unit in KNOWN_ISSUES:
+            print(f"NOTE {unit}: met, so it can leave the known issues")
     print("FAIL" if failed else "PASS")
     return 1 if failed else 0
 

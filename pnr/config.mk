@@ -31,12 +31,37 @@ LAYOUT_DIE_ly_sched = 200
 LAYOUT_DIE_ly_reg = 170
 LAYOUT_DIE_ly_jobq = 190
 LAYOUT_DIE_ly_mem = 80
+LAYOUT_DIE_ly_top = 740
 LAYOUT_DIE = $(LAYOUT_DIE_$(DESIGN_NAME))
+
+# The context banks are mostly macros (426 register files), which stand in
+# columns of their own hook. The macro placer took 8 minutes over them and
+# spread them over a die of 660 um.
+LAYOUT_UTILIZATION_ly_ctx = 35
+LAYOUT_MACRO_COLUMNS = ly_ctx
+ifneq ($(filter $(DESIGN_NAME),$(LAYOUT_MACRO_COLUMNS)),)
+export MACRO_PLACEMENT_TCL = $(LAYOUT_DIR)/macro_columns.tcl
+endif
+
 ifneq ($(LAYOUT_DIE),)
 export DIE_AREA = 0 0 $(LAYOUT_DIE) $(LAYOUT_DIE)
 export CORE_AREA = 2 2 $(shell echo $$(( $(LAYOUT_DIE) - 2 ))) $(shell echo $$(( $(LAYOUT_DIE) - 2 )))
 else
-export CORE_UTILIZATION ?= 30
+export CORE_UTILIZATION ?= $(or $(LAYOUT_UTILIZATION_$(DESIGN_NAME)),30)
+endif
+
+# The small top is sized by its 646 RAM macros, which its own hook stands in
+# columns, and keeps standard cells a little further from their pin edges. Its
+# global placement runs without the timing- and routability-driven passes,
+# because on its 600,000 cells these took over 40 minutes without easing the
+# congested spots. Repair after clock-tree synthesis met setup and hold without
+# them. At 740 um the global router still finds the die too congested.
+ifeq ($(DESIGN_NAME),ly_top)
+export MACRO_PLACEMENT_TCL = $(LAYOUT_DIR)/ly_top_macros.tcl
+export MACRO_ROWS_HALO_X = 3
+export PLACE_DENSITY = 0.50
+export GPL_TIMING_DRIVEN = 0
+export GPL_ROUTABILITY_DRIVEN = 0
 endif
 
 # Timing repair
