@@ -46,7 +46,8 @@ exist yet.
      - wrong status
      - Pass only through the exact early-termination rule. At the cap a read-only
        pass over the layers gives the exact final syndrome weight.
-     - core unit test with a model-found case (BG2, Zc 8, cap 6); no top-level case yet
+     - core unit test with a model-found case (BG2, Zc 8, cap 6) and top-level
+       case ``cap_flip``
    * - DR-04
      - All-zero LLRs decode to the all-zero codeword, with zero syndrome and zero
        CRCs, so a UE that never transmitted passes.
@@ -95,7 +96,8 @@ exist yet.
      - target missed
      - Bursts of up to 16 beats, write quotas of 12 for soft buffers and 4 for
        results.
-     - top-level case ``throughput`` (first transmissions only; a retransmission mix is not measured yet)
+     - top-level cases ``throughput`` (first transmissions) and
+       ``throughput_retx`` (a quarter of the jobs retransmissions)
    * - DR-11
      - One shifter level per stage gives about 26 stages from read to write, and
        utilization with two contexts falls to about 75%.
@@ -283,8 +285,8 @@ exist yet.
      - The stored shape holds where the soft buffer starts (``SB_BASE`` plus the
        offset) in place of the offset, so the later job is new data and carries the
        flush flag.
-     - HARQ unit test (window moved between two jobs of one process); the reference
-       model keeps the same shape, and no top-level case moves a window
+     - HARQ unit test (window moved between two jobs of one process) and
+       top-level case ``sb_window_move``
    * - DR-34
      - Job A on process 1 loses a code block and its completion waits behind an
        earlier job of the UE. Job B of the same UE on process 1, under another
