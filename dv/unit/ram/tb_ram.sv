@@ -37,7 +37,7 @@ module tb_ram;
   logic clk = 1'b0;
   int   errors = 0;
 
-  // Verilator has two states only and never shows the x words
+  // A two-state simulator never shows the x words
   logic probe = 1'bx;
   logic four_state;
 
