@@ -18,7 +18,6 @@ DRC_LINE = re.compile(r"^(\s+(srcs|bbox|congestion|comment|layer|type)\b.*|\s*)$
 
 # Units whose misses are listed known issues, with the reason: printed, but not failing the check
 KNOWN_ISSUES = {
-    "ly_harq": "setup at WC, the sb_start sum runs from the phase2 port to its register",
     "ly_ctx": "setup and hold on the ports, the clock tree to 426 macros is too deep for the port budgets",
     "ly_top": "global routing stays over capacity on a die of 740 um",
 }
