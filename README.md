@@ -6,7 +6,9 @@ ring per UE. The block reads the demapper's LLRs, undoes rate matching,
 combines them with the HARQ soft buffer, decodes every code block on one
 layered LDPC engine shared by several resident code blocks, checks the CRCs,
 and writes the decoded data, per-code-block status and a completion per
-transport block back to memory. This is release 1.0.
+transport block back to memory. This is a candidate for release 1.0, which
+still lacks the layout of the context banks and of the whole top (see Known
+issues).
 
 ```
  AXI4-Lite --> ly_reg ---- settings, doorbells, counters, irq ----------------+
@@ -77,11 +79,14 @@ make formal    # the proofs under dv/formal
 make coverage  # line and branch coverage per build and the test plan's cover points
 make synth     # both builds at the ASAP7 slow corner, outside CI
 make pnr       # tests on the macro models, layout of the units, equivalence and gate-level checks, outside CI
+make pnr-top   # layout of the whole small top and gate-level checks of its routed netlist, outside CI
 make accuracy  # fixed-point against floating-point BLER, outside CI
 ```
 
 `.ci/run` installs what the checks need and runs `make lint elab test
-mutants formal coverage`. The coverage runs build every testbench a second
+mutants formal coverage`, with the proofs beside the three simulation targets
+after `lint` and `elab`. Every simulation stops at its twentieth error, so a
+failing run leaves a short log. The coverage runs build every testbench a second
 time under another simulator, so they are also a second pass of the test
 list. The model and case generators use numpy, py3gpp and galois from the
 Python registry. The tools behind each target are listed in
@@ -98,7 +103,7 @@ channel.
 |---|---|---|---|---|
 | decoded throughput, BG1, Zc 384, rate near 0.9 | 5529.2 Mb/s | 2423.2 Mb/s | 2300 and 450 Mb/s | `make test` (top-throughput) |
 | decoded throughput, a quarter of the jobs retransmissions at RV 1 to 3 with combining | 2247.8 Mb/s | 889.8 Mb/s | none | `make test` (top-throughput_retx) |
-| lane utilization, two or more contexts resident | 91.9% | 98.1% | 85% | `make test` (top-utilization) |
+| lane utilization, two or more contexts resident | 91.0% | 98.1% | 85% | `make test` (top-utilization) |
 | lane utilization, target workload, two resident (engine alone) | 90.4% | 100.0% | 85% | `make test` (unit-core) |
 | isolation, three UEs beside one decoding noise at the cap, eight jobs a UE | 84.1% | 75.7% | 70% | `make test` (top-isolation) |
 | isolation, three UEs at rate 1/3 beside noise at rate 0.9 | 74.0% | 75.1% | 70% | `make test` (top-isolation_mixed) |
@@ -109,11 +114,26 @@ channel.
 | second load phase, BG1 Zc 384 first transmission | 792 words in 792 cycles | | 32 positions a cycle | `make test` (unit-harq) |
 | RTL lines and branches over every testbench | 98.4% and 98.1% | 99.6% and 98.7% | 90% each | `make coverage` |
 | test plan cover points (dv/cover_points.txt), both builds | 60 of 61 hit | | all | `make coverage` |
-| fixed-point minus floating-point SNR at 10% BLER, BG1 and BG2 at three rates each, Zc 64 | -0.03 to 0.05 dB | | 0.3 dB | `make accuracy` |
+| fixed-point minus floating-point SNR at 10% BLER, BG1 and BG2 at three rates each, Zc 384 | 0.01 to 0.03 dB | | 0.3 dB | `make accuracy` |
 
-The accuracy figure was measured by an earlier `make accuracy` run. The
-decoding rules have not changed since, but the run was not repeated for this
-release.
+The accuracy run uses the largest code block of each graph at Zc 384 (BG1
+K' 8448 at rates 0.9, 1/2 and 1/3, BG2 K' 3840 at rates 1/5, 1/3 and 2/3),
+BPSK over AWGN, RV 0 and the iteration cap of 8, in SNR steps of 0.05 dB. An
+SNR point ends once both decoders have 100 block errors, or after 1,000 code
+blocks. The BG1 rate 0.9 case is the code block of the throughput workload.
+
+| Graph | Rate | Fixed point at 10% BLER | Floating point | Difference |
+|---|---|---|---|---|
+| BG1 | 0.9 | 3.60 dB | 3.59 dB | 0.02 dB |
+| BG1 | 1/2 | -1.20 dB | -1.22 dB | 0.01 dB |
+| BG1 | 1/3 | -3.37 dB | -3.40 dB | 0.03 dB |
+| BG2 | 1/5 | -5.84 dB | -5.87 dB | 0.03 dB |
+| BG2 | 1/3 | -3.35 dB | -3.37 dB | 0.02 dB |
+| BG2 | 2/3 | 0.60 dB | 0.59 dB | 0.01 dB |
+
+The differences are taken before rounding. The run fails when a difference,
+with the 95% bounds of both curves, leaves 0.3 dB or a curve has no 10%
+crossing in its range.
 
 Lane utilization with two resident contexts for each graph, lifting size and
 the lowest and highest rate, from the engine's own test (`make test`,
@@ -149,27 +169,39 @@ Proofs run by `make formal`, all in the small build:
 
 The 30 deliberate test faults of `dv/mutants/mutants.tsv` (`make mutants`):
 27 are killed by their unit test, one is proved equivalent, and two are waived
-with their reasons in the table. Two rows of the first draw left the table
-because their lines are gone (the engine's write-back credit check, replaced
-by assertions of its bound, and a scheduler line rewritten in the split), and
-a second draw added two rows.
+with their reasons in the table. Four rows of the first draw left the table
+because their lines are gone (the engine's write-back credit check, a
+scheduler line rewritten in the split, and in this release a line of the
+scheduler's context pick and one of the HARQ unit's fill remainder), and two
+later draws added two rows each.
 
-Synthesis of the whole design at the ASAP7 slow corner (RVT cells, 3.0 ns,
-RAM wrappers as black boxes) with `make synth`:
+Synthesis of the whole design at the ASAP7 slow corner (RVT cells, 3.0 ns)
+with `make synth`, in the form that is laid out (RAM wrappers built from the
+platform's macros) and with the RAM wrappers as black boxes:
 
-| Build | Cells | Registers | Area | Worst setup slack |
-|---|---|---|---|---|
-| large | 1,021,566 | 187,058 | 140,895 um2 | +5.3 ps |
-| small | 465,495 | 98,799 | 66,075 um2 | +197.4 ps |
+| Build | RAM wrappers | Cells | Registers | Area | Worst setup slack |
+|---|---|---|---|---|---|
+| large | macros | 1,046,120 | 191,497 | 484,361 um2 | **-151.5 ps** |
+| large | black boxes | 1,026,859 | 187,223 | 142,360 um2 | **-16.1 ps** |
+| small | macros | 503,854 | 105,663 | 209,701 um2 | **-53.5 ps** |
+| small | black boxes | 482,325 | 99,648 | 67,052 um2 | +166.2 ps |
 
-The whole design is too large to lay out here, so `make pnr` lays out seven
-units one by one at the small build's sizes from one config and SDC, at the
-slow (WC) and fast (BC) corners. The table is in
-[pnr/README.rst](pnr/README.rst). Every laid-out unit has every net routed,
-no router DRC violation, positive setup and hold slack at both corners, and a
-routed netlist proved equal to its RTL. The synthesized small top with macros
-leaves reset with every control output known from unknown start values and
-passes the top-level test bg2_single.
+The area with macros includes them. The small build's macro run and both
+black-box runs are of the RTL as it stands. The large build's macro run
+lacked only the `keep` attributes on the HARQ unit's fill sums, which stop
+synthesis from sharing one adder between them. Keeping held read data and
+deferred writes only where a user needs them took the registers of the macro
+form from 344,162 to 191,497 in the large build and from 130,683 to 105,663 in
+the small build.
+
+`make pnr` lays out every unit below the top at the small build's sizes from
+one config and SDC, at the slow (WC) and fast (BC) corners, with each routed
+netlist proved equal to its RTL. The engine is laid out as ly_ldpc and its
+context banks (ly_ctx) apart. The figures, and which units were laid out
+again on this release's RTL, are in [pnr/README.rst](pnr/README.rst). Every
+unit laid out has every net routed, no router DRC violation and positive setup
+and hold slack at both corners, except the context banks, which are a known
+issue, like the whole top (`make pnr-top`).
 
 ## Known issues
 
@@ -177,32 +209,51 @@ These are open. A failing test or unhit cover point is also listed, with its
 reason, in `dv/known_failures.txt`, so the test run reports it without
 failing.
 
-- Synthesis margin: worst setup slack is +5.3 ps in the large build and
-  +197.4 ps in the small build (`make synth`), against the working margin of
-  300 ps for layout. The large build's worst paths are the writer's issue
-  tracking and the HARQ unit's bit-serial remainder. Synthesis stops improving
-  a path once it meets the clock, and the slack of the same path was seen to
-  move by up to about 500 ps between runs of nearly the same RTL. This is the
-  second attempt at this margin.
-- Layout covers seven units (ly_tbcrc, ly_llrin, ly_sched, ly_reg, ly_term,
-  ly_mem, ly_jobq) at the small build's sizes. ly_wr, ly_ratercv, ly_harq, the
-  engine with its context banks, and the top are past the size laid out here
-  and have not been placed or routed.
-- With the macros, the synthesized small top misses 3.0 ns by 1,013 ps in
-  synthesis (`make pnr`), on a rate-recovery bank's queue pointer that drives
-  the read enable of the RAM wrapper and its side register with high fanout.
-  Synthesis's own estimate of the layout meets it, and it has not been laid
-  out.
-- The RAM wrappers built from macros hold each write for a cycle and keep the
-  last read word in a side register, because the macros leave a same-edge read
-  of the written word and idle read data undefined. This costs two words of
-  flip-flops per wrapper, about 25,000 flip-flops in the small build. The
-  128-word register file is not used, because the router could not reach its
-  pins cleanly, and the fake macros' Liberty files give one set of figures for
-  both corners.
-- ly_mem indexes three-entry arrays with two-bit selects whose fourth value
-  never occurs. Simulation gives x there and the netlist any value, so the
-  equivalence proofs of routed netlists let an x of the RTL take any value.
+- Timing of the macro form: `make synth` misses 3.0 ns with the RAM wrappers
+  built from macros by 151.5 ps in the large build and 53.5 ps in the small
+  build. The worst path in both runs reads the scheduler's job table and goes
+  through the first-part compare into the multiply of the code-block build
+  (ly_sched_build), and in the large build the engine share's charge into the
+  credit counters also misses. Both are logic-depth paths. With black boxes
+  the large build misses by 16.1 ps on that charge path and the small build
+  meets the clock by 166.2 ps, less than the working margin of 300 ps for
+  layout. An earlier run of nearly the same RTL met the clock with black boxes
+  in the large build by 97.9 ps, so these paths move by about 100 ps between
+  runs. This is the second attempt at these figures.
+- `make pnr` was not run whole on this release's RTL. Four units (ly_harq,
+  ly_ratercv, ly_wr, ly_sched) were laid out again on it by the unit step of
+  `make pnr`, and the rows of the other units are of earlier RTL, as
+  pnr/README.rst says for each.
+- Layout of the context banks (ly_ctx) fails after three starts. Its ports run
+  straight to 426 macros and their read mux, the clock tree to the macros is 26
+  levels deep with 635 to 1,104 ps of latency, and after clock-tree synthesis
+  the read data misses setup by 248 ps while the inputs need about 1 ns of hold
+  delay each, which hold repair gives up on. The engine itself (ly_ldpc) is
+  laid out alone.
+- Layout of the small top (`make pnr-top`) fails in global routing on a die of
+  740 um, with 3.06 million tracks of overflow (about 4.5% of capacity) after
+  placement and clock-tree synthesis had closed setup (+23.5 ps, WC, from
+  placement wires) and hold (+20.0 ps, BC). The netlist after clock-tree
+  synthesis, run from unknown values at gate level, brought all 11 control
+  outputs to known values and passed bg2_single, and its equivalence proof ran
+  out of its 1,200 s budget without an answer. That run synthesized the RTL
+  before this release's RAM wrapper changes (130,683 registers). It is one
+  attempt, and no reduced top has been laid out.
+- The 128-word register file is not used, because the router could not reach
+  its pins cleanly, and the fake macros' Liberty files give one set of figures
+  for both corners.
+- RAM wrappers that don't hold read data or return the old word read x in
+  those cases. Only the four-state simulator shows a user that relies on them.
+  The checker that a wrapper set for no collision sees none runs in
+  simulation, and for the HARQ table, the job table and the writer it rests on
+  the ordering of the whole block.
+- The equivalence proofs of routed netlists still let an x of the RTL take any
+  value in every unit but ly_mem, because the RAM wrappers' x words and
+  registers loaded under a reset-or-enable condition give the synthesis
+  reference x constants. Arrays indexed past their size are also left in
+  ly_ldpc (row, shift and column tables, the pending scoreboard), ly_ldpc_cnu,
+  ly_ratercv_bank (word valid bits), ly_harq_col and the macro wrapper's row
+  select.
 - Lane utilization of two BG2 code blocks at rate 2/3 is 84.1% to 84.9%, and
   two BG2 Zc 96 code blocks at rate 1/3 in the small build reach 84.9%
   (`make test`, unit-core), below 85%. Dense rows share most of their columns,
@@ -221,9 +272,6 @@ failing.
   charge does, so the mixed-rate isolation case would nearly pass with a charge
   per layer too, and the scheduler unit test is the check that tells the two
   charges apart.
-- Review finding DR-22 is only partly fixed: a UE out of credit still waits for
-  a decode to end when both staging buffers hold blocked code blocks. No
-  directed test exists for that case.
 - The scheduler proof shows the service bound of a UE out of credit in two
   parts (back in credit after two refills, then dispatched within the bound),
   not as one property.
@@ -236,24 +284,35 @@ failing.
 - Cover point cpl_err_sb_window is never hit (`make coverage`): no port
   stimulus is known to reach a completion with a window error, because
   validation checks the whole soft-buffer extent against the window that the
-  loader checks. The loader's own check is hit by the HARQ unit test.
+  loader checks, and a window moved while a job is in flight leaves the job
+  its own snapshot (top-level case sb_window_move). This rests on the
+  specification and on that case, not on a proof. The loader's own check is
+  hit by the HARQ unit test.
 - The cover point of full FIFOs counts all FIFO instances together, because the
   coverage simulator merges the counters of one module's instances, and the
   cover modules bind to internal signals of ly_mem, ly_jobq, ly_wr_track and
   ly_ldpc.
-- A phase-2 handoff that carries a first-phase error would produce no
-  soft-buffer report while its fail result expects one. The scheduler never
-  passes such an error, and no test reaches it.
-- No top-level case moves a UE's soft-buffer window between two jobs on one
-  process. The HARQ unit test covers it.
+- The HARQ unit and the writer are tested on their own with phase-2 handoffs
+  that carry first-phase errors, tied by their shared start and both checkers.
+  No test runs the two together with such a handoff, because the scheduler
+  never passes one. The writer's checker bounds a stored result's wait for its
+  report at 65,536 cycles, a simulation figure that the specification does not
+  give.
+- The stuck-buffer move of the scheduler costs an eviction each time, so
+  decode work is lost, and it is not made once any wait has lasted 256 cycles,
+  so a UE can still wait for a decode to end then. A wait's age restarts
+  whenever no UE holds more than one context, so a UE can wait long while
+  others take turns holding two. The scheduler proof runs the small build,
+  where the move can't happen.
 - The mid-traffic reset cases wait for the burst patterns that mark each phase.
   A change that shrinks a phase makes them fail with "phase not open".
-- A checker assertion that fires every cycle makes the simulator print every
-  cycle, and one failing run wrote a log of tens of gigabytes.
+- The scheduler's covers run as four parallel proof tasks, which is faster on
+  four or more cores and slower on two than one task.
 - The switch-at-zero core case finds its alignment by trying up to 32 load
   offsets. A change in engine timing can move the hit, and the case fails when
   none hits.
-- The accuracy figure was measured at Zc 64 only, and not repeated for this
-  release. The base-graph check skips BG2 encoding at Zc 64 and below, where
-  py3gpp's encoder picks another set index.
+- The accuracy run covers the largest code block of each graph at Zc 384,
+  first transmissions with BPSK only, with no filler, combining or
+  higher-order modulation. The base-graph check skips BG2 encoding at Zc 64
+  and below, where py3gpp's encoder picks another set index.
 - No toggle or expression coverage is measured.
