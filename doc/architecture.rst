@@ -325,6 +325,17 @@ credit that waits counts like any other here, and since a second context is
 only given while nobody waits, credit never lets one UE hold two contexts
 beside a waiting UE.
 
+The waiting rule can also jam both staging buffers. If each holds a staged
+block of a UE that already has a context, neither block may take a free
+context while someone waits, and a waiting UE without a buffer never gets one.
+ly_sched_ctx then moves the staged block of the UE holding fewer contexts into
+the idle context (a free one, or one reserved for a UE without a buffer) and
+owes the freed buffer to the waiting UEs, which take it ahead of the usual
+dispatch order. We only do this while every wait is younger than 256 cycles,
+because the moved block's UE may now hold two contexts beside a waiting UE, and
+the normal eviction has to take one back inside the window of every wait. The
+price is an eviction per move.
+
 A UE in credit is dispatched within the dispatch bound of the specification,
 which counts dispatches of other UEs and does not depend on the weights. A UE
 out of credit that holds no context is charged nothing, so it is back in
