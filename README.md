@@ -220,8 +220,8 @@ failing.
   layout. An earlier run of nearly the same RTL met the clock with black boxes
   in the large build by 97.9 ps, so these paths move by about 100 ps between
   runs. This is the second attempt at these figures.
-- `make pnr` was not run whole on this release's RTL. Four units (ly_harq,
-  ly_ratercv, ly_wr, ly_sched) were laid out again on it by the unit step of
+- `make pnr` was not run whole on this release's RTL. Six units (ly_harq,
+  ly_ratercv, ly_wr, ly_sched, ly_jobq, ly_reg) were laid out again on it by the unit step of
   `make pnr`, and the rows of the other units are of earlier RTL, as
   pnr/README.rst says for each.
 - Layout of the context banks (ly_ctx) fails after three starts. Its ports run
