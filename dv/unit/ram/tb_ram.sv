@@ -5,33 +5,34 @@ module tb_ram;
 
   localparam int CYCLES = 20000;
 
-  // Shapes and parameters of the two-port cases: width, depth, HOLD_READ, READ_OLD, COLLIDE.
+  // Shapes and parameters of the two-port cases: width, depth, HOLD_READ, READ_OLD, COLLIDE,
+  // packed because the coverage simulator takes no unpacked array as a parameter source.
   // The shapes are flip-flops, one row of tiles, several rows, and a depth that is no power of two.
   localparam int CASES_1R1W = 12;
-  localparam int SETUP_1R1W[CASES_1R1W][5] = '{
-      '{46, 32, 1, 1, 1},
-      '{46, 32, 0, 0, 1},
-      '{46, 32, 0, 0, 0},
-      '{46, 32, 1, 0, 0},
-      '{46, 32, 0, 1, 1},
-      '{131, 32, 1, 1, 1},
-      '{131, 32, 0, 0, 1},
-      '{133, 128, 1, 1, 1},
-      '{133, 128, 0, 0, 1},
-      '{133, 128, 0, 0, 0},
-      '{133, 128, 1, 0, 0},
-      '{81, 200, 0, 1, 1}
+  localparam logic [CASES_1R1W-1:0][34:0] SETUP_1R1W = '{
+      {16'd46, 16'd32, 1'b1, 1'b1, 1'b1},
+      {16'd46, 16'd32, 1'b0, 1'b0, 1'b1},
+      {16'd46, 16'd32, 1'b0, 1'b0, 1'b0},
+      {16'd46, 16'd32, 1'b1, 1'b0, 1'b0},
+      {16'd46, 16'd32, 1'b0, 1'b1, 1'b1},
+      {16'd131, 16'd32, 1'b1, 1'b1, 1'b1},
+      {16'd131, 16'd32, 1'b0, 1'b0, 1'b1},
+      {16'd133, 16'd128, 1'b1, 1'b1, 1'b1},
+      {16'd133, 16'd128, 1'b0, 1'b0, 1'b1},
+      {16'd133, 16'd128, 1'b0, 1'b0, 1'b0},
+      {16'd133, 16'd128, 1'b1, 1'b0, 1'b0},
+      {16'd81, 16'd200, 1'b0, 1'b1, 1'b1}
   };
 
   // Single-port cases: width, depth, HOLD_READ
   localparam int CASES_1RW = 6;
-  localparam int SETUP_1RW[CASES_1RW][3] = '{
-      '{30, 100, 1},
-      '{30, 100, 0},
-      '{70, 64, 1},
-      '{70, 64, 0},
-      '{66, 300, 1},
-      '{66, 300, 0}
+  localparam logic [CASES_1RW-1:0][32:0] SETUP_1RW = '{
+      {16'd30, 16'd100, 1'b1},
+      {16'd30, 16'd100, 1'b0},
+      {16'd70, 16'd64, 1'b1},
+      {16'd70, 16'd64, 1'b0},
+      {16'd66, 16'd300, 1'b1},
+      {16'd66, 16'd300, 1'b0}
   };
 
   logic clk = 1'b0;
@@ -53,11 +54,11 @@ module tb_ram;
 
   for (genvar i = 0; i < CASES_1R1W; i++) begin : g_1r1w
     ram_1r1w_case #(
-        .WIDTH(SETUP_1R1W[i][0]),
-        .DEPTH(SETUP_1R1W[i][1]),
-        .HOLD_READ(SETUP_1R1W[i][2] != 0),
-        .READ_OLD(SETUP_1R1W[i][3] != 0),
-        .COLLIDE(SETUP_1R1W[i][4] != 0),
+        .WIDTH(int'(SETUP_1R1W[i][34:19])),
+        .DEPTH(int'(SETUP_1R1W[i][18:3])),
+        .HOLD_READ(SETUP_1R1W[i][2]),
+        .READ_OLD(SETUP_1R1W[i][1]),
+        .COLLIDE(SETUP_1R1W[i][0]),
         .CYCLES(CYCLES)
     ) u_case (
         .clk(clk),
@@ -70,9 +71,9 @@ module tb_ram;
 
   for (genvar i = 0; i < CASES_1RW; i++) begin : g_1rw
     ram_1rw_case #(
-        .WIDTH(SETUP_1RW[i][0]),
-        .DEPTH(SETUP_1RW[i][1]),
-        .HOLD_READ(SETUP_1RW[i][2] != 0),
+        .WIDTH(int'(SETUP_1RW[i][32:17])),
+        .DEPTH(int'(SETUP_1RW[i][16:1])),
+        .HOLD_READ(SETUP_1RW[i][0]),
         .CYCLES(CYCLES)
     ) u_case (
         .clk(clk),
@@ -86,22 +87,22 @@ module tb_ram;
     repeat (CYCLES + 10) @(posedge clk);
     for (int i = 0; i < CASES_1R1W; i++) begin
       errors += errors_1r1w[i];
-      if (SETUP_1R1W[i][4] != 0 && collisions_1r1w[i] < CYCLES / 50) begin
+      if (SETUP_1R1W[i][0] && collisions_1r1w[i] < CYCLES / 50) begin
         $display("FAIL: two-port case %0d, only %0d reads met a write of their word", i, collisions_1r1w[i]);
         errors++;
       end
-      if (SETUP_1R1W[i][4] == 0 && collisions_1r1w[i] != 0) begin
+      if (!SETUP_1R1W[i][0] && collisions_1r1w[i] != 0) begin
         $display("FAIL: two-port case %0d, %0d collisions although the case has none", i, collisions_1r1w[i]);
         errors++;
       end
-      if (four_state && SETUP_1R1W[i][2] == 0 && unknowns_1r1w[i] == 0) begin
+      if (four_state && !SETUP_1R1W[i][2] && unknowns_1r1w[i] == 0) begin
         $display("FAIL: two-port case %0d never read x without a read", i);
         errors++;
       end
     end
     for (int i = 0; i < CASES_1RW; i++) begin
       errors += errors_1rw[i];
-      if (four_state && SETUP_1RW[i][2] == 0 && unknowns_1rw[i] == 0) begin
+      if (four_state && !SETUP_1RW[i][0] && unknowns_1rw[i] == 0) begin
         $display("FAIL: single-port case %0d never read x without a read", i);
         errors++;
       end
