@@ -220,10 +220,9 @@ failing.
   layout. An earlier run of nearly the same RTL met the clock with black boxes
   in the large build by 97.9 ps, so these paths move by about 100 ps between
   runs. This is the second attempt at these figures.
-- `make pnr` was not run whole on this release's RTL. Six units (ly_harq,
-  ly_ratercv, ly_wr, ly_sched, ly_jobq, ly_reg) were laid out again on it by the unit step of
-  `make pnr`, and the rows of the other units are of earlier RTL, as
-  pnr/README.rst says for each.
+- `make pnr` was not run whole on this release's RTL. Its units were laid out
+  again on it by the unit step of `make pnr`, except ly_mem and ly_ldpc, whose
+  rows are of earlier RTL, as pnr/README.rst says.
 - Layout of the context banks (ly_ctx) fails after three starts. Its ports run
   straight to 426 macros and their read mux, the clock tree to the macros is 26
   levels deep with 635 to 1,104 ps of latency, and after clock-tree synthesis
