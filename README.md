@@ -221,8 +221,8 @@ failing.
   in the large build by 97.9 ps, so these paths move by about 100 ps between
   runs. This is the second attempt at these figures.
 - `make pnr` was not run whole on this release's RTL. Its units were laid out
-  again on it by the unit step of `make pnr`, except ly_mem and ly_ldpc, whose
-  rows are of earlier RTL, as pnr/README.rst says.
+  again on it by the unit step of `make pnr`, except ly_ldpc, whose row is of
+  earlier RTL of this release, as pnr/README.rst says.
 - Layout of the context banks (ly_ctx) fails after three starts. Its ports run
   straight to 426 macros and their read mux, the clock tree to the macros is 26
   levels deep with 635 to 1,104 ps of latency, and after clock-tree synthesis
