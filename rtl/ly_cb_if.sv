@@ -5,8 +5,8 @@ interface ly_cb_if;
   logic valid;
   logic ready;
   cb_t cb;
-  logic buffer;
-  logic [CTX_W-1:0] ctx;
+  logic [BUF_W-1:0] buffer;
+  logic [GCTX_W-1:0] ctx;
   err_e err;
 
   modport src(output valid, output cb, output buffer, output ctx, output err, input ready);

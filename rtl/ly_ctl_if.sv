@@ -1,28 +1,31 @@
-// Context and load control between the scheduler, the load path and the decoding core
+// Context and load control between the scheduler, the load path and the engine
+// slices. Contexts carry their global index, slice * CONTEXTS + bank; each
+// slice drives its own entries of the per-slice arrays.
 interface ly_ctl_if;
   import ly_pkg::*;
 
   // Stop at the next layer boundary; evicted blocks are released without a result
-  logic abort[CONTEXTS];
-  logic evict[CONTEXTS];
+  logic abort[CTX_ALL];
+  logic evict[CTX_ALL];
 
   // Deadline stop of the code block that owns a staging buffer, in phase 1 or 2
   logic abort_stage[STAGE_BUFFERS];
 
-  // One pulse per context as it becomes free again
-  logic release_valid;
-  logic [CTX_W-1:0] release_ctx;
-  logic release_evicted;
-  logic resident[CONTEXTS];
+  // One pulse per context as it becomes free again, at most one per slice a cycle
+  logic release_valid[ENGINES];
+  logic [GCTX_W-1:0] release_ctx[ENGINES];
+  logic release_evicted[ENGINES];
+  logic resident[CTX_ALL];
 
-  // Engine share. A held context gives its layer turn to any ready context that
-  // is not held, unless that context would only wait for its own write-back.
-  // The engine reports each layer it starts with its cost in circulants, the
-  // row's edges times the passes.
-  logic hold[CONTEXTS];
-  logic layer_valid;
-  logic [CTX_W-1:0] layer_ctx;
-  logic [LAYER_COST_W-1:0] layer_cost;
+  // Engine share. A held context gives its layer turn to any ready context of
+  // its own slice that is not held, unless that context would only wait for its
+  // own write-back. Each slice reports each layer it starts with its cost in
+  // circulants, the row's edges times the passes; both slices may report in one
+  // cycle.
+  logic hold[CTX_ALL];
+  logic layer_valid[ENGINES];
+  logic [GCTX_W-1:0] layer_ctx[ENGINES];
+  logic [LAYER_COST_W-1:0] layer_cost[ENGINES];
 
   modport sched(
       output abort,
@@ -37,7 +40,17 @@ interface ly_ctl_if;
       input layer_ctx,
       input layer_cost
   );
-  modport engine(input hold, output layer_valid, output layer_ctx, output layer_cost);
-  modport core(input abort, input evict, output release_valid, output release_ctx, output release_evicted, output resident);
+  modport slice(
+      input abort,
+      input evict,
+      input hold,
+      output release_valid,
+      output release_ctx,
+      output release_evicted,
+      output resident,
+      output layer_valid,
+      output layer_ctx,
+      output layer_cost
+  );
   modport load(input abort_stage);
 endinterface

@@ -7,7 +7,7 @@ interface ly_llr_if;
   logic first;
   logic last;
   cb_t cb;
-  logic buffer;
+  logic [BUF_W-1:0] buffer;
   logic [LLRS_PER_CYCLE-1:0][CH_W-1:0] llr;
   logic [$clog2(LLRS_PER_CYCLE+1)-1:0] count;
   // Read error seen on this code block, reported with its last beat

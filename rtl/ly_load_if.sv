@@ -5,7 +5,7 @@ interface ly_load_if;
   localparam int unsigned APP_ADDR_W = $clog2(COLS_MAX * FOLD_MAX);
 
   logic we;
-  logic [CTX_W-1:0] ctx;
+  logic [GCTX_W-1:0] ctx;
   logic [APP_ADDR_W-1:0] addr;
   logic [LANES-1:0][APP_W-1:0] data;
 

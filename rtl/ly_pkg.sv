@@ -2,26 +2,43 @@
 package ly_pkg;
 
   // Build
+// An engine slice is one decoder, its CONTEXTS context banks and its unload.
+// The large build ships with two slices; LY_ONE_ENGINE builds it with one, as
+// the reference of the second slice's throughput.
 `ifdef LY_SMALL
   localparam int unsigned LANES = 96;
+  localparam int unsigned ENGINES = 1;
   localparam int unsigned CONTEXTS = 2;
   localparam int unsigned UES = 16;
   localparam int unsigned JOBS = 32;
   localparam int unsigned FOLD_MAX = 4;
+  localparam int unsigned STAGE_BUFFERS = 2;
 `else
   localparam int unsigned LANES = 384;
+`ifdef LY_ONE_ENGINE
+  localparam int unsigned ENGINES = 1;
+`else
+  localparam int unsigned ENGINES = 2;
+`endif
   localparam int unsigned CONTEXTS = 4;
   localparam int unsigned UES = 64;
   localparam int unsigned JOBS = 128;
   localparam int unsigned FOLD_MAX = 1;
+  localparam int unsigned STAGE_BUFFERS = 3;
 `endif
 
   localparam int unsigned UE_W = $clog2(UES);
   localparam int unsigned TAG_W = $clog2(JOBS);
+  // Contexts of one slice, indexed locally inside the slice
   localparam int unsigned CTX_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
+  // Contexts of every slice, indexed globally (slice * CONTEXTS + bank) between
+  // the scheduler, the load path and the slices
+  localparam int unsigned CTX_ALL = ENGINES * CONTEXTS;
+  localparam int unsigned GCTX_W = (CTX_ALL > 1) ? $clog2(CTX_ALL) : 1;
+  localparam int unsigned SLICE_W = (ENGINES > 1) ? $clog2(ENGINES) : 1;
   localparam int unsigned FOLD_W = 2;
   localparam int unsigned TAGS_PER_UE = 4;
-  localparam int unsigned STAGE_BUFFERS = 2;
+  localparam int unsigned BUF_W = (STAGE_BUFFERS > 1) ? $clog2(STAGE_BUFFERS) : 1;
 
   // Memory port
   localparam int unsigned ADDR_W = 40;

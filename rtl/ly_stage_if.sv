@@ -6,7 +6,7 @@ interface ly_stage_if;
   localparam int unsigned STAGE_ADDR_W = $clog2(STAGE_WORDS);
 
   logic rd_en;
-  logic buffer;
+  logic [BUF_W-1:0] buffer;
   logic [STAGE_ADDR_W-1:0] addr;
   logic [LLRS_PER_CYCLE-1:0][APP_W-1:0] data;
 

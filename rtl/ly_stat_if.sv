@@ -25,11 +25,11 @@ interface ly_stat_if;
   logic ev_eviction;
   logic ev_mem_err;
 
-  // Engine
-  logic ev_engine_busy;
-  logic ev_engine_issue;
-  logic ev_engine_multi;
-  logic ev_engine_multi_issue;
+  // Engine slices, one event of each per slice
+  logic ev_engine_busy[ENGINES];
+  logic ev_engine_issue[ENGINES];
+  logic ev_engine_multi[ENGINES];
+  logic ev_engine_multi_issue[ENGINES];
 
   modport jobq(output desc_cons, output tags_held, output ev_job_accepted, output ev_job_rejected);
   modport wr(
@@ -45,7 +45,6 @@ interface ly_stat_if;
       output ev_sb_write_err
   );
   modport sched(output ev_deadline_abort, output ev_eviction, output ev_mem_err);
-  modport engine(output ev_engine_busy, output ev_engine_issue, output ev_engine_multi, output ev_engine_multi_issue);
   modport reg_side(
       input desc_cons,
       input tags_held,
