@@ -15,3 +15,4 @@ lint_off -rule VARHIDDEN -file "*/ly_llr_if.sv" -match "*llr*"
 
 // abort is a common C++ word; the generated model prefixes every name
 lint_off -rule SYMRSVDWORD -file "*/ly_ctl_if.sv" -match "*abort*"
+lint_off -rule SYMRSVDWORD -file "*/ly_slice_ctl_if.sv" -match "*abort*"

@@ -9,7 +9,7 @@ module ly_ctx
     input logic clk,
     input logic rst_n,
     ly_load_if.dst load,
-    ly_ctl_if.core ctl,
+    ly_slice_ctl_if.core ctl,
     ly_core_bank_if.banks engine,
     ly_core_unload_if.banks unload
 );
@@ -33,6 +33,11 @@ module ly_ctx
   logic [CTX_W-1:0] release_ctx_q;
   logic release_evicted_q;
 
+  // The slice hands us its local bank index in the low bits of the load's context
+  logic [CTX_W-1:0] load_bank;
+
+  assign load_bank = CTX_W'(load.ctx);
+
   // Banks
   for (genvar bank = 0; bank < CONTEXTS; bank++) begin : g_bank
     logic app_rd_en;
@@ -45,7 +50,7 @@ module ly_ctx
     logic engine_read;
     logic unload_read;
 
-    assign loader_write = load.we && load.ctx == CTX_W'(bank) && owner[bank] == OWN_LOADER;
+    assign loader_write = load.we && load_bank == CTX_W'(bank) && owner[bank] == OWN_LOADER;
     assign engine_write = engine.app_wr_en && engine.app_wr_ctx == CTX_W'(bank) && owner[bank] == OWN_ENGINE;
     assign engine_read = engine.app_rd_en && engine.app_rd_ctx == CTX_W'(bank) && owner[bank] == OWN_ENGINE;
     assign unload_read = unload.rd_en && unload.rd_ctx == CTX_W'(bank) && owner[bank] == OWN_UNLOADER;
@@ -112,7 +117,7 @@ module ly_ctx
       end
     end else begin
       for (int bank = 0; bank < CONTEXTS; bank++) begin
-        if (load.done && load.ctx == CTX_W'(bank)) begin
+        if (load.done && load_bank == CTX_W'(bank)) begin
           owner[bank] <= OWN_ENGINE;
           stop_request[bank] <= 1'b0;
           evict_request[bank] <= 1'b0;
@@ -131,7 +136,7 @@ module ly_ctx
   // Saved code-block fields, needed from load done until release
   always_ff @(posedge clk) begin
     for (int bank = 0; bank < CONTEXTS; bank++) begin
-      if (load.done && load.ctx == CTX_W'(bank)) begin
+      if (load.done && load_bank == CTX_W'(bank)) begin
         saved_cb[bank]  <= load.cb;
         saved_cfg[bank] <= load.cfg;
       end
@@ -148,7 +153,7 @@ module ly_ctx
 
   always_ff @(posedge clk) begin
     if (load.done) begin
-      engine.start_ctx <= load.ctx;
+      engine.start_ctx <= load_bank;
       engine.start_cfg <= load.cfg;
     end
   end

@@ -62,7 +62,7 @@ bind ly_ctx ly_ctx_chk u_ly_ctx_chk (
     .owner(owner),
     .load_we(load.we),
     .load_done(load.done),
-    .load_ctx(load.ctx),
+    .load_ctx(load_bank),
     .engine_app_rd_en(engine.app_rd_en),
     .engine_app_rd_ctx(engine.app_rd_ctx),
     .engine_app_wr_en(engine.app_wr_en),

@@ -181,7 +181,7 @@ bind ly_ctx ly_ctx_fv_chk u_ly_ctx_fv_chk (
     .owner(owner),
     .resident(ctl.resident),
     .load_we(load.we),
-    .load_ctx(load.ctx),
+    .load_ctx(load_bank),
     .load_addr(load.addr),
     .load_data(load.data),
     .load_done(load.done),

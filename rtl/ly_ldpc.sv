@@ -15,8 +15,11 @@ module ly_ldpc
     input logic rst_n,
     ly_core_bank_if.engine bank,
     ly_core_synd_if.engine synd,
-    ly_ctl_if.engine ctl,
-    ly_stat_if.engine stat
+    ly_slice_ctl_if.engine ctl,
+    output logic ev_busy,
+    output logic ev_issue,
+    output logic ev_multi,
+    output logic ev_multi_issue
 );
 
   localparam int unsigned APP_DEPTH = COLS_MAX * FOLD_MAX;
@@ -731,18 +734,18 @@ module ly_ldpc
   // Utilization events
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stat.ev_engine_busy <= 1'b0;
-      stat.ev_engine_issue <= 1'b0;
-      stat.ev_engine_multi <= 1'b0;
-      stat.ev_engine_multi_issue <= 1'b0;
+      ev_busy <= 1'b0;
+      ev_issue <= 1'b0;
+      ev_multi <= 1'b0;
+      ev_multi_issue <= 1'b0;
     end else begin
       int unsigned resident;
       resident = 0;
       for (int c = 0; c < CONTEXTS; c++) resident += int'(active[c]);
-      stat.ev_engine_busy <= resident != 0;
-      stat.ev_engine_issue <= issue;
-      stat.ev_engine_multi <= resident >= 2;
-      stat.ev_engine_multi_issue <= resident >= 2 && issue;
+      ev_busy <= resident != 0;
+      ev_issue <= issue;
+      ev_multi <= resident >= 2;
+      ev_multi_issue <= resident >= 2 && issue;
     end
   end
 

@@ -18,6 +18,7 @@ ly_pcrc_if.sv
 ly_rd_if.sv
 ly_result_if.sv
 ly_sbdone_if.sv
+ly_slice_ctl_if.sv
 ly_stage_if.sv
 ly_stat_if.sv
 ly_tag_if.sv
@@ -46,14 +47,18 @@ ly_ratercv_bank.sv
 ly_ratercv_lane.sv
 ly_ratercv_setup.sv
 ly_reg.sv
+ly_result_mux.sv
 ly_sched.sv
+ly_sched_buf.sv
 ly_sched_build.sv
 ly_sched_ctx.sv
 ly_sched_dispatch.sv
 ly_sched_fail.sv
 ly_sched_jobs.sv
 ly_sched_share.sv
+ly_sched_view.sv
 ly_shifter.sv
+ly_slice.sv
 ly_tbcrc.sv
 ly_term.sv
 ly_term_unload.sv

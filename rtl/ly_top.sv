@@ -1,8 +1,9 @@
 // Longyan-LDPC multi-user NR uplink shared-channel decoder.
 // Software posts descriptors in per-UE rings; the block fetches and validates
 // them, loads each code block through rate recovery and HARQ combining into a
-// context bank, decodes the resident blocks on one shared layered engine, and
-// writes decoded data, status records and per-UE completions back to memory.
+// context bank of one of the engine slices, decodes the resident blocks on the
+// slice's layered engine, and writes decoded data, status records and per-UE
+// completions back to memory.
 module ly_top
   import ly_pkg::*;
 (
@@ -215,34 +216,157 @@ module ly_top
       .ctl(ctl.load)
   );
 
-  // Decoding core
-  ly_core_bank_if core_bank ();
-  ly_core_synd_if core_synd ();
-  ly_core_unload_if core_unload ();
+  // Engine slices
+  logic slice_abort[ENGINES][CONTEXTS];
+  logic slice_evict[ENGINES][CONTEXTS];
+  logic slice_hold[ENGINES][CONTEXTS];
+  logic slice_resident[ENGINES][CONTEXTS];
+  logic slice_release_valid[ENGINES];
+  logic [GCTX_W-1:0] slice_release_ctx[ENGINES];
+  logic slice_release_evicted[ENGINES];
+  logic slice_layer_valid[ENGINES];
+  logic [GCTX_W-1:0] slice_layer_ctx[ENGINES];
+  logic [LAYER_COST_W-1:0] slice_layer_cost[ENGINES];
+  logic slice_busy[ENGINES];
+  logic slice_issue[ENGINES];
+  logic slice_multi[ENGINES];
+  logic slice_multi_issue[ENGINES];
 
-  ly_ctx u_ctx (
+  // Slice streams into the result arbiter
+  logic res_valid[ENGINES];
+  logic res_ready[ENGINES];
+  logic [TAG_W-1:0] res_tag[ENGINES];
+  logic [UE_W-1:0] res_ue[ENGINES];
+  logic [C_W-1:0] res_cb[ENGINES];
+  logic res_loaded[ENGINES];
+  cb_result_t res_result[ENGINES];
+  logic hd_valid[ENGINES];
+  logic hd_ready[ENGINES];
+  logic [TAG_W-1:0] hd_tag[ENGINES];
+  logic [UE_W-1:0] hd_ue[ENGINES];
+  logic [C_W-1:0] hd_cb[ENGINES];
+  logic [BEAT_BYTES-1:0][7:0] hd_data[ENGINES];
+  logic [$clog2(BEAT_BYTES+1)-1:0] hd_bytes[ENGINES];
+  logic hd_last[ENGINES];
+  logic pcrc_valid[ENGINES];
+  logic pcrc_ready[ENGINES];
+  logic [TAG_W-1:0] pcrc_tag[ENGINES];
+  logic [C_W-1:0] pcrc_cb[ENGINES];
+  logic [C_W-1:0] pcrc_c[ENGINES];
+  logic [K_W-1:0] pcrc_payload_bits[ENGINES];
+  logic pcrc_tbcrc24[ENGINES];
+  logic [23:0] pcrc_crc[ENGINES];
+
+  // Global control into the slices
+  always_comb begin
+    for (int s = 0; s < ENGINES; s++) begin
+      for (int b = 0; b < CONTEXTS; b++) begin
+        slice_abort[s][b] = ctl.abort[s*CONTEXTS+b];
+        slice_evict[s][b] = ctl.evict[s*CONTEXTS+b];
+        slice_hold[s][b]  = ctl.hold[s*CONTEXTS+b];
+      end
+    end
+  end
+
+  // Slice reports into the global control and the counters
+  always_comb begin
+    for (int s = 0; s < ENGINES; s++) begin
+      for (int b = 0; b < CONTEXTS; b++) ctl.resident[s*CONTEXTS+b] = slice_resident[s][b];
+      ctl.release_valid[s] = slice_release_valid[s];
+      ctl.release_ctx[s] = slice_release_ctx[s];
+      ctl.release_evicted[s] = slice_release_evicted[s];
+      ctl.layer_valid[s] = slice_layer_valid[s];
+      ctl.layer_ctx[s] = slice_layer_ctx[s];
+      ctl.layer_cost[s] = slice_layer_cost[s];
+      stat.ev_engine_busy[s] = slice_busy[s];
+      stat.ev_engine_issue[s] = slice_issue[s];
+      stat.ev_engine_multi[s] = slice_multi[s];
+      stat.ev_engine_multi_issue[s] = slice_multi_issue[s];
+    end
+  end
+
+  for (genvar s = 0; s < ENGINES; s++) begin : g_slice
+    ly_result_if slice_result ();
+    ly_hd_if slice_hd ();
+    ly_pcrc_if slice_pcrc ();
+
+    ly_slice #(
+        .SLICE(s)
+    ) u_slice (
+        .clk(clk),
+        .rst_n(rst_n),
+        .load(load.dst),
+        .ctx_abort(slice_abort[s]),
+        .ctx_evict(slice_evict[s]),
+        .ctx_hold(slice_hold[s]),
+        .ctx_resident(slice_resident[s]),
+        .release_valid(slice_release_valid[s]),
+        .release_ctx(slice_release_ctx[s]),
+        .release_evicted(slice_release_evicted[s]),
+        .layer_valid(slice_layer_valid[s]),
+        .layer_ctx(slice_layer_ctx[s]),
+        .layer_cost(slice_layer_cost[s]),
+        .ev_busy(slice_busy[s]),
+        .ev_issue(slice_issue[s]),
+        .ev_multi(slice_multi[s]),
+        .ev_multi_issue(slice_multi_issue[s]),
+        .result(slice_result.src),
+        .hd(slice_hd.src),
+        .pcrc(slice_pcrc.src)
+    );
+
+    assign res_valid[s] = slice_result.valid;
+    assign slice_result.ready = res_ready[s];
+    assign res_tag[s] = slice_result.tag;
+    assign res_ue[s] = slice_result.ue;
+    assign res_cb[s] = slice_result.cb;
+    assign res_loaded[s] = slice_result.loaded;
+    assign res_result[s] = slice_result.result;
+    assign hd_valid[s] = slice_hd.valid;
+    assign slice_hd.ready = hd_ready[s];
+    assign hd_tag[s] = slice_hd.tag;
+    assign hd_ue[s] = slice_hd.ue;
+    assign hd_cb[s] = slice_hd.cb;
+    assign hd_data[s] = slice_hd.data;
+    assign hd_bytes[s] = slice_hd.bytes;
+    assign hd_last[s] = slice_hd.last;
+    assign pcrc_valid[s] = slice_pcrc.valid;
+    assign slice_pcrc.ready = pcrc_ready[s];
+    assign pcrc_tag[s] = slice_pcrc.tag;
+    assign pcrc_cb[s] = slice_pcrc.cb;
+    assign pcrc_c[s] = slice_pcrc.c;
+    assign pcrc_payload_bits[s] = slice_pcrc.payload_bits;
+    assign pcrc_tbcrc24[s] = slice_pcrc.tbcrc24;
+    assign pcrc_crc[s] = slice_pcrc.crc;
+  end
+
+  // One code block at a time from the slices to the TB CRC and the writer
+  ly_result_mux u_result_mux (
       .clk(clk),
       .rst_n(rst_n),
-      .load(load.dst),
-      .ctl(ctl.core),
-      .engine(core_bank.banks),
-      .unload(core_unload.banks)
-  );
-
-  ly_ldpc u_ldpc (
-      .clk(clk),
-      .rst_n(rst_n),
-      .bank(core_bank.engine),
-      .synd(core_synd.engine),
-      .ctl(ctl.engine),
-      .stat(stat.engine)
-  );
-
-  ly_term u_term (
-      .clk(clk),
-      .rst_n(rst_n),
-      .synd(core_synd.term),
-      .unload(core_unload.term),
+      .res_valid(res_valid),
+      .res_ready(res_ready),
+      .res_tag(res_tag),
+      .res_ue(res_ue),
+      .res_cb(res_cb),
+      .res_loaded(res_loaded),
+      .res_result(res_result),
+      .hd_valid(hd_valid),
+      .hd_ready(hd_ready),
+      .hd_tag(hd_tag),
+      .hd_ue(hd_ue),
+      .hd_cb(hd_cb),
+      .hd_data(hd_data),
+      .hd_bytes(hd_bytes),
+      .hd_last(hd_last),
+      .pcrc_valid(pcrc_valid),
+      .pcrc_ready(pcrc_ready),
+      .pcrc_tag(pcrc_tag),
+      .pcrc_cb(pcrc_cb),
+      .pcrc_c(pcrc_c),
+      .pcrc_payload_bits(pcrc_payload_bits),
+      .pcrc_tbcrc24(pcrc_tbcrc24),
+      .pcrc_crc(pcrc_crc),
       .result(dec_result.src),
       .hd(hd.src),
       .pcrc(pcrc.src)

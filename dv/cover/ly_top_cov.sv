@@ -6,11 +6,11 @@ module ly_top_cov
     input logic rst_n,
 
     // Scheduler control
-    input logic ctl_abort[CONTEXTS],
-    input logic ctl_evict[CONTEXTS],
-    input logic ctl_resident[CONTEXTS],
-    input logic release_valid,
-    input logic release_evicted,
+    input logic ctl_abort[CTX_ALL],
+    input logic ctl_evict[CTX_ALL],
+    input logic ctl_resident[CTX_ALL],
+    input logic release_valid[ENGINES],
+    input logic release_evicted[ENGINES],
 
     // Jobs entering the scheduler
     input logic job_valid,
@@ -34,7 +34,7 @@ module ly_top_cov
     input logic loaded_valid,
     input logic loaded_ready,
     input cb_t loaded_cb,
-    input logic [CTX_W-1:0] loaded_ctx,
+    input logic [GCTX_W-1:0] loaded_ctx,
     input err_e loaded_err,
 
     // Results
@@ -145,9 +145,9 @@ module ly_top_cov
   end
 
   // HARQ process of each resident block
-  logic [UE_W-1:0] ctx_ue[CONTEXTS];
-  logic [HARQ_W-1:0] ctx_harq[CONTEXTS];
-  logic ctx_ndi[CONTEXTS];
+  logic [UE_W-1:0] ctx_ue[CTX_ALL];
+  logic [HARQ_W-1:0] ctx_harq[CTX_ALL];
+  logic ctx_ndi[CTX_ALL];
   logic loaded_take;
 
   assign loaded_take = loaded_valid && loaded_ready;
@@ -181,7 +181,7 @@ module ly_top_cov
   always_comb begin
     for (int t = 0; t < JOBS; t++) begin
       met_now[t] = 1'b0;
-      for (int c = 0; c < CONTEXTS; c++) begin
+      for (int c = 0; c < CTX_ALL; c++) begin
         if (watch_valid[t] && ctl_resident[c] && ctx_ue[c] == watch_ue[t] && ctx_harq[c] == watch_harq[t]
             && ctx_ndi[c] != watch_ndi[t]) begin
           met_now[t] = 1'b1;
@@ -233,12 +233,20 @@ module ly_top_cov
     any_evict_resident = 1'b0;
     all_resident = 1'b1;
     any_resident = 1'b0;
-    for (int c = 0; c < CONTEXTS; c++) begin
+    for (int c = 0; c < CTX_ALL; c++) begin
       if (ctl_abort[c] && ctl_resident[c]) any_abort_resident = 1'b1;
       if (ctl_evict[c] && ctl_resident[c]) any_evict_resident = 1'b1;
       if (!ctl_resident[c]) all_resident = 1'b0;
       if (ctl_resident[c]) any_resident = 1'b1;
     end
+  end
+
+  // Evicted releases of any slice
+  logic evicted_release_seen;
+
+  always_comb begin
+    evicted_release_seen = 1'b0;
+    for (int s = 0; s < ENGINES; s++) if (release_valid[s] && release_evicted[s]) evicted_release_seen = 1'b1;
   end
 
   // Read bursts in flight on the memory port
@@ -278,7 +286,7 @@ module ly_top_cov
   evict_resident :
   cover property (@(posedge clk) disable iff (!rst_n) any_evict_resident);
   evicted_release :
-  cover property (@(posedge clk) disable iff (!rst_n) release_valid && release_evicted);
+  cover property (@(posedge clk) disable iff (!rst_n) evicted_release_seen);
   evicted_reload :
   cover property (@(posedge clk) disable iff (!rst_n) phase2_valid && phase2_ready && phase2_cb.reload);
 

@@ -46,7 +46,7 @@ module ctx_formal
   localparam int unsigned CN_DEPTH = ROWS_MAX * FOLD_MAX;
 
   ly_load_if load ();
-  ly_ctl_if ctl ();
+  ly_slice_ctl_if ctl ();
   ly_core_bank_if engine ();
   ly_core_unload_if unload ();
 
@@ -103,7 +103,6 @@ module ctx_formal
       ctl.abort[b] = abort[b];
       ctl.evict[b] = evict[b];
     end
-    ctl.abort_stage = '{default: 1'b0};
   end
 
   // Who holds each bank, from the hand-over events alone

@@ -1,4 +1,5 @@
-// Decoding-core testbench: ly_ctx, ly_ldpc and ly_term against the model's results
+// Decoding-core testbench: one engine slice (ly_ctx, ly_ldpc and ly_term behind the
+// slice's load stage and control mapping) against the model's results
 module tb_core;
   import ly_pkg::*;
   import ly_ldpc_pkg::*;
@@ -52,39 +53,51 @@ module tb_core;
   logic rst_n = 1'b0;
   always #1 clk = ~clk;
 
+  // The large build tests its last slice, so that the global indices do not
+  // start at zero, and sends the other slices' loads past it in the gaps.
+  localparam int unsigned SLICE = ENGINES - 1;
+  localparam int unsigned FIRST_CTX = SLICE * CONTEXTS;
+
   ly_load_if load ();
-  ly_ctl_if ctl ();
   ly_result_if result ();
   ly_hd_if hd ();
   ly_pcrc_if pcrc ();
-  ly_stat_if stat ();
-  ly_core_bank_if bank ();
-  ly_core_unload_if unload ();
-  ly_core_synd_if synd ();
 
-  ly_ctx u_ctx (
+  logic ctx_abort[CONTEXTS];
+  logic ctx_evict[CONTEXTS];
+  logic ctx_hold[CONTEXTS];
+  logic ctx_resident[CONTEXTS];
+  logic release_valid;
+  logic [GCTX_W-1:0] release_ctx;
+  logic release_evicted;
+  logic layer_valid;
+  logic [GCTX_W-1:0] layer_ctx;
+  logic [LAYER_COST_W-1:0] layer_cost;
+  logic ev_busy;
+  logic ev_issue;
+  logic ev_multi;
+  logic ev_multi_issue;
+
+  ly_slice #(
+      .SLICE(SLICE)
+  ) u_slice (
       .clk(clk),
       .rst_n(rst_n),
       .load(load),
-      .ctl(ctl),
-      .engine(bank),
-      .unload(unload)
-  );
-
-  ly_ldpc u_ldpc (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .bank (bank),
-      .synd (synd),
-      .ctl  (ctl),
-      .stat (stat)
-  );
-
-  ly_term u_term (
-      .clk(clk),
-      .rst_n(rst_n),
-      .synd(synd),
-      .unload(unload),
+      .ctx_abort(ctx_abort),
+      .ctx_evict(ctx_evict),
+      .ctx_hold(ctx_hold),
+      .ctx_resident(ctx_resident),
+      .release_valid(release_valid),
+      .release_ctx(release_ctx),
+      .release_evicted(release_evicted),
+      .layer_valid(layer_valid),
+      .layer_ctx(layer_ctx),
+      .layer_cost(layer_cost),
+      .ev_busy(ev_busy),
+      .ev_issue(ev_issue),
+      .ev_multi(ev_multi),
+      .ev_multi_issue(ev_multi_issue),
       .result(result),
       .hd(hd),
       .pcrc(pcrc)
@@ -169,28 +182,57 @@ module tb_core;
     end
   endtask
 
+  // A gap cycle of the loader. In the large build half of them carry a column
+  // or a marker for a bank of the other slice, which ours must drop.
+  int other_loads = 0;
+  int markers_with_last = 0;
+
+  task automatic other_slice_load();
+    int other;
+    load.we   = 1'b0;
+    load.done = 1'b0;
+    if (ENGINES == 1 || $urandom_range(1) == 0) return;
+    other = (int'(FIRST_CTX) + int'(CONTEXTS) + int'($urandom_range(CONTEXTS - 1))) % int'(CTX_ALL);
+    load.ctx = GCTX_W'(other);
+    if ($urandom_range(7) == 0) begin
+      load.done = 1'b1;
+      load.cfg = '{bg2: 1'b0, zc: ZC_W'(8), fold: '0, layers: ROW_W'(4), iter_cap: ITER_W'(1)};
+      load.cb = '0;
+    end else begin
+      load.we   = 1'b1;
+      load.addr = APP_ADDR_W'($urandom_range(COLS_MAX * FOLD_MAX - 1));
+      for (int lane = 0; lane < LANES; lane++) load.data[lane] = APP_W'($urandom);
+    end
+    other_loads++;
+  endtask
+
   // Load one code block into a context
   task automatic load_block(input case_t item, input int ctx, input bit gaps);
     logic [LANES*APP_W-1:0] image[COLS_MAX*FOLD_MAX];
+    bit marker_with_last;
     $readmemh($sformatf("%s/app_%0d.hex", dir, item.id), image, 0, item.words - 1);
     // Inputs change on the falling edge, away from the sampling edge
     for (int n = 0; n < item.words; n++) begin
       @(negedge clk);
       if (gaps) begin
-        while ($urandom_range(
-            3
-        ) == 0) begin
-          load.we = 1'b0;
+        while ($urandom_range(3) == 0) begin
+          other_slice_load();
           @(negedge clk);
         end
+        load.done = 1'b0;
       end
       load.we   = 1'b1;
-      load.ctx  = CTX_W'(ctx);
+      load.ctx  = GCTX_W'(FIRST_CTX + ctx);
       load.addr = APP_ADDR_W'((n / (item.fold + 1)) * FOLD_MAX + n % (item.fold + 1));
       load.data = image[n];
     end
-    @(negedge clk);
-    load.we = 1'b0;
+    // With gaps the marker comes either with the last column or a cycle after it
+    marker_with_last = gaps && $urandom_range(1) == 0;
+    if (marker_with_last) markers_with_last++;
+    else begin
+      @(negedge clk);
+      load.we = 1'b0;
+    end
     if (trace_on) $display("%0d loaded case %0d into context %0d", cycle, item.id, ctx);
     slots[ctx].busy = 1'b1;
     slots[ctx].cb = item;
@@ -207,7 +249,7 @@ module tb_core;
     slots[ctx].last_layer = -1;
     report_layer[ctx] = 0;
     load.done = 1'b1;
-    load.ctx = CTX_W'(ctx);
+    load.ctx = GCTX_W'(FIRST_CTX + ctx);
     load.cfg = '{bg2: item.bg2, zc: ZC_W'(item.zc), fold: FOLD_W'(item.fold), layers: ROW_W'(item.layers), iter_cap: ITER_W'(item.cap)};
     load.cb = '0;
     load.cb.tag = TAG_W'(tag_next);
@@ -227,6 +269,7 @@ module tb_core;
     decisions[ctx] = 0;
     tag_next = (tag_next + 1) % JOBS;
     @(negedge clk);
+    load.we   = 1'b0;
     load.done = 1'b0;
     if (item.kind == KIND_ABORT || item.kind == KIND_EVICT) begin
       fork
@@ -241,16 +284,16 @@ module tb_core;
     tag = slots[ctx].tag;
     while (slots[ctx].busy && slots[ctx].tag == tag && decisions[ctx] < item.trigger) @(posedge clk);
     repeat ($urandom_range(6)) @(posedge clk);
-    if (!slots[ctx].busy || slots[ctx].tag != tag || !ctl.resident[ctx]) return;
+    if (!slots[ctx].busy || slots[ctx].tag != tag || !ctx_resident[ctx]) return;
     @(negedge clk);
-    if (!slots[ctx].busy || slots[ctx].tag != tag || !ctl.resident[ctx]) return;
+    if (!slots[ctx].busy || slots[ctx].tag != tag || !ctx_resident[ctx]) return;
     slots[ctx].stop_sent = 1'b1;
     slots[ctx].stop_at   = decisions[ctx];
-    if (item.kind == KIND_ABORT) ctl.abort[ctx] = 1'b1;
-    else ctl.evict[ctx] = 1'b1;
+    if (item.kind == KIND_ABORT) ctx_abort[ctx] = 1'b1;
+    else ctx_evict[ctx] = 1'b1;
     @(negedge clk);
-    ctl.abort[ctx] = 1'b0;
-    ctl.evict[ctx] = 1'b0;
+    ctx_abort[ctx] = 1'b0;
+    ctx_evict[ctx] = 1'b0;
   endtask
 
   // Context switch in the cycle a syndrome reaches zero. Block A terminates at
@@ -283,25 +326,25 @@ module tb_core;
     residents_max = 2;
     expected_total += 2;
     @(negedge clk);
-    ctl.hold[0] = 1'b1;
+    ctx_hold[0] = 1'b1;
     hold_watch  = 1'b1;
     load_block(pair[0], 0, 1'b0);
     load_block(pair[1], 1, 1'b0);
     while (finished < expected_total) @(posedge clk);
     hold_watch = 1'b0;
     @(negedge clk);
-    ctl.hold[0] = 1'b0;
+    ctx_hold[0] = 1'b0;
   endtask
 
   always @(posedge clk) begin
-    if (rst_n && hold_watch && u_ldpc.decide) begin
-      if (u_ldpc.ready[1] && !u_ldpc.waits[1]) begin
+    if (rst_n && hold_watch && u_slice.u_ldpc.decide) begin
+      if (u_slice.u_ldpc.ready[1] && !u_slice.u_ldpc.waits[1]) begin
         free_turns++;
-        if (u_ldpc.pick != 1) fail($sformatf("held context %0d took a layer turn while context 1 was ready", u_ldpc.pick));
-      end else if (u_ldpc.pick == 0 && u_ldpc.active[1]) begin
+        if (u_slice.u_ldpc.pick != 1) fail($sformatf("held context %0d took a layer turn while context 1 was ready", u_slice.u_ldpc.pick));
+      end else if (u_slice.u_ldpc.pick == 0 && u_slice.u_ldpc.active[1]) begin
         held_turns++;
       end
-      if (u_ldpc.pick == 1 && u_ldpc.waits[1] && u_ldpc.ready[0] && !u_ldpc.waits[0])
+      if (u_slice.u_ldpc.pick == 1 && u_slice.u_ldpc.waits[1] && u_slice.u_ldpc.ready[0] && !u_slice.u_ldpc.waits[0])
         fail("context 1 took a turn to wait for its write-back while the held context could go");
     end
   end
@@ -353,19 +396,21 @@ module tb_core;
   endtask
 
   always @(posedge clk) begin
-    if (rst_n && u_ldpc.decide) decides++;
-    if (rst_n && ctl.layer_valid) begin
+    if (rst_n && u_slice.u_ldpc.decide) decides++;
+    if (rst_n && layer_valid) begin
       int c;
       int expected;
-      c = int'(ctl.layer_ctx);
+      c = int'(layer_ctx) - int'(FIRST_CTX);
       reports++;
-      if (!slots[c].busy) begin
+      if (c < 0 || c >= int'(CONTEXTS)) begin
+        fail($sformatf("layer report for context %0d, outside slice %0d", layer_ctx, SLICE));
+      end else if (!slots[c].busy) begin
         fail($sformatf("layer report for context %0d, which holds no block", c));
       end else begin
         expected = row_size[int'(slots[c].cb.bg2)][report_layer[c]] * (slots[c].cb.fold + 1);
-        if (int'(ctl.layer_cost) != expected)
+        if (int'(layer_cost) != expected)
           fail($sformatf("case %0d layer %0d: cost %0d, the row has %0d circulants in %0d passes", slots[c].cb.id, report_layer[c],
-                         ctl.layer_cost, expected, slots[c].cb.fold + 1));
+                         layer_cost, expected, slots[c].cb.fold + 1));
         report_layer[c] = (report_layer[c] + 1) % slots[c].cb.layers;
       end
     end
@@ -374,20 +419,20 @@ module tb_core;
   // Layer decisions per context, as the model counts layer boundaries
   always @(posedge clk) begin
     cycle++;
-    if (rst_n && u_ldpc.decide) begin
-      decisions[int'(u_ldpc.pick)]++;
-      slots[int'(u_ldpc.pick)].last_layer = int'(u_ldpc.layer[u_ldpc.pick]);
+    if (rst_n && u_slice.u_ldpc.decide) begin
+      decisions[int'(u_slice.u_ldpc.pick)]++;
+      slots[int'(u_slice.u_ldpc.pick)].last_layer = int'(u_slice.u_ldpc.layer[u_slice.u_ldpc.pick]);
     end
-    if (rst_n && synd.early) slots[int'(synd.early_ctx)].ended_early = 1'b1;
+    if (rst_n && u_slice.core_synd.early) slots[int'(u_slice.core_synd.early_ctx)].ended_early = 1'b1;
     // The write-back that completes a run, so the syndrome is zero, while the engine switches to another context
-    if (rst_n && synd.layer_valid && u_term.good && u_term.run_next == unload.cfg[synd.layer_ctx].layers && u_ldpc.decide
-        && u_ldpc.pick != synd.layer_ctx) begin
+    if (rst_n && u_slice.core_synd.layer_valid && u_slice.u_term.good && u_slice.u_term.run_next == u_slice.core_unload.cfg[u_slice.core_synd.layer_ctx].layers && u_slice.u_ldpc.decide
+        && u_slice.u_ldpc.pick != u_slice.core_synd.layer_ctx) begin
       zero_switches++;
-      slots[int'(synd.layer_ctx)].zero_switch = 1'b1;
+      slots[int'(u_slice.core_synd.layer_ctx)].zero_switch = 1'b1;
     end
-    if (rst_n && stat.ev_engine_multi) multi_cycles++;
-    if (rst_n && stat.ev_engine_multi_issue) multi_issue_cycles++;
-    if (rst_n && synd.layer_valid && u_ldpc.decide && u_ldpc.pick != synd.layer_ctx) early_switches++;
+    if (rst_n && ev_multi) multi_cycles++;
+    if (rst_n && ev_multi_issue) multi_issue_cycles++;
+    if (rst_n && u_slice.core_synd.layer_valid && u_slice.u_ldpc.decide && u_slice.u_ldpc.pick != u_slice.core_synd.layer_ctx) early_switches++;
     if (cycle > watchdog_cycles) begin
       $display("FAIL watchdog after %0d cycles, %0d of %0d blocks finished", cycle, finished, expected_total);
       $fatal(1);
@@ -395,25 +440,25 @@ module tb_core;
   end
 
   zero_switch_seen :
-  cover property (@(posedge clk) rst_n && synd.layer_valid && u_term.good && u_term.run_next == unload.cfg[synd.layer_ctx].layers
-      && u_ldpc.decide && u_ldpc.pick != synd.layer_ctx);
+  cover property (@(posedge clk) rst_n && u_slice.core_synd.layer_valid && u_slice.u_term.good && u_slice.u_term.run_next == u_slice.core_unload.cfg[u_slice.core_synd.layer_ctx].layers
+      && u_slice.u_ldpc.decide && u_slice.u_ldpc.pick != u_slice.core_synd.layer_ctx);
 
   // Event trace for debugging, +trace
   always @(posedge clk) begin
     if (trace_on && rst_n) begin
-      if (u_ldpc.decide) $display("%0d decide ctx %0d layer %0d ro %0d", cycle, u_ldpc.pick, u_ldpc.layer[u_ldpc.pick], u_ldpc.readonly[u_ldpc.pick]);
-      if (synd.layer_valid) $display("%0d layer done ctx %0d changed %0d", cycle, synd.layer_ctx, synd.layer_changed);
-      if (synd.pass_valid)
-        $display("%0d pass ctx %0d ro %0d last %0d unsat %0d", cycle, synd.pass_ctx, synd.pass_readonly, synd.pass_last, $countones(synd.pass_unsat));
-      if (synd.end_valid) $display("%0d end ctx %0d reason %0d iter %0d", cycle, synd.end_ctx, synd.end_reason, synd.end_iterations);
-      if (synd.early) $display("%0d early ctx %0d", cycle, synd.early_ctx);
-      if (ctl.release_valid) $display("%0d release ctx %0d", cycle, ctl.release_ctx);
+      if (u_slice.u_ldpc.decide) $display("%0d decide ctx %0d layer %0d ro %0d", cycle, u_slice.u_ldpc.pick, u_slice.u_ldpc.layer[u_slice.u_ldpc.pick], u_slice.u_ldpc.readonly[u_slice.u_ldpc.pick]);
+      if (u_slice.core_synd.layer_valid) $display("%0d layer done ctx %0d changed %0d", cycle, u_slice.core_synd.layer_ctx, u_slice.core_synd.layer_changed);
+      if (u_slice.core_synd.pass_valid)
+        $display("%0d pass ctx %0d ro %0d last %0d unsat %0d", cycle, u_slice.core_synd.pass_ctx, u_slice.core_synd.pass_readonly, u_slice.core_synd.pass_last, $countones(u_slice.core_synd.pass_unsat));
+      if (u_slice.core_synd.end_valid) $display("%0d end ctx %0d reason %0d iter %0d", cycle, u_slice.core_synd.end_ctx, u_slice.core_synd.end_reason, u_slice.core_synd.end_iterations);
+      if (u_slice.core_synd.early) $display("%0d early ctx %0d", cycle, u_slice.core_synd.early_ctx);
+      if (release_valid) $display("%0d release ctx %0d", cycle, release_ctx);
     end
   end
 
   // Random holds while the mixed blocks run
   always @(negedge clk) begin
-    if (hold_random) for (int c = 0; c < CONTEXTS; c++) if ($urandom_range(63) == 0) ctl.hold[c] = !ctl.hold[c];
+    if (hold_random) for (int c = 0; c < CONTEXTS; c++) if ($urandom_range(63) == 0) ctx_hold[c] = !ctx_hold[c];
   end
 
   // Random backpressure
@@ -462,11 +507,12 @@ module tb_core;
 
   // Release: compare everything the block produced
   always @(posedge clk) begin
-    if (rst_n && ctl.release_valid) begin
+    if (rst_n && release_valid) begin
       int c;
-      c = int'(ctl.release_ctx);
-      if (!slots[c].busy) fail($sformatf("release of idle context %0d", c));
-      else if (ctl.release_evicted) begin
+      c = int'(release_ctx) - int'(FIRST_CTX);
+      if (c < 0 || c >= int'(CONTEXTS)) fail($sformatf("release of context %0d, outside slice %0d", release_ctx, SLICE));
+      else if (!slots[c].busy) fail($sformatf("release of idle context %0d", c));
+      else if (release_evicted) begin
         if (slots[c].cb.kind != KIND_EVICT || !slots[c].stop_sent) fail($sformatf("context %0d evicted unasked", c));
         if (slots[c].result_seen || slots[c].pcrc_seen || slots[c].data.size() != 0) fail("evicted block produced output");
         slots[c].cb.kind = 0;
@@ -598,9 +644,9 @@ module tb_core;
     load.we   = 1'b0;
     load.done = 1'b0;
     for (int c = 0; c < CONTEXTS; c++) begin
-      ctl.abort[c] = 1'b0;
-      ctl.hold[c]  = 1'b0;
-      ctl.evict[c] = 1'b0;
+      ctx_abort[c] = 1'b0;
+      ctx_hold[c]  = 1'b0;
+      ctx_evict[c] = 1'b0;
     end
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -611,8 +657,11 @@ module tb_core;
     run_phase(functional, 1'b1);
     hold_random = 1'b0;
     @(negedge clk);
-    for (int c = 0; c < CONTEXTS; c++) ctl.hold[c] = 1'b0;
+    for (int c = 0; c < CONTEXTS; c++) ctx_hold[c] = 1'b0;
     $display("functional blocks %0d done, errors %0d, cycle %0d", functional.size(), errors, cycle);
+    $display("loads for the other slice's banks in the gaps: %0d, markers with the last column: %0d", other_loads, markers_with_last);
+    if (!$test$plusargs("only=") && markers_with_last == 0) fail("no block had its marker with its last column");
+    if (ENGINES > 1 && functional.size() != 0 && other_loads == 0) fail("no load for the other slice went past this one");
 
     // Utilization with two, then with every context resident
     for (int target = 2; target <= CONTEXTS && utilization.size() != 0; target += 2) begin

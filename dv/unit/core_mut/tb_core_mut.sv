@@ -49,11 +49,10 @@ module tb_core_mut;
   always #1 clk = ~clk;
 
   ly_load_if load ();
-  ly_ctl_if ctl ();
+  ly_slice_ctl_if ctl ();
   ly_result_if result ();
   ly_hd_if hd ();
   ly_pcrc_if pcrc ();
-  ly_stat_if stat ();
   ly_core_bank_if bank ();
   ly_core_unload_if unload ();
   ly_core_synd_if synd ();
@@ -73,7 +72,10 @@ module tb_core_mut;
       .bank (bank),
       .synd (synd),
       .ctl  (ctl),
-      .stat (stat)
+      .ev_busy(),
+      .ev_issue(),
+      .ev_multi(),
+      .ev_multi_issue()
   );
 
   ly_term u_term (
