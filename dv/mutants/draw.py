@@ -33,7 +33,13 @@ UNITS = {
     "term": (["ly_term", "ly_term_unload"], "unit-core"),
     "tbcrc": (["ly_tbcrc"], "unit-tbcrc"),
     "wr": (["ly_wr", "ly_wr_data", "ly_wr_port", "ly_wr_status", "ly_wr_track", "ly_wr_beat_fifo"], "unit-wr"),
+    # Units of the second engine, which later draws name with --units
+    "mux": (["ly_result_mux"], "unit-mux"),
+    "slice": (["ly_slice"], "unit-core"),
+    "sched_load": (["ly_sched_buf", "ly_sched_view"], "unit-sched"),
 }
+# The first draw took every unit then in the table, and still does by default
+FIRST_UNITS = ("reg", "mem", "jobq", "sched", "llrin", "ratercv", "harq", "ctx", "ldpc", "shifter", "term", "tbcrc", "wr")
 
 # A line is control logic when it is a bare branch, sets a one-bit flag, counts,
 # computes a condition, or drives or tests a name that holds one of these
@@ -249,7 +255,7 @@ def main():
     parser.add_argument("--rev", default="HEAD", help="git revision whose RTL is drawn from")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--per-unit", type=int, default=3)
-    parser.add_argument("--units", default=",".join(UNITS), help="comma-separated units to draw from")
+    parser.add_argument("--units", default=",".join(FIRST_UNITS), help="comma-separated units to draw from")
     parser.add_argument("--seed", default=SEED)
     parser.add_argument("--table", default=str(TABLE))
     args = parser.parse_args()

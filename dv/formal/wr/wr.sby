@@ -1,4 +1,5 @@
-# ly_wr_track: completion entries of each UE go out in job order, at the ring's next position.
+# ly_wr_track: completion entries of each UE go out in job order, at the ring's next position, with the result
+# arbiter of two slices feeding its status records: whole code blocks, nothing lost, round-robin.
 # Two UEs, all job tags and up to four completion writes in flight. Unbounded by k-induction at depth 3.
 [tasks]
 prove
@@ -15,7 +16,7 @@ cover: vcd off
 smtbmc bitwuzla
 
 [script]
-read_slang -DLY_SMALL ly_pkg.sv ly_wr_pkg.sv ly_cfg_if.sv ly_stat_if.sv ly_job_if.sv ly_verdict_if.sv ly_tag_if.sv ly_ram_1r1w.sv ly_wr_track.sv wr_formal.sv --top wr_formal
+read_slang -DLY_SMALL ly_pkg.sv ly_wr_pkg.sv ly_cfg_if.sv ly_stat_if.sv ly_job_if.sv ly_verdict_if.sv ly_tag_if.sv ly_result_if.sv ly_hd_if.sv ly_pcrc_if.sv ly_ram_1r1w.sv ly_wr_track.sv ly_result_mux.sv wr_formal.sv --top wr_formal
 prep -flatten -top wr_formal
 memory_map
 opt -fast
@@ -30,4 +31,8 @@ opt -fast
 ../../../rtl/ly_tag_if.sv
 ../../../rtl/ly_ram_1r1w.sv
 ../../../rtl/ly_wr_track.sv
+../../../rtl/ly_result_if.sv
+../../../rtl/ly_hd_if.sv
+../../../rtl/ly_pcrc_if.sv
+../../../rtl/ly_result_mux.sv
 wr_formal.sv

@@ -1,11 +1,13 @@
-// Proof harness: ly_wr_track writes the completion entries of a UE in the order its jobs came in
+// Proof harness: ly_wr_track writes the completion entries of a UE in the order its jobs came in, with the
+// result arbiter of two slices in front of its status records
 module wr_formal
   import ly_pkg::*;
   import ly_wr_pkg::*;
 #(
     parameter int unsigned ACTIVE_UES   = 2,
     parameter int unsigned ACTIVE_TAGS  = JOBS,
-    parameter int unsigned RETIRE_DEPTH = QUOTA_WR_RESULT
+    parameter int unsigned RETIRE_DEPTH = QUOTA_WR_RESULT,
+    parameter int unsigned SLICES = 2
 ) (
     input logic clk,
 
@@ -30,7 +32,33 @@ module wr_formal
     input logic burst_ready,
     input logic beat_ready,
     input logic [ACTIVE_UES-1:0][ADDR_W-6:0] ring_base_pick,
-    input logic [ACTIVE_UES-1:0][15:0] ring_size_pick
+    input logic [ACTIVE_UES-1:0][15:0] ring_size_pick,
+
+    // Free choices of the two slices' unloaders and of the result path's sinks
+    input logic res_valid[SLICES],
+    input logic [TAG_W-1:0] res_tag[SLICES],
+    input logic [UE_W-1:0] res_ue[SLICES],
+    input logic [C_W-1:0] res_cb[SLICES],
+    input logic res_loaded[SLICES],
+    input cb_result_t res_result[SLICES],
+    input logic hd_valid[SLICES],
+    input logic [TAG_W-1:0] hd_tag[SLICES],
+    input logic [UE_W-1:0] hd_ue[SLICES],
+    input logic [C_W-1:0] hd_cb[SLICES],
+    input logic [BEAT_BYTES-1:0][7:0] hd_data[SLICES],
+    input logic [$clog2(BEAT_BYTES+1)-1:0] hd_bytes[SLICES],
+    input logic hd_last[SLICES],
+    input logic pcrc_valid[SLICES],
+    input logic [TAG_W-1:0] pcrc_tag[SLICES],
+    input logic [C_W-1:0] pcrc_cb[SLICES],
+    input logic [C_W-1:0] pcrc_c[SLICES],
+    input logic [K_W-1:0] pcrc_payload_bits[SLICES],
+    input logic pcrc_tbcrc24[SLICES],
+    input logic [23:0] pcrc_crc[SLICES],
+    input logic [UE_W-1:0] open_ue[SLICES],
+    input logic result_ready,
+    input logic hd_ready,
+    input logic pcrc_ready
 );
 
   localparam int unsigned ACTIVE_W = (ACTIVE_UES > 1) ? $clog2(ACTIVE_UES) : 1;
@@ -43,6 +71,9 @@ module wr_formal
   ly_job_if job ();
   ly_verdict_if verdict ();
   ly_tag_if tag_free ();
+  ly_result_if result ();
+  ly_hd_if hd ();
+  ly_pcrc_if pcrc ();
 
   logic rst_n;
   logic retire_valid;
@@ -56,6 +87,68 @@ module wr_formal
   logic [UE_W-1:0] end_ue;
   logic [HARQ_W-1:0] end_harq;
   logic end_clean;
+  logic record_in_valid;
+  record_t record_in;
+  logic res_ready[SLICES];
+  logic hd_ready_slice[SLICES];
+  logic pcrc_ready_slice[SLICES];
+
+  // Decoded results reach the tracker through the arbiter. Records from the
+  // scheduler's fail path stay free in the other cycles.
+  ly_result_mux #(
+      .SLICES(SLICES)
+  ) u_mux (
+      .clk(clk),
+      .rst_n(rst_n),
+      .res_valid(res_valid),
+      .res_ready(res_ready),
+      .res_tag(res_tag),
+      .res_ue(res_ue),
+      .res_cb(res_cb),
+      .res_loaded(res_loaded),
+      .res_result(res_result),
+      .hd_valid(hd_valid),
+      .hd_ready(hd_ready_slice),
+      .hd_tag(hd_tag),
+      .hd_ue(hd_ue),
+      .hd_cb(hd_cb),
+      .hd_data(hd_data),
+      .hd_bytes(hd_bytes),
+      .hd_last(hd_last),
+      .pcrc_valid(pcrc_valid),
+      .pcrc_ready(pcrc_ready_slice),
+      .pcrc_tag(pcrc_tag),
+      .pcrc_cb(pcrc_cb),
+      .pcrc_c(pcrc_c),
+      .pcrc_payload_bits(pcrc_payload_bits),
+      .pcrc_tbcrc24(pcrc_tbcrc24),
+      .pcrc_crc(pcrc_crc),
+      .result(result),
+      .hd(hd),
+      .pcrc(pcrc)
+  );
+
+  assign result.ready = result_ready;
+  assign hd.ready = hd_ready;
+  assign pcrc.ready = pcrc_ready;
+
+  always_comb begin
+    record_in_valid = record_valid || (result.valid && result.ready);
+    record_in = record;
+    if (result.valid && result.ready) begin
+      record_in = '0;
+      record_in.tag = result.tag;
+      record_in.cb = result.cb;
+      record_in.decoded = result.loaded;
+      record_in.pass = result.result.pass;
+      record_in.crc24b_ok = result.result.crc24b_ok;
+      record_in.combined = result.result.combined;
+      record_in.flush_warn = result.result.flush_warn;
+      record_in.iterations = result.result.iterations;
+      record_in.syndrome = result.result.syndrome;
+      record_in.error = result.result.error;
+    end
+  end
 
   ly_wr_track dut (
       .clk(clk),
@@ -70,8 +163,8 @@ module wr_formal
       .end_ue(end_ue),
       .end_harq(end_harq),
       .end_clean(end_clean),
-      .record_valid(record_valid),
-      .record(record),
+      .record_valid(record_in_valid),
+      .record(record_in),
       .retire_valid(retire_valid),
       .retire(retire),
       .burst_valid(burst_valid),
@@ -221,7 +314,7 @@ module wr_formal
     for (int u = 0; u < ACTIVE_UES; u++) if (rst_n) assume (ring_size[u] >= 16'd2);
     if (burst_ready || beat_ready) assume (retire_count < RETIRE_W'(RETIRE_DEPTH));
     if (other_retire) assume (other.src != SRC_CPL && 32'(other.tag) < ACTIVE_TAGS);
-    if (record_valid) assume (32'(record.tag) < ACTIVE_TAGS);
+    if (record_in_valid) assume (32'(record_in.tag) < ACTIVE_TAGS);
     if (verdict_valid) assume (32'(verdict_tag) < ACTIVE_TAGS);
   end
 
@@ -489,6 +582,283 @@ module wr_formal
       assert (beat_seen == (build_state == BUILD_SEND && !dut.beat_pending));
       if (burst_seen) assert (burst_held == burst);
       if (beat_seen) assert (beat_held == beat);
+    end
+  end
+
+  // Result arbiter. Each slice sends one code block at a time as its unloader
+  // does: items hold until taken, every item of a block carries the block's tag,
+  // CB and UE, each stream ends once (the data at its last beat), and the next
+  // block starts only after all three have gone.
+  localparam int unsigned SELECT_W = (SLICES > 1) ? $clog2(SLICES) : 1;
+
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic [UE_W-1:0] ue;
+    logic [C_W-1:0] cb;
+    logic loaded;
+    cb_result_t result;
+  } res_item_t;
+
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic [UE_W-1:0] ue;
+    logic [C_W-1:0] cb;
+    logic [BEAT_BYTES-1:0][7:0] data;
+    logic [$clog2(BEAT_BYTES+1)-1:0] bytes;
+    logic last;
+  } hd_item_t;
+
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic [C_W-1:0] cb;
+    logic [C_W-1:0] c;
+    logic [K_W-1:0] payload_bits;
+    logic tbcrc24;
+    logic [23:0] crc;
+  } pcrc_item_t;
+
+  res_item_t res_in[SLICES];
+  hd_item_t hd_in[SLICES];
+  pcrc_item_t pcrc_in[SLICES];
+  res_item_t res_out;
+  hd_item_t hd_out;
+  pcrc_item_t pcrc_out;
+  logic [SLICES-1:0] res_fire;
+  logic [SLICES-1:0] hd_fire;
+  logic [SLICES-1:0] pcrc_fire;
+  logic [SLICES-1:0] any_fire;
+  logic [SLICES-1:0] shows;
+  logic res_out_fire;
+  logic hd_out_fire;
+  logic pcrc_out_fire;
+
+  always_comb begin
+    for (int s = 0; s < SLICES; s++) begin
+      res_in[s] = '{res_tag[s], res_ue[s], res_cb[s], res_loaded[s], res_result[s]};
+      hd_in[s] = '{hd_tag[s], hd_ue[s], hd_cb[s], hd_data[s], hd_bytes[s], hd_last[s]};
+      pcrc_in[s] = '{pcrc_tag[s], pcrc_cb[s], pcrc_c[s], pcrc_payload_bits[s], pcrc_tbcrc24[s], pcrc_crc[s]};
+      res_fire[s] = res_valid[s] && res_ready[s];
+      hd_fire[s] = hd_valid[s] && hd_ready_slice[s];
+      pcrc_fire[s] = pcrc_valid[s] && pcrc_ready_slice[s];
+      any_fire[s] = res_fire[s] || hd_fire[s] || pcrc_fire[s];
+      shows[s] = res_valid[s] || hd_valid[s] || pcrc_valid[s];
+    end
+    res_out = '{result.tag, result.ue, result.cb, result.loaded, result.result};
+    hd_out = '{hd.tag, hd.ue, hd.cb, hd.data, hd.bytes, hd.last};
+    pcrc_out = '{pcrc.tag, pcrc.cb, pcrc.c, pcrc.payload_bits, pcrc.tbcrc24, pcrc.crc};
+  end
+
+  assign res_out_fire = result.valid && result.ready;
+  assign hd_out_fire = hd.valid && hd.ready;
+  assign pcrc_out_fire = pcrc.valid && pcrc.ready;
+
+  // Each slice's block and its items waiting to be taken
+  logic slice_open[SLICES];
+  logic [TAG_W-1:0] slice_tag[SLICES];
+  logic [UE_W-1:0] slice_ue[SLICES];
+  logic [C_W-1:0] slice_cb[SLICES];
+  logic slice_hd_done[SLICES];
+  logic slice_res_done[SLICES];
+  logic slice_pcrc_done[SLICES];
+  logic slice_end[SLICES];
+  logic res_held[SLICES];
+  logic hd_held[SLICES];
+  logic pcrc_held[SLICES];
+  res_item_t res_kept[SLICES];
+  hd_item_t hd_kept[SLICES];
+  pcrc_item_t pcrc_kept[SLICES];
+
+  always_comb begin
+    for (int s = 0; s < SLICES; s++) begin
+      slice_end[s] = (slice_hd_done[s] || (hd_fire[s] && hd_last[s])) && (slice_res_done[s] || res_fire[s])
+          && (slice_pcrc_done[s] || pcrc_fire[s]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < SLICES; s++) begin
+      if (!rst_n) begin
+        slice_open[s] <= 1'b0;
+        slice_hd_done[s] <= 1'b0;
+        slice_res_done[s] <= 1'b0;
+        slice_pcrc_done[s] <= 1'b0;
+        res_held[s] <= 1'b0;
+        hd_held[s] <= 1'b0;
+        pcrc_held[s] <= 1'b0;
+      end else begin
+        if (slice_end[s]) begin
+          slice_open[s] <= 1'b0;
+          slice_hd_done[s] <= 1'b0;
+          slice_res_done[s] <= 1'b0;
+          slice_pcrc_done[s] <= 1'b0;
+        end else if (shows[s]) begin
+          slice_open[s] <= 1'b1;
+          if (hd_fire[s] && hd_last[s]) slice_hd_done[s] <= 1'b1;
+          if (res_fire[s]) slice_res_done[s] <= 1'b1;
+          if (pcrc_fire[s]) slice_pcrc_done[s] <= 1'b1;
+        end
+        res_held[s] <= res_valid[s] && !res_ready[s];
+        hd_held[s] <= hd_valid[s] && !hd_ready_slice[s];
+        pcrc_held[s] <= pcrc_valid[s] && !pcrc_ready_slice[s];
+      end
+      if (!slice_open[s] && shows[s]) begin
+        slice_tag[s] <= res_valid[s] ? res_tag[s] : (hd_valid[s] ? hd_tag[s] : pcrc_tag[s]);
+        slice_cb[s] <= res_valid[s] ? res_cb[s] : (hd_valid[s] ? hd_cb[s] : pcrc_cb[s]);
+        slice_ue[s] <= open_ue[s];
+      end
+      res_kept[s]  <= res_in[s];
+      hd_kept[s]   <= hd_in[s];
+      pcrc_kept[s] <= pcrc_in[s];
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < SLICES; s++) begin
+      logic [TAG_W-1:0] tag;
+      logic [UE_W-1:0] ue;
+      logic [C_W-1:0] cb;
+      tag = slice_open[s] ? slice_tag[s] : (res_valid[s] ? res_tag[s] : (hd_valid[s] ? hd_tag[s] : pcrc_tag[s]));
+      cb = slice_open[s] ? slice_cb[s] : (res_valid[s] ? res_cb[s] : (hd_valid[s] ? hd_cb[s] : pcrc_cb[s]));
+      ue = slice_open[s] ? slice_ue[s] : open_ue[s];
+      if (!rst_n) assume (!shows[s]);
+      if (res_held[s]) assume (res_valid[s] && res_in[s] == res_kept[s]);
+      if (hd_held[s]) assume (hd_valid[s] && hd_in[s] == hd_kept[s]);
+      if (pcrc_held[s]) assume (pcrc_valid[s] && pcrc_in[s] == pcrc_kept[s]);
+      if (res_valid[s]) assume (!slice_res_done[s] && res_tag[s] == tag && res_cb[s] == cb && res_ue[s] == ue && 32'(res_tag[s]) < ACTIVE_TAGS);
+      if (hd_valid[s]) assume (!slice_hd_done[s] && hd_tag[s] == tag && hd_cb[s] == cb && hd_ue[s] == ue);
+      if (pcrc_valid[s]) assume (!slice_pcrc_done[s] && pcrc_tag[s] == tag && pcrc_cb[s] == cb);
+    end
+  end
+
+  // Code block on the output, from its first item taken to its last
+  logic block_active;
+  logic [SELECT_W-1:0] block_slice;
+  logic [TAG_W-1:0] block_tag;
+  logic [C_W-1:0] block_cb;
+  logic block_hd_done;
+  logic block_res_done;
+  logic block_pcrc_done;
+  logic block_start;
+  logic block_end;
+  logic [SELECT_W-1:0] fire_slice;
+  logic [SELECT_W-1:0] last_slice;
+  logic [1:0] passed_over[SLICES];
+  logic out_res_held;
+  logic out_hd_held;
+  logic out_pcrc_held;
+  res_item_t out_res_kept;
+  hd_item_t out_hd_kept;
+  pcrc_item_t out_pcrc_kept;
+
+  always_comb begin
+    fire_slice = '0;
+    for (int s = 0; s < SLICES; s++) if (any_fire[s]) fire_slice = SELECT_W'(s);
+  end
+
+  assign block_start = !block_active && any_fire != '0;
+  assign block_end = (block_active || block_start) && (block_hd_done || (hd_out_fire && hd.last)) && (block_res_done || res_out_fire)
+      && (block_pcrc_done || pcrc_out_fire);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      block_active <= 1'b0;
+      block_hd_done <= 1'b0;
+      block_res_done <= 1'b0;
+      block_pcrc_done <= 1'b0;
+      last_slice <= SELECT_W'(SLICES - 1);
+      out_res_held <= 1'b0;
+      out_hd_held <= 1'b0;
+      out_pcrc_held <= 1'b0;
+      for (int s = 0; s < SLICES; s++) passed_over[s] <= '0;
+    end else begin
+      if (block_end) begin
+        block_active <= 1'b0;
+        block_hd_done <= 1'b0;
+        block_res_done <= 1'b0;
+        block_pcrc_done <= 1'b0;
+        last_slice <= block_start ? fire_slice : block_slice;
+      end else begin
+        if (block_start) block_active <= 1'b1;
+        if (hd_out_fire && hd.last) block_hd_done <= 1'b1;
+        if (res_out_fire) block_res_done <= 1'b1;
+        if (pcrc_out_fire) block_pcrc_done <= 1'b1;
+      end
+      for (int s = 0; s < SLICES; s++) begin
+        if (block_start && fire_slice == SELECT_W'(s)) passed_over[s] <= '0;
+        else if (block_end && block_slice != SELECT_W'(s) && shows[s] && passed_over[s] != '1) passed_over[s] <= passed_over[s] + 1'b1;
+      end
+      out_res_held <= result.valid && !result.ready;
+      out_hd_held <= hd.valid && !hd.ready;
+      out_pcrc_held <= pcrc.valid && !pcrc.ready;
+    end
+    if (block_start) begin
+      block_slice <= fire_slice;
+      block_tag <= res_out_fire ? result.tag : (hd_out_fire ? hd.tag : pcrc.tag);
+      block_cb <= res_out_fire ? result.cb : (hd_out_fire ? hd.cb : pcrc.cb);
+    end
+    out_res_kept <= res_out;
+    out_hd_kept <= hd_out;
+    out_pcrc_kept <= pcrc_out;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // Items move one for one and whole
+      assert ((res_fire & (res_fire - 1'b1)) == '0 && res_out_fire == (res_fire != '0));
+      assert ((hd_fire & (hd_fire - 1'b1)) == '0 && hd_out_fire == (hd_fire != '0));
+      assert ((pcrc_fire & (pcrc_fire - 1'b1)) == '0 && pcrc_out_fire == (pcrc_fire != '0));
+      for (int s = 0; s < SLICES; s++) begin
+        if (res_fire[s]) assert (res_out == res_in[s]);
+        if (hd_fire[s]) assert (hd_out == hd_in[s]);
+        if (pcrc_fire[s]) assert (pcrc_out == pcrc_in[s]);
+      end
+
+      // An offered item stays until taken
+      if (out_res_held) assert (result.valid && res_out == out_res_kept);
+      if (out_hd_held) assert (hd.valid && hd_out == out_hd_kept);
+      if (out_pcrc_held) assert (pcrc.valid && pcrc_out == out_pcrc_kept);
+
+      // Whole blocks: while one holds the output, only its slice moves and only its items show
+      if (block_active) begin
+        assert (any_fire == '0 || any_fire == (SLICES'(1) << block_slice));
+        if (result.valid) assert (!block_res_done && result.tag == block_tag && result.cb == block_cb);
+        if (hd.valid) assert (!block_hd_done && hd.tag == block_tag && hd.cb == block_cb);
+        if (pcrc.valid) assert (!block_pcrc_done && pcrc.tag == block_tag && pcrc.cb == block_cb);
+      end
+
+      // Round-robin: a waiting slice is served after at most one block of another
+      for (int s = 0; s < SLICES; s++) assert (32'(passed_over[s]) < SLICES);
+
+      cover (block_start && passed_over[fire_slice] != '0 && shows[~fire_slice]);
+    end
+  end
+
+  // Induction invariants of the arbiter against the blocks above
+  always @(posedge clk) begin
+    if (rst_n) begin
+      assert (u_mux.g_arbiter.previous == last_slice);
+      if (block_active) begin
+        assert (u_mux.g_arbiter.active && u_mux.g_arbiter.owner == block_slice);
+        assert (slice_open[block_slice] && slice_tag[block_slice] == block_tag && slice_cb[block_slice] == block_cb);
+        assert (u_mux.g_arbiter.hd_done == block_hd_done && slice_hd_done[block_slice] == block_hd_done);
+        assert (u_mux.g_arbiter.result_done == block_res_done && slice_res_done[block_slice] == block_res_done);
+        assert (u_mux.g_arbiter.pcrc_done == block_pcrc_done && slice_pcrc_done[block_slice] == block_pcrc_done);
+      end else begin
+        assert (!u_mux.g_arbiter.hd_done && !u_mux.g_arbiter.result_done && !u_mux.g_arbiter.pcrc_done);
+        assert (!block_hd_done && !block_res_done && !block_pcrc_done);
+        if (u_mux.g_arbiter.active) assert (shows[u_mux.g_arbiter.owner]);
+      end
+      for (int s = 0; s < SLICES; s++) begin
+        if (!(block_active && block_slice == SELECT_W'(s))) begin
+          assert (!slice_hd_done[s] && !slice_res_done[s] && !slice_pcrc_done[s]);
+        end
+        if (res_held[s] || hd_held[s] || pcrc_held[s]) assert (slice_open[s]);
+        if (passed_over[s] != '0) begin
+          assert (last_slice != SELECT_W'(s) && shows[s] && !block_active);
+          assert (!u_mux.g_arbiter.active || u_mux.g_arbiter.owner == SELECT_W'(s));
+        end
+      end
+      if (out_res_held || out_hd_held || out_pcrc_held) assert (u_mux.g_arbiter.active);
     end
   end
 
