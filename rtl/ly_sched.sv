@@ -1,10 +1,11 @@
-// Scheduler: per-UE code-block dispatch, context assignment, eviction,
-// deadlines and the engine share. Accepted jobs queue per UE (ly_sched_jobs),
-// their code blocks go one at a time into a free staging buffer
-// (ly_sched_dispatch) and take a context when their second load phase starts
-// (ly_sched_ctx). Code blocks that end without a decode get a fail record
-// (ly_sched_fail). Credit counters charged with the engine's circulants
-// (ly_sched_share) order the UEs and hold contexts of UEs over their share.
+// Scheduler: per-UE code-block dispatch, context assignment over every engine
+// slice, eviction, deadlines and the engine share. Accepted jobs queue per UE
+// (ly_sched_jobs), their code blocks go one at a time into a free staging
+// buffer (ly_sched_dispatch, ly_sched_buf) and take a global context when
+// their second load phase starts (ly_sched_view, ly_sched_ctx). Code blocks
+// that end without a decode get a fail record (ly_sched_fail), and credit
+// counters charged with the circulants of every slice (ly_sched_share) order
+// the UEs and hold contexts of UEs over their share.
 module ly_sched
   import ly_pkg::*;
 #(
@@ -24,8 +25,18 @@ module ly_sched
     ly_result_if.src fail
 );
 
-  localparam int unsigned KEY_W = 4;
+  // Counts of contexts and staging buffers a UE holds, and the dispatch key
+  // of one plus that sum below the credit bit
+  localparam int unsigned COUNT_W = $clog2(CTX_ALL + STAGE_BUFFERS + 2);
+  localparam int unsigned KEY_W = COUNT_W + 1;
+  localparam int unsigned RELOADS = CTX_ALL;
   localparam int unsigned FAIL_DEPTH = 4;
+
+  // A wait this old evicts even with a context free, because the waiting UE
+  // may be held up by a slow first load phase rather than by a context. Two
+  // more evictions at a layer boundary each must still fit the 1,000-cycle
+  // window of the specification.
+  localparam int unsigned EVICT_AGE = 400;
 
   // Jobs and heads
   logic head_ready[UES];
@@ -49,76 +60,94 @@ module ly_sched
   logic [UE_W-1:0] commit_ue;
   logic build_valid;
   cb_t build_cb;
-  logic build_buf;
+  logic [BUF_W-1:0] build_buf;
   logic dispatch_take;
+  logic [BUF_W-1:0] dispatch_buf;
 
-  // Buffers, contexts and pool
+  // Staging buffers
   logic [2:0] buf_state_bits[STAGE_BUFFERS];
   logic [UE_W-1:0] buf_ue[STAGE_BUFFERS];
   cb_t buf_rec[STAGE_BUFFERS];
   logic buf_expired[STAGE_BUFFERS];
-  logic [1:0] ctx_state_bits[CONTEXTS];
-  logic [UE_W-1:0] ctx_ue[CONTEXTS];
-  cb_t ctx_rec[CONTEXTS];
-  logic ctx_expired[CONTEXTS];
-  logic ctx_abort[CONTEXTS];
-  logic ctx_evict[CONTEXTS];
-  logic abort_stage[STAGE_BUFFERS];
-  logic pool_valid[CONTEXTS];
-  logic [UE_W-1:0] pool_ue[CONTEXTS];
-  cb_t pool_rec[CONTEXTS];
-  logic pool_expired[CONTEXTS];
+  logic buf_newer[STAGE_BUFFERS][STAGE_BUFFERS];
   logic any_free_buf;
-  logic free_buf;
+  logic [BUF_W-1:0] free_buf;
+  logic abort_stage[STAGE_BUFFERS];
+
+  // Contexts and pool
+  logic [1:0] ctx_state_bits[CTX_ALL];
+  logic [UE_W-1:0] ctx_ue[CTX_ALL];
+  cb_t ctx_rec[CTX_ALL];
+  logic ctx_expired[CTX_ALL];
+  logic ctx_abort[CTX_ALL];
+  logic ctx_evict[CTX_ALL];
+  logic pool_valid[RELOADS];
+  logic [UE_W-1:0] pool_ue[RELOADS];
+  cb_t pool_rec[RELOADS];
+  logic pool_expired[RELOADS];
+  logic owed_q;
+  logic assign_go;
+  logic assign_from_pool;
+  logic [GCTX_W-1:0] assign_ctx;
+  logic [BUF_W-1:0] assign_buf;
+  logic phase2_from_buf;
+  logic evict_go;
+
+  // Per-UE view
   logic [KEY_W-1:0] key_q[UES];
   logic eligible_q[UES];
+  logic pending_q[UES];
+  logic reservable_q[UES];
+  logic claim_q[UES];
+  logic work_q[UES];
+  logic starved_q[UES];
   logic backlogged_q[UES];
-  logic evict_go;
+  logic any_waiting_q;
+  logic any_unserved_q;
+  logic any_claim_q;
+  logic any_starved_q;
+  logic any_old_wait_q;
+  logic [UE_W-1:0] victim_ue_q;
+  logic [COUNT_W-1:0] victim_count_q;
+  logic wait_aged;
 
   // Load reports and fail records
   logic staged_take;
   logic loaded_take;
   logic pool_flush;
-  logic [CTX_W-1:0] flush_index;
+  logic [GCTX_W-1:0] flush_index;
   logic stale_drop;
-  logic stale_buf;
+  logic [BUF_W-1:0] stale_buf;
 
   // Only the checkers read these
   /* verilator lint_off UNUSEDSIGNAL */
   logic waiting_q[UES];
   logic fresh_q[UES];
-  logic assign_go;
-  logic [CTX_W-1:0] assign_ctx;
   logic [UE_W-1:0] assign_ue;
   logic reserve_go;
-  logic [CTX_W-1:0] free_ctx;
+  logic [UE_W-1:0] reserve_ue;
+  logic [GCTX_W-1:0] free_ctx;
+  logic [GCTX_W-1:0] evict_ctx;
   logic [$clog2(FAIL_DEPTH+1)-1:0] fail_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Share
   logic in_credit[UES];
-  logic hold[CONTEXTS];
-  logic release_valid;
-  logic [CTX_W-1:0] release_ctx;
-  logic release_evicted;
-  logic layer_valid;
-  logic [CTX_W-1:0] layer_ctx;
-  logic [LAYER_COST_W-1:0] layer_cost;
+  logic hold[CTX_ALL];
+  logic release_valid[ENGINES];
+  logic [GCTX_W-1:0] release_ctx[ENGINES];
+  logic release_evicted[ENGINES];
+  logic layer_valid[ENGINES];
+  logic [GCTX_W-1:0] layer_ctx[ENGINES];
+  logic [LAYER_COST_W-1:0] layer_cost[ENGINES];
   logic [WEIGHT_W-1:0] weight[UES];
   logic [DEADLINE_W-1:0] cycle;
-  logic staged_buffer;
+  logic [BUF_W-1:0] staged_buffer;
   err_e staged_err;
   logic [NCB_W-1:0] staged_fill_end;
-  logic [CTX_W-1:0] loaded_ctx;
+  logic [GCTX_W-1:0] loaded_ctx;
   err_e loaded_err;
-  logic dispatch_buf;
 
-  assign release_valid = ctl.release_valid;
-  assign release_ctx = ctl.release_ctx;
-  assign release_evicted = ctl.release_evicted;
-  assign layer_valid = ctl.layer_valid;
-  assign layer_ctx = ctl.layer_ctx;
-  assign layer_cost = ctl.layer_cost;
   assign cycle = cfg.cycle[DEADLINE_W-1:0];
   assign staged_buffer = staged.buffer;
   assign staged_err = staged.err;
@@ -126,10 +155,19 @@ module ly_sched
   assign loaded_ctx = loaded.ctx;
   assign loaded_err = loaded.err;
   assign dispatch_buf = dispatch.buffer;
+  assign phase2_from_buf = assign_go && !assign_from_pool;
 
   always_comb begin
     for (int u = 0; u < UES; u++) weight[u] = cfg.weight[u];
-    for (int k = 0; k < CONTEXTS; k++) begin
+    for (int e = 0; e < ENGINES; e++) begin
+      release_valid[e] = ctl.release_valid[e];
+      release_ctx[e] = ctl.release_ctx[e];
+      release_evicted[e] = ctl.release_evicted[e];
+      layer_valid[e] = ctl.layer_valid[e];
+      layer_ctx[e] = ctl.layer_ctx[e];
+      layer_cost[e] = ctl.layer_cost[e];
+    end
+    for (int k = 0; k < CTX_ALL; k++) begin
       ctl.abort[k] = ctx_abort[k];
       ctl.evict[k] = ctx_evict[k];
       ctl.hold[k]  = hold[k];
@@ -162,7 +200,9 @@ module ly_sched
   );
 
   ly_sched_dispatch #(
-      .KEY_W(KEY_W)
+      .COUNT_W(COUNT_W),
+      .KEY_W(KEY_W),
+      .RELOADS(RELOADS)
   ) u_dispatch (
       .clk(clk),
       .rst_n(rst_n),
@@ -190,16 +230,10 @@ module ly_sched
       .dispatch(dispatch)
   );
 
-  ly_sched_ctx #(
-      .KEY_W(KEY_W)
-  ) u_ctx (
+  ly_sched_buf u_buf (
       .clk(clk),
       .rst_n(rst_n),
-      .head_ready(head_ready),
-      .has_job(has_job),
-      .in_credit(in_credit),
       .tag_expired(tag_expired),
-      .commit_try(commit_try),
       .commit(commit),
       .commit_ue(commit_ue),
       .commit_tag(commit_tag),
@@ -213,24 +247,102 @@ module ly_sched
       .staged_buffer(staged_buffer),
       .staged_err(staged_err),
       .staged_fill_end(staged_fill_end),
+      .stale_drop(stale_drop),
+      .stale_buf(stale_buf),
+      .phase2_go(phase2_from_buf),
+      .phase2_buf(assign_buf),
+      .phase2_ctx(assign_ctx),
+      .loaded_take(loaded_take),
+      .loaded_ctx(loaded_ctx),
+      .buf_state_bits(buf_state_bits),
+      .buf_ue(buf_ue),
+      .buf_rec(buf_rec),
+      .buf_expired(buf_expired),
+      .buf_newer(buf_newer),
+      .any_free_buf(any_free_buf),
+      .free_buf(free_buf),
+      .abort_stage(abort_stage)
+  );
+
+  ly_sched_view #(
+      .COUNT_W(COUNT_W),
+      .KEY_W(KEY_W),
+      .RELOADS(RELOADS),
+      .EVICT_AGE(EVICT_AGE)
+  ) u_view (
+      .clk(clk),
+      .rst_n(rst_n),
+      .head_ready(head_ready),
+      .has_job(has_job),
+      .in_credit(in_credit),
+      .owed_q(owed_q),
+      .buf_state_bits(buf_state_bits),
+      .buf_ue(buf_ue),
+      .buf_expired(buf_expired),
+      .ctx_state_bits(ctx_state_bits),
+      .ctx_ue(ctx_ue),
+      .pool_valid(pool_valid),
+      .pool_ue(pool_ue),
+      .pool_expired(pool_expired),
+      .key_q(key_q),
+      .eligible_q(eligible_q),
+      .waiting_q(waiting_q),
+      .pending_q(pending_q),
+      .reservable_q(reservable_q),
+      .claim_q(claim_q),
+      .fresh_q(fresh_q),
+      .work_q(work_q),
+      .starved_q(starved_q),
+      .backlogged_q(backlogged_q),
+      .any_waiting_q(any_waiting_q),
+      .any_unserved_q(any_unserved_q),
+      .any_claim_q(any_claim_q),
+      .any_starved_q(any_starved_q),
+      .any_old_wait_q(any_old_wait_q),
+      .victim_ue_q(victim_ue_q),
+      .victim_count_q(victim_count_q),
+      .wait_aged(wait_aged)
+  );
+
+  ly_sched_ctx #(
+      .COUNT_W(COUNT_W),
+      .RELOADS(RELOADS)
+  ) u_ctx (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_credit(in_credit),
+      .tag_expired(tag_expired),
+      .commit_try(commit_try),
+      .commit(commit),
+      .commit_ue(commit_ue),
       .loaded_take(loaded_take),
       .loaded_ctx(loaded_ctx),
       .loaded_err(loaded_err),
       .pool_flush(pool_flush),
       .flush_index(flush_index),
-      .stale_drop(stale_drop),
-      .stale_buf(stale_buf),
       .release_valid(release_valid),
       .release_ctx(release_ctx),
       .release_evicted(release_evicted),
+      .buf_state_bits(buf_state_bits),
+      .buf_rec(buf_rec),
+      .buf_expired(buf_expired),
+      .buf_newer(buf_newer),
+      .pending_q(pending_q),
+      .reservable_q(reservable_q),
+      .claim_q(claim_q),
+      .work_q(work_q),
+      .starved_q(starved_q),
+      .any_waiting_q(any_waiting_q),
+      .any_unserved_q(any_unserved_q),
+      .any_claim_q(any_claim_q),
+      .any_starved_q(any_starved_q),
+      .any_old_wait_q(any_old_wait_q),
+      .victim_ue_q(victim_ue_q),
+      .victim_count_q(victim_count_q),
+      .wait_aged(wait_aged),
       .phase2(phase2),
       .ctx_abort(ctx_abort),
       .ctx_evict(ctx_evict),
-      .abort_stage(abort_stage),
-      .buf_state_bits(buf_state_bits),
-      .buf_ue(buf_ue),
-      .buf_rec(buf_rec),
-      .buf_expired(buf_expired),
       .ctx_state_bits(ctx_state_bits),
       .ctx_ue(ctx_ue),
       .ctx_rec(ctx_rec),
@@ -239,23 +351,22 @@ module ly_sched
       .pool_ue(pool_ue),
       .pool_rec(pool_rec),
       .pool_expired(pool_expired),
-      .any_free_buf(any_free_buf),
-      .free_buf(free_buf),
-      .key_q(key_q),
-      .eligible_q(eligible_q),
-      .waiting_q(waiting_q),
-      .fresh_q(fresh_q),
-      .backlogged_q(backlogged_q),
+      .owed_q(owed_q),
       .assign_go(assign_go),
+      .assign_from_pool(assign_from_pool),
       .assign_ctx(assign_ctx),
+      .assign_buf(assign_buf),
       .assign_ue(assign_ue),
       .reserve_go(reserve_go),
+      .reserve_ue(reserve_ue),
       .free_ctx(free_ctx),
-      .evict_go(evict_go)
+      .evict_go(evict_go),
+      .evict_ctx(evict_ctx)
   );
 
   ly_sched_fail #(
-      .FAIL_DEPTH(FAIL_DEPTH)
+      .FAIL_DEPTH(FAIL_DEPTH),
+      .RELOADS(RELOADS)
   ) u_fail (
       .clk(clk),
       .rst_n(rst_n),

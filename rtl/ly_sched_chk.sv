@@ -7,7 +7,7 @@ module ly_sched_chk
     // see before its own. Counted in dispatches, because a staging buffer only
     // comes free when a load ends, so cycles depend on decode times.
     parameter int unsigned DISPATCH_BOUND = 2 * UES,
-    // Cycles a context may stay free while both staging buffers are stuck
+    // Cycles a context may stay free while every staging buffer is stuck
     // behind the waiting rule and a young wait has no buffer
     parameter int unsigned STUCK_BOUND = 4,
     parameter int unsigned STUCK_YOUNG = 128
@@ -20,30 +20,32 @@ module ly_sched_chk
     input logic phase2_valid,
     input logic phase2_ready,
     input cb_t phase2_cb,
-    input logic [CTX_W-1:0] phase2_ctx,
+    input logic [GCTX_W-1:0] phase2_ctx,
     input logic fail_valid,
     input logic fail_ready,
     input logic [TAG_W-1:0] fail_tag,
     input logic [C_W-1:0] fail_cb,
     input logic staged_valid,
-    input logic staged_buffer,
+    input logic [BUF_W-1:0] staged_buffer,
     input logic loaded_valid,
-    input logic [CTX_W-1:0] loaded_ctx,
-    input logic release_valid,
-    input logic [CTX_W-1:0] release_ctx,
-    input logic release_evicted,
+    input logic [GCTX_W-1:0] loaded_ctx,
+    input logic release_valid[ENGINES],
+    input logic [GCTX_W-1:0] release_ctx[ENGINES],
+    input logic release_evicted[ENGINES],
+    input logic layer_valid[ENGINES],
+    input logic [GCTX_W-1:0] layer_ctx[ENGINES],
     input logic [2:0] buf_state[STAGE_BUFFERS],
     input logic [UE_W-1:0] buf_ue[STAGE_BUFFERS],
     input logic buf_expired[STAGE_BUFFERS],
-    input logic [1:0] ctx_state[CONTEXTS],
-    input logic [UE_W-1:0] ctx_ue[CONTEXTS],
-    input logic ctx_evict[CONTEXTS],
-    input logic pool_valid[CONTEXTS],
+    input logic [1:0] ctx_state[CTX_ALL],
+    input logic [UE_W-1:0] ctx_ue[CTX_ALL],
+    input logic ctx_evict[CTX_ALL],
+    input logic pool_valid[CTX_ALL],
     input logic assign_go,
-    input logic [CTX_W-1:0] assign_ctx,
+    input logic [GCTX_W-1:0] assign_ctx,
     input logic [UE_W-1:0] assign_ue,
     input logic reserve_go,
-    input logic [CTX_W-1:0] reserve_ctx,
+    input logic [GCTX_W-1:0] reserve_ctx,
     input logic waiting_q[UES],
     input logic fresh_q[UES],
     input logic in_credit[UES],
@@ -79,10 +81,25 @@ module ly_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n) staged_valid |-> buf_state[staged_buffer] == BUF_PHASE1);
   loaded_from_loading :
   assert property (@(posedge clk) disable iff (!rst_n) loaded_valid |-> ctx_state[loaded_ctx] == CTX_LOADING);
-  release_resident :
-  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> ctx_state[release_ctx] == CTX_RESIDENT);
-  evicted_when_asked :
-  assert property (@(posedge clk) disable iff (!rst_n) release_valid && release_evicted |-> ctx_evict[release_ctx]);
+
+  // Each slice releases and reports layers of its own contexts only, so two
+  // reports of one cycle never name the same context
+  generate
+    for (genvar e = 0; e < ENGINES; e++) begin : g_slice
+      release_resident :
+      assert property (@(posedge clk) disable iff (!rst_n) release_valid[e] |-> ctx_state[release_ctx[e]] == CTX_RESIDENT);
+      evicted_when_asked :
+      assert property (@(posedge clk) disable iff (!rst_n) release_valid[e] && release_evicted[e] |-> ctx_evict[release_ctx[e]]);
+      release_own_slice :
+      assert property (@(posedge clk) disable iff (!rst_n) release_valid[e] |-> int'(release_ctx[e]) / CONTEXTS == e);
+      layer_own_slice :
+      assert property (@(posedge clk) disable iff (!rst_n) layer_valid[e] |-> int'(layer_ctx[e]) / CONTEXTS == e);
+      // The load report can trail the slice's first layer, so a loading context may be charged
+      layer_owned :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        layer_valid[e] |-> ctx_state[layer_ctx[e]] == CTX_LOADING || ctx_state[layer_ctx[e]] == CTX_RESIDENT);
+    end
+  endgenerate
 
   // No context is handed out twice. A reservation goes to its own UE, or to a
   // stuck staged block while its UE has a code block ready and no staging
@@ -101,14 +118,20 @@ module ly_sched_chk
   assign_or_reserve :
   assert property (@(posedge clk) disable iff (!rst_n) !(assign_go && reserve_go));
 
-  // An evicted block always finds a pool entry
+  // Every evicted block finds a pool entry, also when both slices release
+  // an evicted block in one cycle
+  int pool_free;
+  int evicted_now;
   logic pool_room;
   always_comb begin
-    pool_room = 1'b0;
-    for (int r = 0; r < CONTEXTS; r++) if (!pool_valid[r]) pool_room = 1'b1;
+    pool_free = 0;
+    for (int r = 0; r < CTX_ALL; r++) if (!pool_valid[r]) pool_free++;
+    evicted_now = 0;
+    for (int e = 0; e < ENGINES; e++) if (release_valid[e] && release_evicted[e]) evicted_now++;
+    pool_room = pool_free > 0;
   end
   pool_has_room :
-  assert property (@(posedge clk) disable iff (!rst_n) release_valid && release_evicted |-> pool_room);
+  assert property (@(posedge clk) disable iff (!rst_n) evicted_now <= pool_free);
 
   // Per-UE code-block order of fresh dispatches within a job
   logic [TAG_W-1:0] last_tag[UES];
@@ -147,8 +170,8 @@ module ly_sched_chk
     end
   endgenerate
 
-  // A UE holds at most one context while another UE has waited longer than
-  // the eviction window
+  // A UE holds at most one context of all slices while another UE has waited
+  // longer than the eviction window
   int wait_age[UES];
   logic long_wait;
   logic multi_holder;
@@ -168,7 +191,7 @@ module ly_sched_chk
     for (int u = 0; u < UES; u++) begin
       int held;
       held = 0;
-      for (int k = 0; k < CONTEXTS; k++) if ((ctx_state[k] == CTX_LOADING || ctx_state[k] == CTX_RESIDENT) && ctx_ue[k] == UE_W'(u)) held++;
+      for (int k = 0; k < CTX_ALL; k++) if ((ctx_state[k] == CTX_LOADING || ctx_state[k] == CTX_RESIDENT) && ctx_ue[k] == UE_W'(u)) held++;
       if (held > 1) multi_holder = 1'b1;
     end
   end
@@ -176,8 +199,8 @@ module ly_sched_chk
   one_context_while_waiting :
   assert property (@(posedge clk) disable iff (!rst_n) long_wait |-> !multi_holder);
 
-  // Stuck staging buffers: each holds a staged code block of a UE that holds
-  // a context, a context is free or reserved for a UE without a buffer, and a
+  // Stuck staging buffers: every one holds a staged code block of a UE that
+  // holds a context, a context is free or reserved for a UE without a buffer, and a
   // UE with a code block ready has no buffer and no context. While every wait
   // is young and the pool has room, one staged block must take the idle
   // context within STUCK_BOUND cycles.
@@ -189,7 +212,7 @@ module ly_sched_chk
     logic starved;
     logic old_wait;
     idle_ctx = 1'b0;
-    for (int k = 0; k < CONTEXTS; k++) begin
+    for (int k = 0; k < CTX_ALL; k++) begin
       logic idle;
       idle = ctx_state[k] == CTX_FREE || (ctx_state[k] == CTX_RESERVED && fresh_q[ctx_ue[k]]);
       for (int b = 0; b < STAGE_BUFFERS; b++) if (ctx_state[k] == CTX_RESERVED && buf_state[b] != BUF_FREE && buf_ue[b] == ctx_ue[k]) idle = 1'b0;
@@ -201,7 +224,7 @@ module ly_sched_chk
       logic busy;
       busy = 1'b0;
       for (int b = 0; b < STAGE_BUFFERS; b++) if (buf_state[b] != BUF_FREE && buf_ue[b] == UE_W'(u)) busy = 1'b1;
-      for (int k = 0; k < CONTEXTS; k++) if ((ctx_state[k] == CTX_LOADING || ctx_state[k] == CTX_RESIDENT) && ctx_ue[k] == UE_W'(u)) busy = 1'b1;
+      for (int k = 0; k < CTX_ALL; k++) if ((ctx_state[k] == CTX_LOADING || ctx_state[k] == CTX_RESIDENT) && ctx_ue[k] == UE_W'(u)) busy = 1'b1;
       if (fresh_q[u] && !busy) starved = 1'b1;
       if (wait_age[u] >= int'(STUCK_YOUNG)) old_wait = 1'b1;
     end
@@ -209,7 +232,7 @@ module ly_sched_chk
     for (int b = 0; b < STAGE_BUFFERS; b++) begin
       logic held;
       held = 1'b0;
-      for (int k = 0; k < CONTEXTS; k++) if (ctx_state[k] != CTX_FREE && ctx_ue[k] == buf_ue[b]) held = 1'b1;
+      for (int k = 0; k < CTX_ALL; k++) if (ctx_state[k] != CTX_FREE && ctx_ue[k] == buf_ue[b]) held = 1'b1;
       if (buf_state[b] != BUF_STAGED || buf_expired[b] || !held) stuck = 1'b0;
     end
   end
@@ -269,6 +292,8 @@ bind ly_sched ly_sched_chk u_ly_sched_chk (
     .release_valid(ctl.release_valid),
     .release_ctx(ctl.release_ctx),
     .release_evicted(ctl.release_evicted),
+    .layer_valid(ctl.layer_valid),
+    .layer_ctx(ctl.layer_ctx),
     .buf_state(buf_state_bits),
     .buf_ue(buf_ue),
     .buf_expired(buf_expired),

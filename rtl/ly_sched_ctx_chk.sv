@@ -2,41 +2,48 @@
 module ly_sched_ctx_chk
   import ly_pkg::*;
 #(
-    parameter int unsigned KEY_W = 4
+    parameter int unsigned CANDIDATES = CTX_ALL + STAGE_BUFFERS
 ) (
     input logic clk,
     input logic rst_n,
-    input logic [1:0] ctx_state_bits[CONTEXTS],
-    input logic [UE_W-1:0] ctx_ue[CONTEXTS],
-    input logic ctx_abort[CONTEXTS],
-    input logic ctx_evict[CONTEXTS],
+    input logic [1:0] ctx_state_bits[CTX_ALL],
+    input logic [UE_W-1:0] ctx_ue[CTX_ALL],
+    input logic ctx_abort[CTX_ALL],
+    input logic ctx_evict[CTX_ALL],
     input logic in_credit[UES],
-    input logic fresh_q[UES],
-    input logic eligible_q[UES],
-    input logic [KEY_W-1:0] key_q[UES],
     input logic any_claim_q,
+    input logic [CANDIDATES-1:0] cand_win,
+    input logic any_free_ctx,
+    input logic [GCTX_W-1:0] free_ctx,
+    input logic [SLICE_W-1:0] last_slice,
     input logic assign_go,
-    input logic [CTX_W-1:0] assign_ctx,
+    input logic [GCTX_W-1:0] assign_ctx,
     input logic [UE_W-1:0] assign_ue,
     input logic reserve_go,
     input logic [UE_W-1:0] reserve_ue,
     input logic evict_go,
-    input logic [CTX_W-1:0] evict_ctx,
+    input logic [GCTX_W-1:0] evict_ctx,
     input logic phase2_valid,
     input logic phase2_ready
 );
 
   localparam logic [1:0] CTX_FREE = 2'd0;
-  localparam logic [1:0] CTX_RESERVED = 2'd1;
   localparam logic [1:0] CTX_LOADING = 2'd2;
   localparam logic [1:0] CTX_RESIDENT = 2'd3;
 
   function automatic int held(input logic [UE_W-1:0] ue, input logic loaded_only);
     int count;
     count = 0;
-    for (int k = 0; k < CONTEXTS; k++) begin
+    for (int k = 0; k < CTX_ALL; k++) begin
       if (ctx_ue[k] == ue && (loaded_only ? (ctx_state_bits[k] == CTX_LOADING || ctx_state_bits[k] == CTX_RESIDENT) : ctx_state_bits[k] != CTX_FREE)) count++;
     end
+    return count;
+  endfunction
+
+  function automatic int used_on(input int slice);
+    int count;
+    count = 0;
+    for (int b = 0; b < CONTEXTS; b++) if (ctx_state_bits[slice*CONTEXTS+b] != CTX_FREE) count++;
     return count;
   endfunction
 
@@ -44,24 +51,41 @@ module ly_sched_ctx_chk
   int reserve_holds;
   int assign_holds;
   int evict_holds;
+  int free_used;
+  int other_used;
 
   always_comb begin
     reserve_holds = held(reserve_ue, 1'b0);
-    assign_holds  = held(assign_ue, 1'b0);
-    evict_holds   = held(ctx_ue[evict_ctx], 1'b1);
+    assign_holds = held(assign_ue, 1'b0);
+    evict_holds = held(ctx_ue[evict_ctx], 1'b1);
+    free_used = used_on(int'(free_ctx) / CONTEXTS);
+    other_used = (ENGINES > 1) ? used_on(1 - int'(free_ctx) / CONTEXTS) : free_used;
   end
 
-  // One decision a cycle, and none while phase 2 still holds the last one
+  // One decision a cycle, one winner among the candidates, and none while
+  // phase 2 still holds the last one
   one_decision :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({assign_go, reserve_go, evict_go}));
+  one_winner :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cand_win));
   assign_after_handoff :
   assert property (@(posedge clk) disable iff (!rst_n) assign_go |-> !phase2_valid);
+
+  // A free context is taken on the slice with fewer contexts in use, and on
+  // a tie on the slice not picked last
+  free_is_free :
+  assert property (@(posedge clk) disable iff (!rst_n) any_free_ctx |-> ctx_state_bits[free_ctx] == CTX_FREE);
+  free_on_emptier_slice :
+  assert property (@(posedge clk) disable iff (!rst_n) any_free_ctx |-> free_used <= other_used);
+  free_alternates_on_tie :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    any_free_ctx && ENGINES > 1 && free_used == other_used |-> int'(free_ctx) / CONTEXTS != int'(last_slice));
 
   // A reservation is only made for a UE without any context, so a UE never has two
   reserve_unheld :
   assert property (@(posedge clk) disable iff (!rst_n) reserve_go |-> reserve_holds == 0);
 
-  // Evictions take the resident context of a UE holding several
+  // Evictions take the resident context of a UE holding several on all slices
   evict_multi_holder :
   assert property (@(posedge clk) disable iff (!rst_n) evict_go |-> ctx_state_bits[evict_ctx] == CTX_RESIDENT && !ctx_abort[evict_ctx] && evict_holds > 1);
 
@@ -72,29 +96,16 @@ module ly_sched_ctx_chk
     assign_go && ctx_state_bits[assign_ctx] == CTX_FREE && !in_credit[assign_ue] && assign_holds == 0 |-> !any_claim_q);
 
   generate
-    for (genvar k = 0; k < CONTEXTS; k++) begin : g_ctx
+    for (genvar k = 0; k < CTX_ALL; k++) begin : g_ctx
       stop_only_resident :
       assert property (@(posedge clk) disable iff (!rst_n) ctx_abort[k] || ctx_evict[k] |-> ctx_state_bits[k] == CTX_RESIDENT);
-    end
-    for (genvar u = 0; u < UES; u++) begin : g_ue
-      // A register of our own rather than $past, which the two simulators
-      // sample differently for a wire of a generate block
-      logic credit_q;
-
-      always_ff @(posedge clk) credit_q <= in_credit[u];
-
-      eligible_fresh :
-      assert property (@(posedge clk) disable iff (!rst_n) eligible_q[u] |-> fresh_q[u]);
-      // The key's top bit is the credit seen a cycle earlier, except for a reservation
-      key_credit :
-      assert property (@(posedge clk) disable iff (!rst_n) key_q[u][KEY_W-1] == !credit_q);
     end
   endgenerate
 
 endmodule
 
 bind ly_sched_ctx ly_sched_ctx_chk #(
-    .KEY_W(KEY_W)
+    .CANDIDATES(CANDIDATES)
 ) u_ly_sched_ctx_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -103,10 +114,11 @@ bind ly_sched_ctx ly_sched_ctx_chk #(
     .ctx_abort(ctx_abort),
     .ctx_evict(ctx_evict),
     .in_credit(in_credit),
-    .fresh_q(fresh_q),
-    .eligible_q(eligible_q),
-    .key_q(key_q),
     .any_claim_q(any_claim_q),
+    .cand_win(cand_win),
+    .any_free_ctx(any_free_ctx),
+    .free_ctx(free_ctx),
+    .last_slice(last_slice),
     .assign_go(assign_go),
     .assign_ctx(assign_ctx),
     .assign_ue(assign_ue),

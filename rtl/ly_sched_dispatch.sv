@@ -5,7 +5,9 @@
 module ly_sched_dispatch
   import ly_pkg::*;
 #(
-    parameter int unsigned KEY_W = 4
+    parameter int unsigned COUNT_W = 3,
+    parameter int unsigned KEY_W = COUNT_W + 1,
+    parameter int unsigned RELOADS = CTX_ALL
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,10 +17,10 @@ module ly_sched_dispatch
     input logic head_ready[UES],
     input logic [2:0] buf_state_bits[STAGE_BUFFERS],
     input logic [UE_W-1:0] buf_ue[STAGE_BUFFERS],
-    input logic pool_valid[CONTEXTS],
-    input logic [UE_W-1:0] pool_ue[CONTEXTS],
+    input logic pool_valid[RELOADS],
+    input logic [UE_W-1:0] pool_ue[RELOADS],
     input logic any_free_buf,
-    input logic free_buf,
+    input logic [BUF_W-1:0] free_buf,
 
     output logic commit_try,
     output logic commit,
@@ -31,12 +33,11 @@ module ly_sched_dispatch
 
     output logic build_valid,
     output cb_t build_cb,
-    output logic build_buf,
+    output logic [BUF_W-1:0] build_buf,
     output logic dispatch_take,
     ly_cb_if.src dispatch
 );
 
-  localparam int unsigned COUNT_W = 3;
   localparam int unsigned BUILD_STAGES = 3;
   localparam logic [2:0] BUF_FREE = 3'd0;
   localparam logic [2:0] BUF_PHASE2 = 3'd4;
@@ -97,16 +98,16 @@ module ly_sched_dispatch
   logic commit_phase2_only;
   logic read_q;
   logic [C_W-1:0] read_cb_q;
-  logic read_buf_q;
-  logic build_stage_buf[BUILD_STAGES];
+  logic [BUF_W-1:0] read_buf_q;
+  logic [BUF_W-1:0] build_stage_buf[BUILD_STAGES];
   logic build_busy[BUILD_STAGES];
   logic dispatch_valid_q;
   cb_t dispatch_cb_q;
-  logic dispatch_buf_q;
+  logic [BUF_W-1:0] dispatch_buf_q;
 
   always_comb begin
     commit_reload = 1'b0;
-    for (int r = 0; r < CONTEXTS; r++) if (pool_valid[r] && pool_ue[r] == commit_ue) commit_reload = 1'b1;
+    for (int r = 0; r < RELOADS; r++) if (pool_valid[r] && pool_ue[r] == commit_ue) commit_reload = 1'b1;
     commit_buffers = '0;
     commit_phase2_only = 1'b1;
     for (int b = 0; b < STAGE_BUFFERS; b++) begin

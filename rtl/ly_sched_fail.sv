@@ -5,7 +5,8 @@
 module ly_sched_fail
   import ly_pkg::*;
 #(
-    parameter int unsigned FAIL_DEPTH = 4
+    parameter int unsigned FAIL_DEPTH = 4,
+    parameter int unsigned RELOADS = CTX_ALL
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,15 +18,15 @@ module ly_sched_fail
     input logic [2:0] buf_state_bits[STAGE_BUFFERS],
     input cb_t buf_rec[STAGE_BUFFERS],
     input logic buf_expired[STAGE_BUFFERS],
-    input logic [1:0] ctx_state_bits[CONTEXTS],
-    input cb_t ctx_rec[CONTEXTS],
-    input logic ctx_expired[CONTEXTS],
-    input logic ctx_abort[CONTEXTS],
-    input logic pool_valid[CONTEXTS],
-    input cb_t pool_rec[CONTEXTS],
-    input logic pool_expired[CONTEXTS],
-    input logic release_valid,
-    input logic [CTX_W-1:0] release_ctx,
+    input logic [1:0] ctx_state_bits[CTX_ALL],
+    input cb_t ctx_rec[CTX_ALL],
+    input logic ctx_expired[CTX_ALL],
+    input logic ctx_abort[CTX_ALL],
+    input logic pool_valid[RELOADS],
+    input cb_t pool_rec[RELOADS],
+    input logic pool_expired[RELOADS],
+    input logic release_valid[ENGINES],
+    input logic [GCTX_W-1:0] release_ctx[ENGINES],
     input logic evict_go,
 
     input logic step_request,
@@ -37,13 +38,14 @@ module ly_sched_fail
     output logic loaded_take,
     output logic step,
     output logic pool_flush,
-    output logic [CTX_W-1:0] flush_index,
+    output logic [GCTX_W-1:0] flush_index,
     output logic stale_drop,
-    output logic stale_buf,
+    output logic [BUF_W-1:0] stale_buf,
     output logic [$clog2(FAIL_DEPTH+1)-1:0] fail_level
 );
 
-  localparam int unsigned EVENT_W = 4;
+  // Room for a deadline stop of every context at once, paced out one a cycle
+  localparam int unsigned EVENT_W = $clog2(4 * CTX_ALL + 1);
   localparam logic [2:0] BUF_STAGED = 3'd3;
   localparam logic [1:0] CTX_RESIDENT = 2'd3;
   localparam logic [SYND_W-1:0] NO_WEIGHT = '1;
@@ -78,10 +80,10 @@ module ly_sched_fail
     busy = busy || step;
     pool_flush = 1'b0;
     flush_index = '0;
-    for (int r = CONTEXTS - 1; r >= 0; r--) begin
+    for (int r = RELOADS - 1; r >= 0; r--) begin
       if (pool_valid[r] && pool_expired[r]) begin
         pool_flush  = 1'b1;
-        flush_index = CTX_W'(r);
+        flush_index = GCTX_W'(r);
       end
     end
     pool_flush = pool_flush && !busy && fail_in_ready;
@@ -89,9 +91,9 @@ module ly_sched_fail
     stale_drop = 1'b0;
     stale_buf = '0;
     for (int b = STAGE_BUFFERS - 1; b >= 0; b--) begin
-      if (buf_state_bits[b] == BUF_STAGED && buf_expired[b] && !(staged_take && staged.buffer == 1'(b))) begin
+      if (buf_state_bits[b] == BUF_STAGED && buf_expired[b] && !(staged_take && staged.buffer == BUF_W'(b))) begin
         stale_drop = 1'b1;
-        stale_buf  = 1'(b);
+        stale_buf  = BUF_W'(b);
       end
     end
     stale_drop = stale_drop && !busy && fail_in_ready;
@@ -166,8 +168,11 @@ module ly_sched_fail
     end else begin
       logic [EVENT_W-1:0] added;
       added = (fail_push && fail_in_ready && fail_in.err == ERR_DEADLINE) ? EVENT_W'(1) : '0;
-      for (int k = 0; k < CONTEXTS; k++) begin
-        if (!ctx_abort[k] && (ctx_state_bits[k] == CTX_RESIDENT) && ctx_expired[k] && !(release_valid && release_ctx == CTX_W'(k))) added = added + 1'b1;
+      for (int k = 0; k < CTX_ALL; k++) begin
+        logic released;
+        released = 1'b0;
+        for (int e = 0; e < ENGINES; e++) if (release_valid[e] && release_ctx[e] == GCTX_W'(k)) released = 1'b1;
+        if (!ctx_abort[k] && (ctx_state_bits[k] == CTX_RESIDENT) && ctx_expired[k] && !released) added = added + 1'b1;
       end
       deadline_events  <= deadline_events + added - ((deadline_events != '0) ? EVENT_W'(1) : '0);
       stat.ev_eviction <= evict_go;

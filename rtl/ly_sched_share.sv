@@ -1,9 +1,9 @@
 // Scheduler engine share: deficit round-robin over engine cycles. Every UE
-// has a signed credit counter that the engine's layer reports charge with the
-// layer's circulants, and when no backlogged UE has credit left every counter
-// gains the UE's weight times the quantum. The contexts of UEs out of credit
-// are held, so the engine gives them only the turns that no other context can
-// use.
+// has a signed credit counter that the layer reports of every slice charge
+// with the layer's circulants, and when no backlogged UE has credit left every
+// counter gains the UE's weight times the quantum. The contexts of UEs out of
+// credit are held, so each slice gives them only the turns that no other
+// context of that slice can use.
 module ly_sched_share
   import ly_pkg::*;
 #(
@@ -14,17 +14,17 @@ module ly_sched_share
     input logic clk,
     input logic rst_n,
     input logic [WEIGHT_W-1:0] weight[UES],
-    input logic layer_valid,
-    input logic [CTX_W-1:0] layer_ctx,
-    input logic [LAYER_COST_W-1:0] layer_cost,
-    input logic [1:0] ctx_state_bits[CONTEXTS],
-    input logic [UE_W-1:0] ctx_ue[CONTEXTS],
-    input logic ctx_abort[CONTEXTS],
-    input logic ctx_evict[CONTEXTS],
-    input logic ctx_expired[CONTEXTS],
+    input logic layer_valid[ENGINES],
+    input logic [GCTX_W-1:0] layer_ctx[ENGINES],
+    input logic [LAYER_COST_W-1:0] layer_cost[ENGINES],
+    input logic [1:0] ctx_state_bits[CTX_ALL],
+    input logic [UE_W-1:0] ctx_ue[CTX_ALL],
+    input logic ctx_abort[CTX_ALL],
+    input logic ctx_evict[CTX_ALL],
+    input logic ctx_expired[CTX_ALL],
     input logic backlogged_q[UES],
     output logic in_credit[UES],
-    output logic hold[CONTEXTS]
+    output logic hold[CTX_ALL]
 );
 
   localparam int unsigned CREDIT_W = WEIGHT_W + QUANTUM_SHIFT + 3;
@@ -32,8 +32,8 @@ module ly_sched_share
 
   // Packed, so that every tool keeps the counters as plain registers
   logic [UES-1:0][CREDIT_W-1:0] credit;
-  logic [LAYER_COST_W-1:0] charge_cost_q;
-  logic charge_hit[UES];
+  logic [LAYER_COST_W-1:0] charge_cost_q[ENGINES];
+  logic charge_hit[ENGINES][UES];
   logic [CREDIT_W-1:0] quantum_q[UES];
   logic refill_q;
 
@@ -41,19 +41,24 @@ module ly_sched_share
     for (int u = 0; u < UES; u++) in_credit[u] = !credit[u][CREDIT_W-1];
   end
 
-  // Charge of a layer to the UE that holds its context
+  // Charge of a layer to the UE that holds its context, one a slice
   always_ff @(posedge clk) begin
-    if (!rst_n) charge_cost_q <= '0;
-    else charge_cost_q <= layer_cost;
+    if (!rst_n) begin
+      for (int e = 0; e < ENGINES; e++) charge_cost_q[e] <= '0;
+    end else begin
+      for (int e = 0; e < ENGINES; e++) charge_cost_q[e] <= layer_cost[e];
+    end
   end
 
   // The owner compare and the quantum are registered beside the charge, so the
-  // counter update starts from registers in every UE's slice.
+  // counter update starts from registers for every UE.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int u = 0; u < UES; u++) charge_hit[u] <= 1'b0;
+      for (int e = 0; e < ENGINES; e++) for (int u = 0; u < UES; u++) charge_hit[e][u] <= 1'b0;
     end else begin
-      for (int u = 0; u < UES; u++) charge_hit[u] <= layer_valid && ctx_ue[layer_ctx] == UE_W'(u);
+      for (int e = 0; e < ENGINES; e++) begin
+        for (int u = 0; u < UES; u++) charge_hit[e][u] <= layer_valid[e] && ctx_ue[layer_ctx[e]] == UE_W'(u);
+      end
     end
   end
 
@@ -82,7 +87,8 @@ module ly_sched_share
   end
 
   // Counters, between minus two quanta and one quantum, and never above zero
-  // while the UE has nothing in the block
+  // while the UE has nothing in the block. The charges of both slices land in
+  // one update, also when they are for the same UE.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       credit <= '0;
@@ -95,7 +101,7 @@ module ly_sched_share
         quantum = $signed(quantum_q[u]);
         lowest = -(quantum <<< 1);
         step = refill_q ? quantum : '0;
-        if (charge_hit[u]) step = step - $signed(CREDIT_W'(charge_cost_q));
+        for (int e = 0; e < ENGINES; e++) if (charge_hit[e][u]) step = step - $signed(CREDIT_W'(charge_cost_q[e]));
         next = $signed(credit[u]) + step;
         if (next > quantum) next = quantum;
         else if (next < lowest) next = lowest;
@@ -108,9 +114,9 @@ module ly_sched_share
   // Hold of the resident contexts of UEs out of credit, except while they stop
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int k = 0; k < CONTEXTS; k++) hold[k] <= 1'b0;
+      for (int k = 0; k < CTX_ALL; k++) hold[k] <= 1'b0;
     end else begin
-      for (int k = 0; k < CONTEXTS; k++) begin
+      for (int k = 0; k < CTX_ALL; k++) begin
         hold[k] <= (ctx_state_bits[k] == CTX_RESIDENT) && !in_credit[ctx_ue[k]] && !ctx_abort[k] && !ctx_evict[k] && !ctx_expired[k];
       end
     end

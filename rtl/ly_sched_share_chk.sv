@@ -12,15 +12,15 @@ module ly_sched_share_chk
     input logic in_credit[UES],
     input logic backlogged_q[UES],
     input logic refill_q,
-    input logic layer_valid,
-    input logic [CTX_W-1:0] layer_ctx,
-    input logic [LAYER_COST_W-1:0] charge_cost_q,
-    input logic hold[CONTEXTS],
-    input logic [1:0] ctx_state_bits[CONTEXTS],
-    input logic [UE_W-1:0] ctx_ue[CONTEXTS],
-    input logic ctx_abort[CONTEXTS],
-    input logic ctx_evict[CONTEXTS],
-    input logic ctx_expired[CONTEXTS]
+    input logic layer_valid[ENGINES],
+    input logic [GCTX_W-1:0] layer_ctx[ENGINES],
+    input logic [LAYER_COST_W-1:0] charge_cost_q[ENGINES],
+    input logic hold[CTX_ALL],
+    input logic [1:0] ctx_state_bits[CTX_ALL],
+    input logic [UE_W-1:0] ctx_ue[CTX_ALL],
+    input logic ctx_abort[CTX_ALL],
+    input logic ctx_evict[CTX_ALL],
+    input logic ctx_expired[CTX_ALL]
 );
 
   localparam logic [1:0] CTX_RESIDENT = 2'd3;
@@ -29,13 +29,16 @@ module ly_sched_share_chk
     return ((w == '0) ? 1 : int'(w)) << QUANTUM_SHIFT;
   endfunction
 
-  // Layer charges, as the counters see them a cycle after the report
-  logic charge_q;
-  logic [UE_W-1:0] charge_ue_q;
+  // Layer charges of every slice, as the counters see them a cycle after the
+  // reports
+  logic charge_q[ENGINES];
+  logic [UE_W-1:0] charge_ue_q[ENGINES];
 
   always_ff @(posedge clk) begin
-    charge_q <= rst_n && layer_valid;
-    charge_ue_q <= ctx_ue[layer_ctx];
+    for (int e = 0; e < ENGINES; e++) begin
+      charge_q[e] <= rst_n && layer_valid[e];
+      charge_ue_q[e] <= ctx_ue[layer_ctx[e]];
+    end
   end
 
   // Refills
@@ -62,15 +65,15 @@ module ly_sched_share_chk
   generate
     for (genvar u = 0; u < UES; u++) begin : g_ue
       logic charged;
+      int charge_sum;
       logic [1:0] dry_refills;
       logic [WEIGHT_W-1:0] weight_u;
       logic [CREDIT_W-1:0] credit_u;
       logic [WEIGHT_W-1:0] weight_last;
       logic [WEIGHT_W-1:0] weight_before;
       logic [CREDIT_W-1:0] credit_last;
-      logic [LAYER_COST_W-1:0] cost_last;
+      int cost_last;
       logic weight_steady;
-      assign charged  = charge_q && charge_ue_q == UE_W'(u);
       assign weight_u = weight[u];
       assign credit_u = credit[u];
 
@@ -78,11 +81,22 @@ module ly_sched_share_chk
       // simulators sample differently for a wire of a generate block. The
       // counter follows a weight change two cycles later, through the
       // registered quantum.
+      always_comb begin
+        charged = 1'b0;
+        charge_sum = 0;
+        for (int e = 0; e < ENGINES; e++) begin
+          if (charge_q[e] && charge_ue_q[e] == UE_W'(u)) begin
+            charged = 1'b1;
+            charge_sum += int'(charge_cost_q[e]);
+          end
+        end
+      end
+
       always_ff @(posedge clk) begin
         weight_last <= weight_u;
         weight_before <= weight_last;
         credit_last <= credit_u;
-        cost_last <= charge_cost_q;
+        cost_last <= charge_sum;
       end
 
       assign weight_steady = weight_u == weight_last && weight_last == weight_before;
@@ -100,11 +114,12 @@ module ly_sched_share_chk
       assert property (@(posedge clk) disable iff (!rst_n) !backlogged_q[u] |=> $signed(credit_u) <= 0);
       unchanged_without_cause :
       assert property (@(posedge clk) disable iff (!rst_n) !refill_q && !charged && backlogged_q[u] && weight_steady |=> credit_u == credit_last);
+      // Charges of both slices in one cycle land together
       charge_takes_cost :
       assert property (@(posedge clk) disable iff (!rst_n)
         charged && !refill_q && backlogged_q[u] && weight_steady
-          && int'($signed(credit_u)) - int'(charge_cost_q) >= -2 * quantum_of(weight_u)
-        |=> int'($signed(credit_u)) == int'($signed(credit_last)) - int'(cost_last));
+          && int'($signed(credit_u)) - charge_sum >= -2 * quantum_of(weight_u)
+        |=> int'($signed(credit_u)) == int'($signed(credit_last)) - cost_last);
       back_in_credit :
       assert property (@(posedge clk) disable iff (!rst_n) dry_refills <= 2'd2);
     end
@@ -112,7 +127,7 @@ module ly_sched_share_chk
 
   // Holds
   generate
-    for (genvar k = 0; k < CONTEXTS; k++) begin : g_ctx
+    for (genvar k = 0; k < CTX_ALL; k++) begin : g_ctx
       logic due;
       logic stopping;
       logic due_last;

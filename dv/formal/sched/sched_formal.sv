@@ -25,12 +25,12 @@ module sched_formal
     input logic [STAGE_BUFFERS-1:0] stage_finish,
     input logic phase2_ready,
     input logic load_finish,
-    input logic [CONTEXTS-1:0] decode_finish,
-    input logic [CONTEXTS-1:0] stop_finish,
+    input logic [CTX_ALL-1:0] decode_finish,
+    input logic [CTX_ALL-1:0] stop_finish,
     input logic fail_ready,
     input logic [ACTIVE_UES-1:0] free_go,
     input logic layer_go,
-    input logic [CTX_W-1:0] layer_pick,
+    input logic [GCTX_W-1:0] layer_pick,
     input logic [LAYER_COST_W-1:0] layer_cost
 );
 
@@ -110,7 +110,7 @@ module sched_formal
   logic [1:0] open_jobs[ACTIVE_UES];
   logic next_slot[ACTIVE_UES];
   logic head_slot[ACTIVE_UES];
-  logic [$clog2(CONTEXTS+1)-1:0] reloads[ACTIVE_UES];
+  logic [$clog2(CTX_ALL+1)-1:0] reloads[ACTIVE_UES];
   logic [TAG_W-1:0] offer_tag;
 
   assign offer_tag = TAG_W'(SLOTS * job_ue + next_slot[job_ue]);
@@ -132,9 +132,9 @@ module sched_formal
   logic stage_done[STAGE_BUFFERS];
   logic [3:0] stage_age[STAGE_BUFFERS];
   cb_t stage_cb[STAGE_BUFFERS];
-  logic stage_pick;
+  logic [BUF_W-1:0] stage_pick;
 
-  assign stage_pick = !stage_done[0];
+  assign stage_pick = BUF_W'(!stage_done[0]);
 
   always_comb begin
     staged.valid = rst_n && (stage_done[0] || stage_done[1]);
@@ -150,8 +150,8 @@ module sched_formal
   logic load_done;
   logic [3:0] load_age;
   cb_t load_cb;
-  logic [CTX_W-1:0] load_ctx;
-  logic load_buffer;
+  logic [GCTX_W-1:0] load_ctx;
+  logic [BUF_W-1:0] load_buffer;
 
   always_comb begin
     phase2.ready = rst_n && phase2_ready && !load_busy;
@@ -163,15 +163,15 @@ module sched_formal
   end
 
   // Core: decodes within DECODE_MAX cycles, stops within STOP_MAX cycles of an eviction
-  logic core_busy[CONTEXTS];
-  logic core_done[CONTEXTS];
-  logic core_stopped[CONTEXTS];
-  logic [3:0] core_age[CONTEXTS];
-  logic [3:0] stop_age[CONTEXTS];
-  logic [TAG_W-1:0] core_tag[CONTEXTS];
-  logic [UE_W-1:0] core_ue[CONTEXTS];
+  logic core_busy[CTX_ALL];
+  logic core_done[CTX_ALL];
+  logic core_stopped[CTX_ALL];
+  logic [3:0] core_age[CTX_ALL];
+  logic [3:0] stop_age[CTX_ALL];
+  logic [TAG_W-1:0] core_tag[CTX_ALL];
+  logic [UE_W-1:0] core_ue[CTX_ALL];
   logic release_go;
-  logic [CTX_W-1:0] release_ctx;
+  logic [GCTX_W-1:0] release_ctx;
 
   logic release_evicted;
 
@@ -179,27 +179,27 @@ module sched_formal
     release_go = 1'b0;
     release_ctx = '0;
     release_evicted = 1'b0;
-    for (int k = CONTEXTS - 1; k >= 0; k--) begin
+    for (int k = CTX_ALL - 1; k >= 0; k--) begin
       if (core_busy[k] && (core_done[k] || core_stopped[k])) begin
         release_go = 1'b1;
-        release_ctx = CTX_W'(k);
+        release_ctx = GCTX_W'(k);
         release_evicted = !core_done[k] && core_stopped[k] && ctl.evict[k];
       end
     end
   end
 
-  assign ctl.release_valid = rst_n && release_go;
-  assign ctl.release_ctx = release_ctx;
-  assign ctl.release_evicted = release_evicted;
+  assign ctl.release_valid[0] = rst_n && release_go;
+  assign ctl.release_ctx[0] = release_ctx;
+  assign ctl.release_evicted[0] = release_evicted;
   assign fail.ready = rst_n && fail_ready;
 
   always_comb begin
-    for (int k = 0; k < CONTEXTS; k++) ctl.resident[k] = core_busy[k];
+    for (int k = 0; k < CTX_ALL; k++) ctl.resident[k] = core_busy[k];
   end
 
   // Engine: layers for decoding contexts, a held one only when no other is
   // decoding, and never two idle cycles in a row while one is
-  logic decoding[CONTEXTS];
+  logic decoding[CTX_ALL];
   logic any_unheld;
   logic any_decoding;
   logic layer_idle_last;
@@ -207,20 +207,20 @@ module sched_formal
   always_comb begin
     any_unheld = 1'b0;
     any_decoding = 1'b0;
-    for (int k = 0; k < CONTEXTS; k++) begin
+    for (int k = 0; k < CTX_ALL; k++) begin
       decoding[k] = core_busy[k] && !core_done[k] && !core_stopped[k] && !ctl.evict[k] && !ctl.abort[k];
       any_decoding = any_decoding || decoding[k];
       any_unheld = any_unheld || (decoding[k] && !ctl.hold[k]);
     end
-    ctl.layer_valid = rst_n && layer_go && decoding[layer_pick] && (!ctl.hold[layer_pick] || !any_unheld);
-    ctl.layer_ctx = layer_pick;
-    ctl.layer_cost = layer_cost;
+    ctl.layer_valid[0] = rst_n && layer_go && decoding[layer_pick] && (!ctl.hold[layer_pick] || !any_unheld);
+    ctl.layer_ctx[0] = layer_pick;
+    ctl.layer_cost[0] = layer_cost;
   end
 
   logic hold_last;
 
   always_ff @(posedge clk) begin
-    layer_idle_last <= !ctl.layer_valid;
+    layer_idle_last <= !ctl.layer_valid[0];
     hold_last <= ctl.hold[1];
   end
 
@@ -263,7 +263,7 @@ module sched_formal
       end
       load_busy <= 1'b0;
       load_done <= 1'b0;
-      for (int k = 0; k < CONTEXTS; k++) begin
+      for (int k = 0; k < CTX_ALL; k++) begin
         core_busy[k] <= 1'b0;
         core_done[k] <= 1'b0;
         core_stopped[k] <= 1'b0;
@@ -321,7 +321,7 @@ module sched_formal
       end
 
       // Core
-      for (int k = 0; k < CONTEXTS; k++) begin
+      for (int k = 0; k < CTX_ALL; k++) begin
         if (core_busy[k] && !core_done[k]) begin
           core_age[k] <= core_age[k] + 1'b1;
           if (decode_finish[k] || core_age[k] >= 4'(DECODE_MAX - 1)) core_done[k] <= 1'b1;
@@ -403,7 +403,7 @@ module sched_formal
       assume (dispatch_ready || dispatch_ready_last);
       assume (phase2_ready || phase2_ready_last);
       assume (fail_ready || fail_ready_last);
-      assume (ctl.layer_valid || !layer_idle_last || !any_decoding);
+      assume (ctl.layer_valid[0] || !layer_idle_last || !any_decoding);
       assume (layer_cost != '0 && layer_cost <= LAYER_COST_W'(ROW_DEGREE_MAX * FOLD_MAX));
     end
 `ifdef SCHED_COVER
@@ -456,7 +456,7 @@ module sched_formal
           if (credit_age[u] != '1) credit_age[u] <= credit_age[u] + 1'b1;
           if (dispatch.valid && dispatch.ready && credit_passed[u] != '1) credit_passed[u] <= credit_passed[u] + 1'b1;
         end
-        if (dut.in_credit[u] || dut.u_share.charge_hit[u]) dry_refills[u] <= '0;
+        if (dut.in_credit[u] || dut.u_share.charge_hit[0][u]) dry_refills[u] <= '0;
         else if (dut.u_share.refill_q && dry_refills[u] != '1) dry_refills[u] <= dry_refills[u] + 1'b1;
       end
     end
@@ -473,7 +473,7 @@ module sched_formal
       if (spent_last) assert (dut.u_share.refill_q);
       cover_eviction: cover (stat.ev_eviction);
       cover_wait: cover (wait_age[1] == AGE_W'(BOUND / 2));
-      cover_hold_layer: cover (ctl.hold[0] && ctl.layer_valid && ctl.layer_ctx == '0);
+      cover_hold_layer: cover (ctl.hold[0] && ctl.layer_valid[0] && ctl.layer_ctx[0] == '0);
       cover_hold_release: cover (core_busy[1] && hold_last && !ctl.hold[1]);
     end
   end

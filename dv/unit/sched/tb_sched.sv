@@ -114,6 +114,17 @@ module tb_sched;
   int phase2_starts[UES];
   int evictions_seen;
   int last_evict_at;
+  int evicted_slice_last;
+  int phase2_slices[$];
+  int last_reload_slice;
+  int deadline_events_seen;
+
+  typedef struct {
+    int tag;
+    int cb;
+    err_e err;
+  } fail_rec_t;
+  fail_rec_t fail_log[$];
   int deadline_fails;
   int pooled_deadline_records;
   int reloads_seen;
@@ -122,12 +133,12 @@ module tb_sched;
   // Port-side view of contexts, staging buffers and job progress
   int accounted[JOBS];
   bit dispatched[JOBS][C_MAX];
-  int ctx_owner[CONTEXTS];
-  bit ctx_loading[CONTEXTS];
-  int ctx_load_id[CONTEXTS];
-  bit buf_staged[2];
-  int buf_staged_tag[2];
-  int buf_staged_cb[2];
+  int ctx_owner[CTX_ALL];
+  bit ctx_loading[CTX_ALL];
+  int ctx_load_id[CTX_ALL];
+  bit buf_staged[STAGE_BUFFERS];
+  int buf_staged_tag[STAGE_BUFFERS];
+  int buf_staged_cb[STAGE_BUFFERS];
 
   // Load-path and core knobs
   int p1_min = 5;
@@ -137,6 +148,8 @@ module tb_sched;
   int core_stop_max = 20;
   int ready_pct = 80;
   int llr_err_pct = 0;
+  int llr_err_tag = -1;
+  int llr_err_cb = -1;
 
   // Job driver
   task automatic send(int ue, int c, int harq, int deadline_ahead, int decode, output int tag);
@@ -246,29 +259,30 @@ module tb_sched;
     got_result[tag][cb] = 1;
     results[tag]++;
     if (!dispatched[tag][cb]) accounted[tag]++;
-    for (int b = 0; b < 2; b++) if (buf_staged[b] && buf_staged_tag[b] == tag && buf_staged_cb[b] == cb) buf_staged[b] = 0;
+    for (int b = 0; b < STAGE_BUFFERS; b++) if (buf_staged[b] && buf_staged_tag[b] == tag && buf_staged_cb[b] == cb) buf_staged[b] = 0;
   endfunction
 
-  // Phase 1 stub: two code blocks at most, one per staging buffer
+  // Phase 1 stub: one code block per staging buffer, all of them in phase 1
+  // at once if need be, each reported when its own time is up
   typedef struct {
-    cb_t  cb;
-    logic buffer;
-    int   due;
-    bit   busy;
+    cb_t cb;
+    logic [BUF_W-1:0] buffer;
+    int due;
+    bit busy;
   } stage_t;
-  stage_t p1[2];
+  stage_t p1[STAGE_BUFFERS];
   cb_t staged_q[$];
-  logic staged_buf_q[$];
+  logic [BUF_W-1:0] staged_buf_q[$];
   err_e staged_err_q[$];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       dispatch.ready <= 1'b0;
       staged.valid   <= 1'b0;
-      p1[0].busy = 0;
-      p1[1].busy = 0;
-      buf_staged[0] = 0;
-      buf_staged[1] = 0;
+      for (int b = 0; b < STAGE_BUFFERS; b++) begin
+        p1[b].busy = 0;
+        buf_staged[b] = 0;
+      end
       staged_q.delete();
       staged_buf_q.delete();
       staged_err_q.delete();
@@ -298,7 +312,7 @@ module tb_sched;
         p1[b].due = cycle_count + p1_min + $urandom_range(p1_max - p1_min);
         dispatches[dispatch.cb.ue]++;
       end
-      for (int b = 0; b < 2; b++) begin
+      for (int b = 0; b < STAGE_BUFFERS; b++) begin
         if (p1[b].busy && (p1[b].due <= cycle_count || ctl.abort_stage[b])) begin
           cb_t cb;
           cb = p1[b].cb;
@@ -306,7 +320,7 @@ module tb_sched;
           staged_q.push_back(cb);
           staged_buf_q.push_back(p1[b].buffer);
           if (ctl.abort_stage[b]) staged_err_q.push_back(ERR_DEADLINE);
-          else if ($urandom_range(99) < llr_err_pct) staged_err_q.push_back(ERR_LLR_READ);
+          else if ($urandom_range(99) < llr_err_pct || (llr_err_tag == int'(cb.tag) && llr_err_cb == int'(cb.cb))) staged_err_q.push_back(ERR_LLR_READ);
           else staged_err_q.push_back(ERR_NONE);
           p1[b].busy = 0;
         end
@@ -335,8 +349,8 @@ module tb_sched;
   // Phase 2 stub: one code block at a time
   bit p2_busy;
   cb_t p2_cb;
-  logic p2_buffer;
-  logic [CTX_W-1:0] p2_ctx;
+  logic [BUF_W-1:0] p2_buffer;
+  logic [GCTX_W-1:0] p2_ctx;
   int p2_due;
   bit loaded_pending;
 
@@ -345,7 +359,7 @@ module tb_sched;
       phase2.ready <= 1'b0;
       loaded.valid <= 1'b0;
       p2_busy = 0;
-      for (int k = 0; k < CONTEXTS; k++) begin
+      for (int k = 0; k < CTX_ALL; k++) begin
         ctx_owner[k]   = -1;
         ctx_loading[k] = 0;
       end
@@ -382,6 +396,8 @@ module tb_sched;
         end
         ctx_owner[phase2.ctx]   = int'(phase2.cb.ue);
         ctx_loading[phase2.ctx] = 1;
+        phase2_slices.push_back(int'(phase2.ctx) / CONTEXTS);
+        if (phase2.cb.reload) last_reload_slice = int'(phase2.ctx) / CONTEXTS;
         ctx_load_id[phase2.ctx]++;
         p2_busy = 1;
         p2_cb = phase2.cb;
@@ -401,11 +417,22 @@ module tb_sched;
     end
   end
 
+  // Engine stub state
+  int layer_cost_of_ue[UES];
+  bit layer_decode = 0;
+  int layer_wait[ENGINES];
+  int layer_last[ENGINES];
+  int layers_done[CTX_ALL];
+  int layers_of_ue[UES];
+  int cycles_of_ue[UES];
+  int held_cycles_of_ue[UES];
+  int double_charges;
+
   // Core stub: resident contexts decode for the job's time, stop on abort or evict
-  bit core_busy[CONTEXTS];
-  cb_t core_cb[CONTEXTS];
-  int core_due[CONTEXTS];
-  int core_stop_due[CONTEXTS];
+  bit core_busy[CTX_ALL];
+  cb_t core_cb[CTX_ALL];
+  int core_due[CTX_ALL];
+  int core_stop_due[CTX_ALL];
 
   task automatic core_load(cb_t cb, int k);
     if (core_busy[k]) begin
@@ -419,87 +446,110 @@ module tb_sched;
     layers_done[k] = 0;
   endtask
 
+  // Each slice releases at most one of its own contexts a cycle, so two
+  // releases can come in one cycle
+  int double_releases;
+  int release_slice_last[ENGINES];
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      ctl.release_valid <= 1'b0;
-      for (int k = 0; k < CONTEXTS; k++) core_busy[k] = 0;
+      for (int e = 0; e < ENGINES; e++) begin
+        ctl.release_valid[e] <= 1'b0;
+        ctl.release_ctx[e] <= '0;
+        ctl.release_evicted[e] <= 1'b0;
+      end
+      for (int k = 0; k < CTX_ALL; k++) core_busy[k] = 0;
     end else begin
-      ctl.release_valid <= 1'b0;
-      for (int k = 0; k < CONTEXTS; k++) begin
+      int released;
+      released = 0;
+      for (int k = 0; k < CTX_ALL; k++) begin
         if (core_busy[k] && (ctl.abort[k] || ctl.evict[k]) && core_stop_due[k] < 0)
           core_stop_due[k] = cycle_count + 1 + $urandom_range(core_stop_max);
       end
-      for (int k = 0; k < CONTEXTS; k++) begin
-        if (core_busy[k] && (core_due[k] <= cycle_count || (core_stop_due[k] >= 0 && core_stop_due[k] <= cycle_count))) begin
-          bit evicted;
-          evicted = core_due[k] > cycle_count && ctl.evict[k] && !ctl.abort[k];
-          ctl.release_valid <= 1'b1;
-          ctl.release_ctx <= CTX_W'(k);
-          ctl.release_evicted <= evicted;
-          ctx_owner[k] = -1;
-          if (evicted) begin
-            evicted_pending[core_cb[k].tag][core_cb[k].cb] = 1;
-            evictions_seen++;
-            last_evict_at = cycle_count;
-          end else begin
-            take_result(int'(core_cb[k].tag), int'(core_cb[k].cb), "core");
-            decodes_ended++;
+      for (int e = 0; e < ENGINES; e++) begin
+        ctl.release_valid[e] <= 1'b0;
+        for (int bank = 0; bank < CONTEXTS; bank++) begin
+          int k;
+          k = e * CONTEXTS + bank;
+          if (core_busy[k] && (core_due[k] <= cycle_count || (core_stop_due[k] >= 0 && core_stop_due[k] <= cycle_count))) begin
+            bit evicted;
+            evicted = core_due[k] > cycle_count && ctl.evict[k] && !ctl.abort[k];
+            ctl.release_valid[e] <= 1'b1;
+            ctl.release_ctx[e] <= GCTX_W'(k);
+            ctl.release_evicted[e] <= evicted;
+            ctx_owner[k] = -1;
+            if (evicted) begin
+              evicted_pending[core_cb[k].tag][core_cb[k].cb] = 1;
+              evictions_seen++;
+              last_evict_at = cycle_count;
+              evicted_slice_last = e;
+            end else begin
+              take_result(int'(core_cb[k].tag), int'(core_cb[k].cb), "core");
+              decodes_ended++;
+            end
+            core_busy[k] = 0;
+            released++;
+            release_slice_last[e] = cycle_count;
+            break;
           end
-          core_busy[k] = 0;
-          break;
         end
       end
+      if (released > 1) double_releases++;
     end
   end
-  always_comb for (int k = 0; k < CONTEXTS; k++) ctl.resident[k] = core_busy[k];
+  always_comb for (int k = 0; k < CTX_ALL; k++) ctl.resident[k] = core_busy[k];
 
-  // Engine stub: one layer at a time for a resident context that is not
-  // stopping, round-robin, and a held one only when no other can take the
-  // turn. A layer costs its UE's circulants and takes one cycle for each. With
-  // layer_decode set, a code block ends after its job's decode count of layers
-  // instead of cycles.
-  int layer_cost_of_ue[UES];
-  bit layer_decode = 0;
-  int layer_wait;
-  int layer_last;
-  int layers_done[CONTEXTS];
-  int layers_of_ue[UES];
-  int cycles_of_ue[UES];
-  int held_cycles_of_ue[UES];
+  // Engine stub, one per slice: one layer at a time for a resident context of
+  // the slice that is not stopping, round-robin, and a held one only when no
+  // other context of the slice can take the turn. A layer costs its UE's
+  // circulants and takes one cycle for each. With layer_decode set, a code
+  // block ends after its job's decode count of layers instead of cycles.
 
   always @(posedge clk) begin
-    int pick;
-    bit any_free;
     if (!rst_n) begin
-      ctl.layer_valid <= 1'b0;
-      ctl.layer_ctx <= '0;
-      ctl.layer_cost <= '0;
-      layer_wait = 0;
-      layer_last = 0;
+      for (int e = 0; e < ENGINES; e++) begin
+        ctl.layer_valid[e] <= 1'b0;
+        ctl.layer_ctx[e] <= '0;
+        ctl.layer_cost[e] <= '0;
+        layer_wait[e] = 0;
+        layer_last[e] = 0;
+      end
     end else begin
-      ctl.layer_valid <= 1'b0;
-      pick = -1;
-      any_free = 0;
-      for (int k = 0; k < CONTEXTS; k++) if (core_busy[k] && core_stop_due[k] < 0 && !ctl.hold[k]) any_free = 1;
-      for (int i = 1; i <= CONTEXTS; i++) begin
-        int k;
-        k = (layer_last + i) % CONTEXTS;
-        if (pick < 0 && core_busy[k] && core_stop_due[k] < 0 && (!ctl.hold[k] || !any_free)) pick = k;
+      int charged_ue[ENGINES];
+      for (int e = 0; e < ENGINES; e++) begin
+        int pick;
+        bit any_free;
+        charged_ue[e] = -1;
+        ctl.layer_valid[e] <= 1'b0;
+        pick = -1;
+        any_free = 0;
+        for (int bank = 0; bank < CONTEXTS; bank++) begin
+          int k;
+          k = e * CONTEXTS + bank;
+          if (core_busy[k] && core_stop_due[k] < 0 && !ctl.hold[k]) any_free = 1;
+        end
+        for (int i = 1; i <= CONTEXTS; i++) begin
+          int k;
+          k = e * CONTEXTS + (layer_last[e] + i) % CONTEXTS;
+          if (pick < 0 && core_busy[k] && core_stop_due[k] < 0 && (!ctl.hold[k] || !any_free)) pick = k;
+        end
+        if (layer_wait[e] > 0) begin
+          layer_wait[e]--;
+        end else if (pick >= 0) begin
+          ctl.layer_valid[e] <= 1'b1;
+          ctl.layer_ctx[e] <= GCTX_W'(pick);
+          ctl.layer_cost[e] <= LAYER_COST_W'(layer_cost_of_ue[core_cb[pick].ue]);
+          charged_ue[e] = int'(core_cb[pick].ue);
+          layer_last[e] = pick % CONTEXTS;
+          layer_wait[e] = layer_cost_of_ue[core_cb[pick].ue] - 1;
+          layers_done[pick]++;
+          layers_of_ue[core_cb[pick].ue]++;
+          cycles_of_ue[core_cb[pick].ue] += layer_cost_of_ue[core_cb[pick].ue];
+          if (ctl.hold[pick]) held_cycles_of_ue[core_cb[pick].ue] += layer_cost_of_ue[core_cb[pick].ue];
+          if (layer_decode && layers_done[pick] >= jobs[core_cb[pick].tag].decode) core_due[pick] = cycle_count;
+        end
       end
-      if (layer_wait > 0) begin
-        layer_wait--;
-      end else if (pick >= 0) begin
-        ctl.layer_valid <= 1'b1;
-        ctl.layer_ctx <= CTX_W'(pick);
-        ctl.layer_cost <= LAYER_COST_W'(layer_cost_of_ue[core_cb[pick].ue]);
-        layer_last = pick;
-        layer_wait = layer_cost_of_ue[core_cb[pick].ue] - 1;
-        layers_done[pick]++;
-        layers_of_ue[core_cb[pick].ue]++;
-        cycles_of_ue[core_cb[pick].ue] += layer_cost_of_ue[core_cb[pick].ue];
-        if (ctl.hold[pick]) held_cycles_of_ue[core_cb[pick].ue] += layer_cost_of_ue[core_cb[pick].ue];
-        if (layer_decode && layers_done[pick] >= jobs[core_cb[pick].tag].decode) core_due[pick] = cycle_count;
-      end
+      if (ENGINES > 1 && charged_ue[0] >= 0 && charged_ue[0] == charged_ue[ENGINES-1]) double_charges++;
     end
   end
 
@@ -509,12 +559,14 @@ module tb_sched;
       fail.ready <= 1'b0;
     end else begin
       fail.ready <= ($urandom_range(99) < ready_pct);
+      if (stat.ev_deadline_abort) deadline_events_seen++;
       if (fail.valid && fail.ready) begin
         if (fail.result.pass || fail.result.error == ERR_NONE) begin
           $display("FAIL: fail record without an error for tag %0d CB %0d", fail.tag, fail.cb);
           errors++;
         end
         if (fail.result.error == ERR_DEADLINE) deadline_fails++;
+        fail_log.push_back('{int'(fail.tag), int'(fail.cb), fail.result.error});
         if (fail.result.error == ERR_DEADLINE && evicted_pending[fail.tag][fail.cb]) begin
           evicted_pending[fail.tag][fail.cb] = 0;
           pooled_deadline_records++;
@@ -587,7 +639,7 @@ module tb_sched;
         for (int c = 0; c < jobs[t].c; c++) if (evicted_pending[t][c]) return 1;
       end
     end
-    for (int b = 0; b < 2; b++) if (buf_staged[b] && jobs[buf_staged_tag[b]].ue == u && !job_expired(buf_staged_tag[b])) return 1;
+    for (int b = 0; b < STAGE_BUFFERS; b++) if (buf_staged[b] && jobs[buf_staged_tag[b]].ue == u && !job_expired(buf_staged_tag[b])) return 1;
     return 0;
   endfunction
 
@@ -599,7 +651,7 @@ module tb_sched;
       int second;
       int most_ue;
       for (int u = 0; u < UES; u++) held[u] = 0;
-      for (int k = 0; k < CONTEXTS; k++) if (ctx_owner[k] >= 0) held[ctx_owner[k]]++;
+      for (int k = 0; k < CTX_ALL; k++) if (ctx_owner[k] >= 0) held[ctx_owner[k]]++;
       most = 0;
       second = 0;
       most_ue = -1;
@@ -628,7 +680,7 @@ module tb_sched;
         end
         // Rest of one load phase of a context that a UE holding several is loading
         if (extra_state[u] == 0) begin
-          for (int k = 0; k < CONTEXTS; k++) begin
+          for (int k = 0; k < CTX_ALL; k++) begin
             if (extra_state[u] == 0 && ctx_loading[k] && ctx_owner[k] != u && held[ctx_owner[k]] >= 2) begin
               extra_state[u] = 1;
               extra_ctx[u]   = k;
@@ -699,6 +751,15 @@ module tb_sched;
       held_cycles_of_ue[u] = 0;
     end
     layer_decode = 0;
+    llr_err_tag = -1;
+    llr_err_cb = -1;
+    phase2_slices.delete();
+    fail_log.delete();
+    last_reload_slice = -1;
+    evicted_slice_last = -1;
+    double_releases = 0;
+    double_charges = 0;
+    deadline_events_seen = 0;
     evictions_seen = 0;
     deadline_fails = 0;
     pooled_deadline_records = 0;
@@ -742,8 +803,8 @@ module tb_sched;
     $display("streams: %0d UEs, %0d evictions, %0d reloads", ues, evictions_seen, reloads_seen);
   endtask
 
-  // Test 2: UE A holds every context and both staging buffers when B posts
-  // work. The eviction and, while A still holds two or more, the start of B's
+  // Test 2: UE A holds every context of every slice and a staging buffer
+  // when B posts work. The eviction and, while A still holds two or more, the start of B's
   // load both fall inside the eviction window of B's wait.
   task automatic test_eviction();
     int tag_a;
@@ -755,8 +816,8 @@ module tb_sched;
     p1_max = 60;
     p2_min = 40;
     p2_max = 60;
-    send(1, 8, 0, 400000, 20000, tag_a);
-    while (!(phase2_starts[1] >= CONTEXTS && dispatches[1] >= CONTEXTS + 1)) @(posedge clk);
+    send(1, (CTX_ALL + 2 > 8) ? CTX_ALL + 2 : 8, 0, 400000, 20000, tag_a);
+    while (!(phase2_starts[1] >= CTX_ALL && dispatches[1] >= CTX_ALL + 1)) @(posedge clk);
     repeat (20) @(posedge clk);
     send(2, 1, 0, 400000, 100, tag_b);
     posted_at = cycle_count;
@@ -766,14 +827,14 @@ module tb_sched;
       $display("FAIL: eviction: %0d evictions, the first %0d cycles into the wait, window %0d", evictions_seen, last_evict_at - posted_at, window);
       errors++;
     end
-    if (phase2_starts[2] == 0 || (CONTEXTS > 2 && cycle_count - posted_at > window)) begin
+    if (phase2_starts[2] == 0 || (CTX_ALL > 2 && cycle_count - posted_at > window)) begin
       $display("FAIL: eviction: UE 2 started its load %0d cycles into the wait, window %0d", cycle_count - posted_at, window);
       errors++;
     end
     $display("eviction: evicted after %0d cycles, UE 2 loading after %0d, window %0d", last_evict_at - posted_at, cycle_count - posted_at, window);
     // Shorten A's decodes so the test ends
     jobs[tag_a].decode = 200;
-    for (int k = 0; k < CONTEXTS; k++) if (core_busy[k] && core_due[k] > cycle_count + 200) core_due[k] = cycle_count + 200;
+    for (int k = 0; k < CTX_ALL; k++) if (core_busy[k] && core_due[k] > cycle_count + 200) core_due[k] = cycle_count + 200;
     wait_done("eviction");
     if (reloads_seen != evictions_seen) begin
       $display("FAIL: eviction: %0d evictions but %0d reloads", evictions_seen, reloads_seen);
@@ -814,7 +875,7 @@ module tb_sched;
       errors++;
     end
     jobs[tag_a].decode = 200;
-    for (int k = 0; k < CONTEXTS; k++) if (core_busy[k] && core_due[k] > cycle_count + 200) core_due[k] = cycle_count + 200;
+    for (int k = 0; k < CTX_ALL; k++) if (core_busy[k] && core_due[k] > cycle_count + 200) core_due[k] = cycle_count + 200;
     p1_min = 5;
     p1_max = 30;
     wait_done("slow load");
@@ -823,10 +884,11 @@ module tb_sched;
   endtask
 
   // Test 2c: UE 1 already holds two contexts and has its third code block in
-  // a slow phase 1, UE 2 has the other staging buffer, and UE 3 starts a wait
-  // for a staging buffer that lasts longer than the window. In the large build
-  // UE 3 gets the last free context reserved, so no context is free and no UE
-  // is left without one, yet UE 1 must still drop to one context.
+  // a slow phase 1, UE 2 (and UE 4 with a third buffer) have the other
+  // staging buffers, and UE 3 starts a wait for a staging buffer that lasts
+  // longer than the window. With four contexts UE 3 gets the last free one
+  // reserved, so no context is free and no UE is left without one, yet UE 1
+  // must still drop to one context.
   task automatic test_held_before_wait();
     int tag_a;
     int tag_b;
@@ -844,6 +906,11 @@ module tb_sched;
     while (phase2_starts[1] < 2 || p2_busy || dispatches[1] < 3) @(posedge clk);
     send(2, 1, 0, 400000, 100, tag_b);
     while (dispatches[2] == 0) @(posedge clk);
+    for (int b = 2; b < STAGE_BUFFERS; b++) begin
+      int tag_fill;
+      send(2 + b, 1, 0, 400000, 100, tag_fill);
+      while (dispatches[2+b] == 0) @(posedge clk);
+    end
     send(3, 1, 0, 400000, 100, tag_c);
     posted_at = cycle_count;
     while (phase2_starts[3] == 0 && cycle_count - posted_at < 8 * EVICT_WINDOW) @(posedge clk);
@@ -854,7 +921,7 @@ module tb_sched;
       errors++;
     end
     jobs[tag_a].decode = 200;
-    for (int k = 0; k < CONTEXTS; k++) if (core_busy[k] && core_due[k] > cycle_count + 200) core_due[k] = cycle_count + 200;
+    for (int k = 0; k < CTX_ALL; k++) if (core_busy[k] && core_due[k] > cycle_count + 200) core_due[k] = cycle_count + 200;
     p1_min = 5;
     p1_max = 30;
     wait_done("held before wait");
@@ -862,19 +929,20 @@ module tb_sched;
     p2_max = 30;
   endtask
 
-  // Test 2d: both staging buffers hold staged code blocks of UEs that hold a
-  // context when UE 3 starts to wait with only a code block ready. In the
-  // large build UE 3 first decodes a block until it is out of credit, UE 1
-  // and UE 2 take all four contexts, and UE 3 then posts a job. The eviction
+  // Test 2d: every staging buffer holds a staged code block of a UE that
+  // holds a context when UE 3 starts to wait with only a code block ready.
+  // The holders are UE 1, UE 2 and, with a third buffer, UE 4. With four
+  // contexts or more, UE 3 first decodes a block until it is out of credit,
+  // the holders take every context, and UE 3 then posts a job. The eviction
   // for its wait frees a context, and one of the staged blocks must take it
   // so that UE 3 gets a buffer: UE 3 loads within a first and a second load
-  // phase and two evictions, not after a whole decode. In the small build
-  // UE 1 and UE 2 hold both contexts when UE 3 posts, so it cannot load
-  // before a decode ends, but it must load at the second end at the latest
-  // and no context may stay idle.
+  // phase and two evictions, not after a whole decode. With two contexts the
+  // holders hold both when UE 3 posts, so it cannot load before a decode
+  // ends, but it must load at the second end at the latest and no context
+  // may stay idle.
   task automatic test_stuck_buffers();
-    int tag_x;
-    int tag_y;
+    int holder[STAGE_BUFFERS];
+    int tag_h[STAGE_BUFFERS];
     int tag_w;
     int tag_next;
     int start;
@@ -882,39 +950,46 @@ module tb_sched;
     int waited;
     int idle;
     int limit;
+    int held_sum;
     bit ready;
+    bit credit_ok;
     do_reset();
-    if (CONTEXTS >= 4) begin
-      weight[1] = 255;
-      weight[2] = 255;
+    for (int i = 0; i < STAGE_BUFFERS; i++) holder[i] = (i < 2) ? i + 1 : i + 2;
+    if (CTX_ALL >= 4) begin
+      for (int i = 0; i < STAGE_BUFFERS; i++) weight[holder[i]] = 255;
       weight[3] = 1;
-      send(1, 8, 0, 400000, 40000, tag_x);
-      send(2, 8, 0, 400000, 40000, tag_y);
+      for (int i = 0; i < STAGE_BUFFERS; i++) send(holder[i], 8, 0, 400000, 40000, tag_h[i]);
       send(3, 1, 0, 400000, 5000, tag_w);
     end else begin
-      send(1, 8, 0, 400000, 3000, tag_x);
-      send(2, 8, 0, 400000, 4500, tag_y);
+      for (int i = 0; i < STAGE_BUFFERS; i++) send(holder[i], 8, 0, 400000, 3000 + 1500 * i, tag_h[i]);
     end
 
-    // Every context decoding and both buffers staged by UE 1 and UE 2
-    if (CONTEXTS >= 4) while (results[tag_w] == 0) @(negedge clk);
+    // Every context decoding and every buffer staged by a holder
+    if (CTX_ALL >= 4) while (results[tag_w] == 0) @(negedge clk);
     start = cycle_count;
     do begin
       @(negedge clk);
-      ready = buf_staged[0] && buf_staged[1] && jobs[buf_staged_tag[0]].ue != 3 && jobs[buf_staged_tag[1]].ue != 3;
-      for (int k = 0; k < CONTEXTS; k++) if (ctx_owner[k] < 0 || ctx_loading[k]) ready = 0;
+      ready = 1;
+      for (int b = 0; b < STAGE_BUFFERS; b++) if (!buf_staged[b] || jobs[buf_staged_tag[b]].ue == 3) ready = 0;
+      for (int k = 0; k < CTX_ALL; k++) if (ctx_owner[k] < 0 || ctx_loading[k]) ready = 0;
     end while (!ready && cycle_count - start < 20000);
     if (!ready) begin
       $display("FAIL: stuck buffers: the contexts and buffers never filled");
       errors++;
     end
 
-    if (CONTEXTS >= 4) begin
+    if (CTX_ALL >= 4) begin
       for (int u = 0; u < UES; u++) held[u] = 0;
-      for (int k = 0; k < CONTEXTS; k++) if (ctx_owner[k] >= 0) held[ctx_owner[k]]++;
-      if (held[1] + held[2] != CONTEXTS || dut.in_credit[3] || !dut.in_credit[1] || !dut.in_credit[2]) begin
-        $display("FAIL: stuck buffers: the case did not come about (UE 1 holds %0d, UE 2 %0d, buffers staged %0d %0d, credit %0d %0d %0d)",
-                 held[1], held[2], buf_staged[0], buf_staged[1], dut.in_credit[1], dut.in_credit[2], dut.in_credit[3]);
+      for (int k = 0; k < CTX_ALL; k++) if (ctx_owner[k] >= 0) held[ctx_owner[k]]++;
+      held_sum = 0;
+      credit_ok = !dut.in_credit[3];
+      for (int i = 0; i < STAGE_BUFFERS; i++) begin
+        held_sum += held[holder[i]];
+        if (!dut.in_credit[holder[i]]) credit_ok = 0;
+      end
+      if (held_sum != CTX_ALL || !credit_ok) begin
+        $display("FAIL: stuck buffers: the case did not come about (holders hold %0d of %0d contexts, UE 3 in credit %0d)", held_sum,
+                 CTX_ALL, dut.in_credit[3]);
         errors++;
       end
     end
@@ -924,28 +999,27 @@ module tb_sched;
     start = cycle_count;
     ends_before = decodes_ended;
     idle = 0;
-    while (phase2_starts[3] < ((CONTEXTS >= 4) ? 2 : 1) && cycle_count - start < 40000) begin
+    while (phase2_starts[3] < ((CTX_ALL >= 4) ? 2 : 1) && cycle_count - start < 40000) begin
       @(negedge clk);
-      for (int k = 0; k < CONTEXTS; k++) if (ctx_owner[k] < 0) idle++;
+      for (int k = 0; k < CTX_ALL; k++) if (ctx_owner[k] < 0) idle++;
     end
     waited = cycle_count - start;
     $display("stuck buffers: UE 3 loading after %0d cycles and %0d decode ends, %0d idle context-cycles, %0d evictions", waited,
              decodes_ended - ends_before, idle, evictions_seen);
     limit = 200 + p1_max + p2_max + 2 * core_stop_max;
-    if (CONTEXTS >= 4 && (waited > limit || idle > limit)) begin
+    if (CTX_ALL >= 4 && (waited > limit || idle > limit)) begin
       $display("FAIL: stuck buffers: UE 3 waited %0d cycles with %0d idle context-cycles, limit %0d", waited, idle, limit);
       errors++;
     end
-    if (CONTEXTS < 4 && (decodes_ended - ends_before > 2 || idle > limit)) begin
+    if (CTX_ALL < 4 && (decodes_ended - ends_before > 2 || idle > limit)) begin
       $display("FAIL: stuck buffers: UE 3 loaded after %0d decode ends with %0d idle context-cycles, limits 2 and %0d",
                decodes_ended - ends_before, idle, limit);
       errors++;
     end
 
     // Shorten the long decodes so the test ends
-    jobs[tag_x].decode = 200;
-    jobs[tag_y].decode = 200;
-    for (int k = 0; k < CONTEXTS; k++) if (core_busy[k] && core_due[k] > cycle_count + 200) core_due[k] = cycle_count + 200;
+    for (int i = 0; i < STAGE_BUFFERS; i++) jobs[tag_h[i]].decode = 200;
+    for (int k = 0; k < CTX_ALL; k++) if (core_busy[k] && core_due[k] > cycle_count + 200) core_due[k] = cycle_count + 200;
     wait_done("stuck buffers");
   endtask
 
@@ -1025,6 +1099,7 @@ module tb_sched;
   task automatic check_shares(string name, int decode[4], int weights[4], int costs[4], int quanta);
     int window;
     int base[4];
+    int base_held[4];
     int got[4];
     int total;
     int weight_sum;
@@ -1043,7 +1118,10 @@ module tb_sched;
     end
     // Settle first, then count a window of engine cycles while every UE is backlogged
     while (cycles_of_ue[0] + cycles_of_ue[1] + cycles_of_ue[2] + cycles_of_ue[3] < window / 4) @(posedge clk);
-    for (int u = 0; u < 4; u++) base[u] = cycles_of_ue[u];
+    for (int u = 0; u < 4; u++) begin
+      base[u] = cycles_of_ue[u];
+      base_held[u] = held_cycles_of_ue[u];
+    end
     total = 0;
     while (total < window) begin
       @(posedge clk);
@@ -1059,7 +1137,7 @@ module tb_sched;
       share = real'(got[u]) / real'(total);
       target = real'(model_weight(u)) / real'(weight_sum);
       $display("%s: UE %0d weight %0d cost %0d got %0d of %0d engine cycles (%0d while held), %.1f%% against %.1f%%", name, u, weight[u],
-               costs[u], got[u], total, held_cycles_of_ue[u], 100.0 * share, 100.0 * target);
+               costs[u], got[u], total, held_cycles_of_ue[u] - base_held[u], 100.0 * share, 100.0 * target);
       if (share < 0.8 * target || share > 1.2 * target) begin
         $display("FAIL: %s: UE %0d has %.1f%% of the engine cycles, outside 20%% of its share %.1f%%", name, u, 100.0 * share,
                  100.0 * target);
@@ -1138,13 +1216,13 @@ module tb_sched;
     int tag_b;
     int reloads_before;
     do_reset();
-    send(1, CONTEXTS + 1, 0, 1500, 20000, tag_a);
-    while (!(phase2_starts[1] >= CONTEXTS && dispatches[1] >= CONTEXTS + 1)) @(posedge clk);
+    send(1, CTX_ALL + 1, 0, 1500, 20000, tag_a);
+    while (!(phase2_starts[1] >= CTX_ALL && dispatches[1] >= CTX_ALL + 1)) @(posedge clk);
     repeat (20) @(posedge clk);
     send(2, 1, 0, 400000, 20000, tag_b);
     while (evictions_seen == 0 && cycle_count < 1 << 30) @(posedge clk);
     reloads_before = reloads_seen;
-    while (results[tag_a] < CONTEXTS + 1) @(posedge clk);
+    while (results[tag_a] < CTX_ALL + 1) @(posedge clk);
     $display("deadline pooled: %0d evictions, %0d reloads, %0d deadline records of pooled code blocks", evictions_seen, reloads_seen,
              pooled_deadline_records);
     if (pooled_deadline_records == 0) begin
@@ -1152,7 +1230,7 @@ module tb_sched;
       errors++;
     end
     jobs[tag_b].decode = 100;
-    for (int k = 0; k < CONTEXTS; k++) if (core_busy[k] && core_due[k] > cycle_count + 100) core_due[k] = cycle_count + 100;
+    for (int k = 0; k < CTX_ALL; k++) if (core_busy[k] && core_due[k] > cycle_count + 100) core_due[k] = cycle_count + 100;
     wait_done("deadline pooled");
   endtask
 
@@ -1176,7 +1254,7 @@ module tb_sched;
     held_seen = 0;
     while (cycle_count < deadline_at) begin
       @(posedge clk);
-      for (int k = 0; k < CONTEXTS; k++) if (ctl.hold[k] && core_busy[k] && core_cb[k].ue == UE_W'(3)) held_seen = 1;
+      for (int k = 0; k < CTX_ALL; k++) if (ctl.hold[k] && core_busy[k] && core_cb[k].ue == UE_W'(3)) held_seen = 1;
     end
     while (results[tag] == 0 && cycle_count < deadline_at + SCAN_SLACK + core_stop_max + 20) @(posedge clk);
     $display("deadline while held: stopped %0d cycles after the deadline, context held before it %0d", cycle_count - deadline_at, held_seen);
@@ -1191,6 +1269,328 @@ module tb_sched;
     keep_sending = 0;
     wait fork;
     wait_done("deadline while held");
+  endtask
+
+  // Contexts of a UE on a slice, from the ports
+  function automatic int owned_on(int ue, int slice);
+    int count;
+    count = 0;
+    for (int bank = 0; bank < CONTEXTS; bank++) if (ctx_owner[slice*CONTEXTS+bank] == ue && core_busy[slice*CONTEXTS+bank]) count++;
+    return count;
+  endfunction
+
+  function automatic int busy_context_of(int ue, int slice);
+    for (int bank = 0; bank < CONTEXTS; bank++) begin
+      if (core_busy[slice*CONTEXTS+bank] && int'(core_cb[slice*CONTEXTS+bank].ue) == ue && core_stop_due[slice*CONTEXTS+bank] < 0)
+        return slice * CONTEXTS + bank;
+    end
+    return -1;
+  endfunction
+
+  // Test 6: both slices release a context in the same cycle, first as two
+  // finished decodes and then as a finished decode beside an eviction. The
+  // scheduler must free both contexts, pool the evicted block, and every
+  // code block gets exactly one result.
+  task automatic test_two_releases();
+    int tag_a;
+    int tag_b;
+    int k0;
+    int k1;
+    int due;
+    do_reset();
+    if (ENGINES < 2) begin
+      $display("two releases: skipped, this build has one slice");
+      return;
+    end
+    send(1, 2, 0, 400000, 100000, tag_a);
+    while (owned_on(1, 0) == 0 || owned_on(1, 1) == 0) @(negedge clk);
+    k0 = busy_context_of(1, 0);
+    k1 = busy_context_of(1, 1);
+    due = cycle_count + 5;
+    core_due[k0] = due;
+    core_due[k1] = due;
+    while (cycle_count <= due + 1) @(negedge clk);
+    if (double_releases == 0 || dut.ctx_state_bits[k0] != 2'd0 || dut.ctx_state_bits[k1] != 2'd0) begin
+      $display("FAIL: two releases: %0d double releases, contexts %0d and %0d in states %0d and %0d", double_releases, k0, k1,
+               dut.ctx_state_bits[k0], dut.ctx_state_bits[k1]);
+      errors++;
+    end
+    wait_done("two releases");
+
+    // An eviction on one slice and a finished decode on the other
+    do_reset();
+    send(1, CTX_ALL + 2, 0, 400000, 40000, tag_a);
+    while (!(phase2_starts[1] >= CTX_ALL && dispatches[1] >= CTX_ALL + 1)) @(posedge clk);
+    repeat (20) @(posedge clk);
+    send(2, 1, 0, 400000, 100, tag_b);
+    k0 = -1;
+    while (k0 < 0 && cycle_count < WATCHDOG) begin
+      @(negedge clk);
+      for (int k = 0; k < CTX_ALL; k++) if (ctl.evict[k] && core_busy[k]) k0 = k;
+    end
+    k1 = busy_context_of(1, 1 - k0 / CONTEXTS);
+    due = cycle_count + 3;
+    core_stop_due[k0] = due;
+    core_due[k1] = due;
+    while (cycle_count <= due + 1) @(negedge clk);
+    $display("two releases: eviction of context %0d beside the end of context %0d, %0d double releases", k0, k1, double_releases);
+    if (double_releases == 0 || evictions_seen != 1) begin
+      $display("FAIL: two releases: the eviction and the end did not come in one cycle (%0d double releases, %0d evictions)",
+               double_releases, evictions_seen);
+      errors++;
+    end
+    jobs[tag_a].decode = 200;
+    for (int k = 0; k < CTX_ALL; k++) if (core_busy[k] && core_due[k] > cycle_count + 200) core_due[k] = cycle_count + 200;
+    wait_done("two releases with an eviction");
+    if (reloads_seen != evictions_seen) begin
+      $display("FAIL: two releases: %0d evictions but %0d reloads", evictions_seen, reloads_seen);
+      errors++;
+    end
+  endtask
+
+  // Test 7: both slices report a layer of the same UE in one cycle. Layers of
+  // one circulant keep both slices reporting every cycle, and the UE's
+  // counter must drop by both charges in a single update.
+  task automatic test_two_layer_reports();
+    int tag;
+    int u;
+    int checked;
+    u = 5;
+    do_reset();
+    if (ENGINES < 2) begin
+      $display("two layer reports: skipped, this build has one slice");
+      return;
+    end
+    layer_decode = 1;
+    layer_cost_of_ue[u] = 1;
+    send(u, 2, 0, 400000, 600, tag);
+    while (owned_on(u, 0) == 0 || owned_on(u, 1) == 0) @(negedge clk);
+    checked = 0;
+    repeat (400) begin
+      longint credit_before;
+      longint credit_after;
+      bit both;
+      @(negedge clk);
+      both = dut.u_share.charge_hit[0][u] && dut.u_share.charge_hit[ENGINES-1][u] && !dut.u_share.refill_q && dut.backlogged_q[u];
+      credit_before = longint'($signed(dut.u_share.credit[u]));
+      @(negedge clk);
+      credit_after = longint'($signed(dut.u_share.credit[u]));
+      if (both && credit_before - 2 > -2 * longint'(QUANTUM)) begin
+        checked++;
+        if (credit_after != credit_before - 2) begin
+          $display("FAIL: two layer reports: UE %0d went from %0d to %0d on two charges of 1", u, credit_before, credit_after);
+          errors++;
+        end
+      end
+    end
+    $display("two layer reports: %0d cycles with both slices charging UE %0d, %0d updates checked", double_charges, u, checked);
+    if (double_charges == 0 || checked == 0) begin
+      $display("FAIL: two layer reports: the case did not come about");
+      errors++;
+    end
+    wait_done("two layer reports");
+  endtask
+
+  // Test 8: slice choice. One UE posts code blocks one after the other, each
+  // decoding briefly, so that every pick finds the slices equal and the picks
+  // alternate. Then a long block stays on one slice, and the short blocks
+  // that follow must all go to the other, which has fewer contexts in use.
+  task automatic test_slice_choice();
+    int tag;
+    int tag_long;
+    int long_slice;
+    int picks[$];
+    do_reset();
+    for (int n = 0; n < 6; n++) begin
+      send(6, 1, n % 2, 400000, 30, tag);
+      wait_done("slice choice");
+    end
+    picks = phase2_slices;
+    $display("slice choice: picks on equal slices %p", picks);
+    for (int i = 0; i < picks.size(); i++) begin
+      if ((ENGINES > 1 && i > 0 && picks[i] == picks[i-1]) || (ENGINES == 1 && picks[i] != 0)) begin
+        $display("FAIL: slice choice: pick %0d went to slice %0d after a tie", i, picks[i]);
+        errors++;
+      end
+    end
+    if (picks.size() != 6) begin
+      $display("FAIL: slice choice: %0d picks for 6 code blocks", picks.size());
+      errors++;
+    end
+
+    send(7, 1, 0, 400000, 100000, tag_long);
+    while (phase2_starts[7] == 0 || p2_busy) @(negedge clk);
+    long_slice = phase2_slices[$];
+    phase2_slices.delete();
+    for (int n = 0; n < 4; n++) begin
+      send(6, 1, n % 2, 400000, 30, tag);
+      while (results[tag] == 0) @(negedge clk);
+    end
+    picks = phase2_slices;
+    $display("slice choice: picks beside a long block on slice %0d %p", long_slice, picks);
+    for (int i = 0; i < picks.size(); i++) begin
+      if ((ENGINES > 1 && picks[i] == long_slice) || (ENGINES == 1 && picks[i] != 0)) begin
+        $display("FAIL: slice choice: pick %0d went to slice %0d, which has more contexts in use", i, picks[i]);
+        errors++;
+      end
+    end
+    jobs[tag_long].decode = 100;
+    for (int k = 0; k < CTX_ALL; k++) if (core_busy[k] && core_due[k] > cycle_count + 100) core_due[k] = cycle_count + 100;
+    wait_done("slice choice");
+  endtask
+
+  // Test 9: eviction on one slice and the reload on the other. UE 1 holds
+  // every context when UE 2 posts, and UE 2 takes the evicted context. When
+  // a context of UE 1 on the other slice ends, the pooled block must be
+  // reloaded into it.
+  task automatic test_evict_other_slice();
+    int tag_a;
+    int tag_b;
+    int k;
+    int other;
+    do_reset();
+    send(1, CTX_ALL + 2, 0, 400000, 40000, tag_a);
+    while (!(phase2_starts[1] >= CTX_ALL && dispatches[1] >= CTX_ALL + 1)) @(posedge clk);
+    repeat (20) @(posedge clk);
+    send(2, 1, 0, 400000, 40000, tag_b);
+    while ((evictions_seen == 0 || phase2_starts[2] == 0 || p2_busy) && cycle_count < WATCHDOG) @(negedge clk);
+    other = (ENGINES > 1) ? 1 - evicted_slice_last : 0;
+    k = busy_context_of(1, other);
+    if (k < 0) begin
+      $display("FAIL: evict other slice: UE 1 has no context on slice %0d", other);
+      errors++;
+    end else begin
+      core_due[k] = cycle_count + 5;
+    end
+    while (reloads_seen == 0 && cycle_count < WATCHDOG) @(negedge clk);
+    $display("evict other slice: evicted on slice %0d, reloaded on slice %0d", evicted_slice_last, last_reload_slice);
+    if (last_reload_slice != other) begin
+      $display("FAIL: evict other slice: the reload went to slice %0d, not to the free context on slice %0d", last_reload_slice, other);
+      errors++;
+    end
+    jobs[tag_a].decode = 200;
+    jobs[tag_b].decode = 200;
+    for (int j = 0; j < CTX_ALL; j++) if (core_busy[j] && core_due[j] > cycle_count + 200) core_due[j] = cycle_count + 200;
+    wait_done("evict other slice");
+  endtask
+
+  // Test 10: the deadline of one job passes while its code blocks hold every
+  // context of every slice. Each context gets its stop request, each stop its
+  // event, and every block ends through its slice, so the fail port stays
+  // quiet.
+  task automatic test_deadline_all_slices();
+    int tag;
+    int deadline_at;
+    bit all_busy;
+    bit stopped[CTX_ALL];
+    bit all_stopped;
+    do_reset();
+    send(1, CTX_ALL, 0, 4000, 100000, tag);
+    deadline_at = int'(jobs[tag].deadline - 32'(counter)) + cycle_count;
+    do begin
+      @(negedge clk);
+      all_busy = 1;
+      for (int k = 0; k < CTX_ALL; k++) if (!core_busy[k]) all_busy = 0;
+    end while (!all_busy && cycle_count < deadline_at);
+    if (!all_busy) begin
+      $display("FAIL: deadline on all slices: the job did not reach every context before its deadline");
+      errors++;
+    end
+    for (int k = 0; k < CTX_ALL; k++) stopped[k] = 0;
+    while (results[tag] < CTX_ALL && cycle_count < deadline_at + SCAN_SLACK + 4 * core_stop_max + 100) begin
+      @(negedge clk);
+      for (int k = 0; k < CTX_ALL; k++) if (ctl.abort[k]) stopped[k] = 1;
+    end
+    repeat (4 * CTX_ALL) @(negedge clk);
+    all_stopped = 1;
+    for (int k = 0; k < CTX_ALL; k++) if (!stopped[k]) all_stopped = 0;
+    $display("deadline on all slices: %0d results, %0d fail records, %0d deadline events, every context stopped %0d", results[tag],
+             fail_log.size(), deadline_events_seen, all_stopped);
+    if (results[tag] != CTX_ALL || decodes_ended != CTX_ALL || fail_log.size() != 0 || deadline_events_seen != CTX_ALL || !all_stopped) begin
+      $display("FAIL: deadline on all slices: expected %0d stopped contexts, results from the slices and events", CTX_ALL);
+      errors++;
+    end
+    wait_done("deadline on all slices");
+  endtask
+
+  // Test 11: two code blocks in phase 1 at once, and a fault on the second.
+  // UE 1 and then UE 2 dispatch a block into a slow phase 1. The deadline of
+  // UE 2's job passes there, so only UE 2's buffer is stopped and the record
+  // names UE 2's block, while UE 1's block goes on to decode. Then the same
+  // with an LLR read error on the second block.
+  function automatic int fail_count(int tag, int cb, err_e err);
+    int count;
+    count = 0;
+    foreach (fail_log[i]) if (fail_log[i].tag == tag && fail_log[i].cb == cb && fail_log[i].err == err) count++;
+    return count;
+  endfunction
+
+  task automatic test_phase1_pair();
+    int tag_a;
+    int tag_b;
+    int buf_a;
+    int buf_b;
+    bit stopped_a;
+    bit stopped_b;
+    bit first_waits;
+    do_reset();
+    p1_min = 2000;
+    p1_max = 2000;
+    send(1, 1, 0, 400000, 100, tag_a);
+    while (dispatches[1] == 0) @(negedge clk);
+    send(2, 1, 0, 800, 100, tag_b);
+    while (dispatches[2] == 0) @(negedge clk);
+    buf_a = -1;
+    buf_b = -1;
+    for (int b = 0; b < STAGE_BUFFERS; b++) begin
+      if (p1[b].busy && int'(p1[b].cb.tag) == tag_a) buf_a = b;
+      if (p1[b].busy && int'(p1[b].cb.tag) == tag_b) buf_b = b;
+    end
+    if (buf_a < 0 || buf_b < 0) begin
+      $display("FAIL: phase 1 pair: the two blocks are not both in phase 1 (buffers %0d and %0d)", buf_a, buf_b);
+      errors++;
+      buf_a = 0;
+      buf_b = 0;
+    end
+    stopped_a = 0;
+    stopped_b = 0;
+    while (results[tag_b] == 0 && cycle_count < WATCHDOG) begin
+      @(negedge clk);
+      if (ctl.abort_stage[buf_a] && p1[buf_a].busy) stopped_a = 1;
+      if (ctl.abort_stage[buf_b]) stopped_b = 1;
+    end
+    wait_done("phase 1 pair, deadline");
+    $display("phase 1 pair: deadline on the second block, stop of its buffer %0d, stop of the first %0d, records %0d and %0d", stopped_b,
+             stopped_a, fail_count(tag_b, 0, ERR_DEADLINE), fail_log.size());
+    if (!stopped_b || stopped_a || fail_count(tag_b, 0, ERR_DEADLINE) != 1 || fail_log.size() != 1 || !got_result[tag_a][0]) begin
+      $display("FAIL: phase 1 pair: the deadline stop did not name the second block alone");
+      errors++;
+    end
+
+    // LLR read error on the second block
+    do_reset();
+    p1_min = 500;
+    p1_max = 500;
+    send(1, 1, 0, 400000, 100, tag_a);
+    while (dispatches[1] == 0) @(negedge clk);
+    send(2, 1, 0, 400000, 100, tag_b);
+    llr_err_tag = tag_b;
+    llr_err_cb = 0;
+    while (dispatches[2] == 0) @(negedge clk);
+    first_waits = 0;
+    for (int b = 0; b < STAGE_BUFFERS; b++) if (p1[b].busy && int'(p1[b].cb.tag) == tag_a) first_waits = 1;
+    if (!first_waits) begin
+      $display("FAIL: phase 1 pair: the first block left phase 1 before the second came");
+      errors++;
+    end
+    wait_done("phase 1 pair, read error");
+    $display("phase 1 pair: read error on the second block, records %0d of %0d", fail_count(tag_b, 0, ERR_LLR_READ), fail_log.size());
+    if (fail_count(tag_b, 0, ERR_LLR_READ) != 1 || fail_log.size() != 1 || !got_result[tag_a][0]) begin
+      $display("FAIL: phase 1 pair: the read error did not name the second block alone");
+      errors++;
+    end
+    p1_min = 5;
+    p1_max = 30;
   endtask
 
   // Test 5: reset in mid-traffic, then a job in the first cycle after it
@@ -1215,11 +1615,21 @@ module tb_sched;
 
   initial begin
     for (int u = 0; u < UES; u++) weight[u] = 1;
-    // The stuck-buffer case has a run of its own
+    // The stuck-buffer case has a run of its own, and the slice cases can be
+    // run alone too
     if ($value$plusargs("case=%s", only_case)) begin
-      if (only_case != "stuck_buffers") $fatal(1, "FAIL: unknown case %s", only_case);
-      test_stuck_buffers();
-      if (errors == 0) $display("PASS: tb_sched case %s (%0d UEs, %0d contexts)", only_case, UES, CONTEXTS);
+      case (only_case)
+        "stuck_buffers": test_stuck_buffers();
+        "two_releases": test_two_releases();
+        "two_layer_reports": test_two_layer_reports();
+        "slice_choice": test_slice_choice();
+        "evict_other_slice": test_evict_other_slice();
+        "deadline_all_slices": test_deadline_all_slices();
+        "phase1_pair": test_phase1_pair();
+        "weights": test_weights();
+        default: $fatal(1, "FAIL: unknown case %s", only_case);
+      endcase
+      if (errors == 0) $display("PASS: tb_sched case %s (%0d UEs, %0d contexts)", only_case, UES, CTX_ALL);
       else $fatal(1, "FAIL: tb_sched case %s with %0d errors", only_case, errors);
       $finish;
     end
@@ -1233,8 +1643,14 @@ module tb_sched;
     test_deadline_held();
     test_weight_change();
     test_deadline_pooled();
+    test_two_releases();
+    test_two_layer_reports();
+    test_slice_choice();
+    test_evict_other_slice();
+    test_deadline_all_slices();
+    test_phase1_pair();
     test_reset();
-    if (errors == 0) $display("PASS: tb_sched (%0d UEs, %0d contexts)", UES, CONTEXTS);
+    if (errors == 0) $display("PASS: tb_sched (%0d UEs, %0d contexts)", UES, CTX_ALL);
     else begin
       $display("FAIL: tb_sched with %0d errors", errors);
       $fatal(1, "errors");

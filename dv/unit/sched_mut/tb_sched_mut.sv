@@ -96,13 +96,13 @@ module tb_sched_mut;
   int reloads_seen;
 
   // Port-side view of contexts and staging buffers
-  int ctx_owner[CONTEXTS];
-  bit ctx_loading[CONTEXTS];
-  int ctx_load_id[CONTEXTS];
-  bit buf_busy[2];
-  bit buf_staged[2];
-  int buf_tag[2];
-  int buf_cb[2];
+  int ctx_owner[CTX_ALL];
+  bit ctx_loading[CTX_ALL];
+  int ctx_load_id[CTX_ALL];
+  bit buf_busy[STAGE_BUFFERS];
+  bit buf_staged[STAGE_BUFFERS];
+  int buf_tag[STAGE_BUFFERS];
+  int buf_cb[STAGE_BUFFERS];
 
   // Load-path and core timing; a UE's own first-phase time overrides the range
   localparam int P1_MIN = 20;
@@ -175,16 +175,16 @@ module tb_sched_mut;
   endfunction
 
   // Phase 1 stub, one code block per staging buffer
-  int p1_due[2];
-  cb_t p1_cb[2];
+  int p1_due[STAGE_BUFFERS];
+  cb_t p1_cb[STAGE_BUFFERS];
   cb_t staged_q[$];
-  logic staged_buf_q[$];
+  logic [BUF_W-1:0] staged_buf_q[$];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       dispatch.ready <= 1'b0;
       staged.valid   <= 1'b0;
-      for (int b = 0; b < 2; b++) begin
+      for (int b = 0; b < STAGE_BUFFERS; b++) begin
         buf_busy[b]   = 0;
         buf_staged[b] = 0;
       end
@@ -201,7 +201,7 @@ module tb_sched_mut;
         end
         if (dispatches[dispatch.cb.ue] == 0) begin
           free_at_dispatch[dispatch.cb.ue] = 0;
-          for (int k = 0; k < CONTEXTS; k++) if (ctx_owner[k] < 0) free_at_dispatch[dispatch.cb.ue]++;
+          for (int k = 0; k < CTX_ALL; k++) if (ctx_owner[k] < 0) free_at_dispatch[dispatch.cb.ue]++;
         end
         if (!dispatch.cb.reload && !dispatched[dispatch.cb.tag][dispatch.cb.cb]) begin
           dispatched[dispatch.cb.tag][dispatch.cb.cb] = 1;
@@ -214,19 +214,21 @@ module tb_sched_mut;
         p1_due[b] = cycle_count + ((p1_of_ue[dispatch.cb.ue] > 0) ? p1_of_ue[dispatch.cb.ue] : P1_MIN + $urandom_range(P1_MAX - P1_MIN));
         dispatches[dispatch.cb.ue]++;
       end
-      for (int b = 0; b < 2; b++) begin
+      for (int b = 0; b < STAGE_BUFFERS; b++) begin
         if (buf_busy[b] && !buf_staged[b] && p1_due[b] <= cycle_count) begin
           cb_t cb;
           cb = p1_cb[b];
           cb.fill_end = NCB_W'(1000 + cb.cb);
           staged_q.push_back(cb);
-          staged_buf_q.push_back(1'(b));
+          staged_buf_q.push_back(BUF_W'(b));
           p1_due[b] = 1 << 30;
         end
       end
       if (staged.valid && staged.ready) begin
         buf_staged[staged.buffer] = 1;
-        if (phase2_starts[staged.cb.ue] > 0 && buf_busy[!staged.buffer] && !buf_staged[!staged.buffer]) buf_staged_seen[staged.cb.ue] = 1;
+        for (int b = 0; b < STAGE_BUFFERS; b++) begin
+          if (BUF_W'(b) != staged.buffer && phase2_starts[staged.cb.ue] > 0 && buf_busy[b] && !buf_staged[b]) buf_staged_seen[staged.cb.ue] = 1;
+        end
         void'(staged_q.pop_front());
         void'(staged_buf_q.pop_front());
       end
@@ -244,8 +246,8 @@ module tb_sched_mut;
   // Phase 2 stub, one code block at a time
   bit p2_busy;
   cb_t p2_cb;
-  logic p2_buffer;
-  logic [CTX_W-1:0] p2_ctx;
+  logic [BUF_W-1:0] p2_buffer;
+  logic [GCTX_W-1:0] p2_ctx;
   int p2_due;
 
   always @(posedge clk) begin
@@ -253,7 +255,7 @@ module tb_sched_mut;
       phase2.ready <= 1'b0;
       loaded.valid <= 1'b0;
       p2_busy = 0;
-      for (int k = 0; k < CONTEXTS; k++) begin
+      for (int k = 0; k < CTX_ALL; k++) begin
         ctx_owner[k]   = -1;
         ctx_loading[k] = 0;
       end
@@ -307,10 +309,10 @@ module tb_sched_mut;
   end
 
   // Core stub: a resident context decodes for its job's time and stops on eviction
-  bit core_busy[CONTEXTS];
-  cb_t core_cb[CONTEXTS];
-  int core_due[CONTEXTS];
-  int core_stop_due[CONTEXTS];
+  bit core_busy[CTX_ALL];
+  cb_t core_cb[CTX_ALL];
+  int core_due[CTX_ALL];
+  int core_stop_due[CTX_ALL];
 
   task automatic core_load(cb_t cb, int k);
     if (core_busy[k]) begin
@@ -323,71 +325,84 @@ module tb_sched_mut;
     core_stop_due[k] = -1;
   endtask
 
+  // One release a slice a cycle
   always @(posedge clk) begin
     if (!rst_n) begin
-      ctl.release_valid <= 1'b0;
-      for (int k = 0; k < CONTEXTS; k++) core_busy[k] = 0;
+      for (int e = 0; e < ENGINES; e++) ctl.release_valid[e] <= 1'b0;
+      for (int k = 0; k < CTX_ALL; k++) core_busy[k] = 0;
     end else begin
-      ctl.release_valid <= 1'b0;
-      for (int k = 0; k < CONTEXTS; k++) begin
+      for (int k = 0; k < CTX_ALL; k++) begin
         if (core_busy[k] && (ctl.abort[k] || ctl.evict[k]) && core_stop_due[k] < 0)
           core_stop_due[k] = cycle_count + 1 + $urandom_range(CORE_STOP_MAX);
       end
-      for (int k = 0; k < CONTEXTS; k++) begin
-        if (core_busy[k] && (core_due[k] <= cycle_count || (core_stop_due[k] >= 0 && core_stop_due[k] <= cycle_count))) begin
-          bit evicted;
-          evicted = core_due[k] > cycle_count && ctl.evict[k] && !ctl.abort[k];
-          ctl.release_valid <= 1'b1;
-          ctl.release_ctx <= CTX_W'(k);
-          ctl.release_evicted <= evicted;
-          ctx_owner[k] = -1;
-          if (evicted) begin
-            evicted_pending[core_cb[k].tag][core_cb[k].cb] = 1;
-            evictions_seen++;
-          end else begin
-            take_result(int'(core_cb[k].tag), int'(core_cb[k].cb), "core");
+      for (int e = 0; e < ENGINES; e++) begin
+        ctl.release_valid[e] <= 1'b0;
+        for (int bank = 0; bank < CONTEXTS; bank++) begin
+          int k;
+          k = e * CONTEXTS + bank;
+          if (core_busy[k] && (core_due[k] <= cycle_count || (core_stop_due[k] >= 0 && core_stop_due[k] <= cycle_count))) begin
+            bit evicted;
+            evicted = core_due[k] > cycle_count && ctl.evict[k] && !ctl.abort[k];
+            ctl.release_valid[e] <= 1'b1;
+            ctl.release_ctx[e] <= GCTX_W'(k);
+            ctl.release_evicted[e] <= evicted;
+            ctx_owner[k] = -1;
+            if (evicted) begin
+              evicted_pending[core_cb[k].tag][core_cb[k].cb] = 1;
+              evictions_seen++;
+            end else begin
+              take_result(int'(core_cb[k].tag), int'(core_cb[k].cb), "core");
+            end
+            core_busy[k] = 0;
+            break;
           end
-          core_busy[k] = 0;
-          break;
         end
       end
     end
   end
-  always_comb for (int k = 0; k < CONTEXTS; k++) ctl.resident[k] = core_busy[k];
+  always_comb for (int k = 0; k < CTX_ALL; k++) ctl.resident[k] = core_busy[k];
 
-  // Engine stub: a layer of four circulants every fourth cycle for a resident
-  // context that is not stopping, round-robin, and a held one only when no
-  // other can take it
-  int layer_wait;
-  int layer_last;
+  // Engine stub, one per slice: a layer of four circulants every fourth
+  // cycle for a resident context of the slice that is not stopping,
+  // round-robin, and a held one only when no other of the slice can take it
+  int layer_wait[ENGINES];
+  int layer_last[ENGINES];
 
   always @(posedge clk) begin
-    int pick;
-    bit any_free;
     if (!rst_n) begin
-      ctl.layer_valid <= 1'b0;
-      ctl.layer_ctx <= '0;
-      ctl.layer_cost <= '0;
-      layer_wait = 0;
-      layer_last = 0;
-    end else begin
-      ctl.layer_valid <= 1'b0;
-      pick = -1;
-      any_free = 0;
-      for (int k = 0; k < CONTEXTS; k++) if (core_busy[k] && core_stop_due[k] < 0 && !ctl.hold[k]) any_free = 1;
-      for (int i = 1; i <= CONTEXTS; i++) begin
-        int k;
-        k = (layer_last + i) % CONTEXTS;
-        if (pick < 0 && core_busy[k] && core_stop_due[k] < 0 && (!ctl.hold[k] || !any_free)) pick = k;
+      for (int e = 0; e < ENGINES; e++) begin
+        ctl.layer_valid[e] <= 1'b0;
+        ctl.layer_ctx[e] <= '0;
+        ctl.layer_cost[e] <= '0;
+        layer_wait[e] = 0;
+        layer_last[e] = 0;
       end
-      if (layer_wait > 0) begin
-        layer_wait--;
-      end else if (pick >= 0) begin
-        ctl.layer_valid <= 1'b1;
-        ctl.layer_ctx <= CTX_W'(pick);
-        ctl.layer_cost <= LAYER_COST_W'(4);
-        layer_last = pick;
-        layer_wait = 3;
+    end else begin
+      for (int e = 0; e < ENGINES; e++) begin
+        int pick;
+        bit any_free;
+        ctl.layer_valid[e] <= 1'b0;
+        pick = -1;
+        any_free = 0;
+        for (int bank = 0; bank < CONTEXTS; bank++) begin
+          int k;
+          k = e * CONTEXTS + bank;
+          if (core_busy[k] && core_stop_due[k] < 0 && !ctl.hold[k]) any_free = 1;
+        end
+        for (int i = 1; i <= CONTEXTS; i++) begin
+          int k;
+          k = e * CONTEXTS + (layer_last[e] + i) % CONTEXTS;
+          if (pick < 0 && core_busy[k] && core_stop_due[k] < 0 && (!ctl.hold[k] || !any_free)) pick = k;
+        end
+        if (layer_wait[e] > 0) begin
+          layer_wait[e]--;
+        end else if (pick >= 0) begin
+          ctl.layer_valid[e] <= 1'b1;
+          ctl.layer_ctx[e] <= GCTX_W'(pick);
+          ctl.layer_cost[e] <= LAYER_COST_W'(4);
+          layer_last[e] = pick % CONTEXTS;
+          layer_wait[e] = 3;
+        end
       end
     end
   end
@@ -444,7 +459,7 @@ module tb_sched_mut;
   int evict_owed_seen[UES];
   int longest_wait[UES];
   int evict_requests;
-  bit evict_seen[CONTEXTS];
+  bit evict_seen[CTX_ALL];
 
   function automatic bit ready_for_dispatch(int u);
     for (int i = 0; i < open_tags[u].size(); i++) begin
@@ -466,21 +481,21 @@ module tb_sched_mut;
       t = open_tags[u][i];
       for (int c = 0; c < jobs[t].c; c++) if (evicted_pending[t][c]) return 1;
     end
-    for (int b = 0; b < 2; b++) if (buf_staged[b] && jobs[buf_tag[b]].ue == u) return 1;
+    for (int b = 0; b < STAGE_BUFFERS; b++) if (buf_staged[b] && jobs[buf_tag[b]].ue == u) return 1;
     return 0;
   endfunction
 
   always @(negedge clk) begin
     if (!rst_n) begin
       for (int u = 0; u < UES; u++) waiting[u] = 0;
-      for (int k = 0; k < CONTEXTS; k++) evict_seen[k] = 0;
+      for (int k = 0; k < CTX_ALL; k++) evict_seen[k] = 0;
     end else begin
       int most;
       int most_ue;
       bit any_free;
       bit new_request;
       new_request = 0;
-      for (int k = 0; k < CONTEXTS; k++) begin
+      for (int k = 0; k < CTX_ALL; k++) begin
         if (ctl.evict[k] && !evict_seen[k]) begin
           new_request = 1;
           evict_requests++;
@@ -489,7 +504,7 @@ module tb_sched_mut;
       end
       for (int u = 0; u < UES; u++) held[u] = 0;
       any_free = 0;
-      for (int k = 0; k < CONTEXTS; k++) begin
+      for (int k = 0; k < CTX_ALL; k++) begin
         if (ctx_owner[k] >= 0) held[ctx_owner[k]]++;
         else any_free = 1;
       end
@@ -519,7 +534,7 @@ module tb_sched_mut;
         end
         if (new_request) evict_owed[u] = 0;
         if (extra_state[u] == 0) begin
-          for (int k = 0; k < CONTEXTS; k++) begin
+          for (int k = 0; k < CTX_ALL; k++) begin
             if (extra_state[u] == 0 && ctx_loading[k] && ctx_owner[k] != u && held[ctx_owner[k]] >= 2) begin
               extra_state[u] = 1;
               extra_ctx[u]   = k;
@@ -560,7 +575,9 @@ module tb_sched_mut;
       if (staged.valid && staged.ready) $display("%0d staged UE %0d buffer %0d", cycle_count, staged.cb.ue, staged.buffer);
       if (phase2.valid && phase2.ready)
         $display("%0d phase 2 UE %0d CB %0d context %0d reload %0d", cycle_count, phase2.cb.ue, phase2.cb.cb, phase2.ctx, phase2.cb.reload);
-      if (ctl.release_valid) $display("%0d release context %0d evicted %0d", cycle_count, ctl.release_ctx, ctl.release_evicted);
+      for (int e = 0; e < ENGINES; e++) begin
+        if (ctl.release_valid[e]) $display("%0d release context %0d evicted %0d", cycle_count, ctl.release_ctx[e], ctl.release_evicted[e]);
+      end
     end
   end
 
@@ -603,7 +620,7 @@ module tb_sched_mut;
 
   task automatic finish_test(string name);
     for (int t = 0; t < JOBS; t++) if (tag_busy[t]) jobs[t].decode = 200;
-    for (int k = 0; k < CONTEXTS; k++) if (core_busy[k] && core_due[k] > cycle_count + 200) core_due[k] = cycle_count + 200;
+    for (int k = 0; k < CTX_ALL; k++) if (core_busy[k] && core_due[k] > cycle_count + 200) core_due[k] = cycle_count + 200;
     for (int u = 0; u < UES; u++) p1_of_ue[u] = 0;
     wait_done(name, 50000);
     if (reloads_seen != evictions_seen) begin
@@ -621,8 +638,8 @@ module tb_sched_mut;
     int tag_waiter;
     int posted_at;
     do_reset();
-    send(holder, CONTEXTS + 3, 0, 20000, tag_holder);
-    while (!(phase2_starts[holder] >= CONTEXTS && (buf_staged[0] || buf_staged[1]) && !p2_busy)) @(posedge clk);
+    send(holder, CTX_ALL + 3, 0, 20000, tag_holder);
+    while (!(phase2_starts[holder] >= CTX_ALL && buf_staged.or() && !p2_busy)) @(posedge clk);
     repeat (10) @(posedge clk);
     p1_of_ue[waiter] = WAITER_PHASE1;
     send(waiter, 1, 0, 300, tag_waiter);
@@ -655,7 +672,7 @@ module tb_sched_mut;
     send(holder, 2, 0, 20000, tag_holder);
     while (dispatches[holder] == 0) @(posedge clk);
     p1_of_ue[holder] = 300;
-    for (int f = 0; f < int'(CONTEXTS) - 2; f++) begin
+    for (int f = 0; f < int'(CTX_ALL) - 2; f++) begin
       send(holder - 1 - f, 1, 0, 20000, tag_fill);
       while (phase2_starts[holder-1-f] == 0) @(posedge clk);
     end
@@ -681,7 +698,7 @@ module tb_sched_mut;
   initial begin
     test_evict_below_pointer(UES - 2, 3);
     test_free_below_pointer(UES - 2, 3);
-    if (errors == 0) $display("PASS: tb_sched_mut (%0d UEs, %0d contexts)", UES, CONTEXTS);
+    if (errors == 0) $display("PASS: tb_sched_mut (%0d UEs, %0d contexts)", UES, CTX_ALL);
     else begin
       $display("FAIL: tb_sched_mut with %0d errors", errors);
       $fatal(1, "errors");

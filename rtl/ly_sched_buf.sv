@@ -1,0 +1,124 @@
+// Scheduler staging buffers: state and record of the code block in each
+// buffer, from dispatch through both load phases, and the order in which the
+// staged blocks finished their first phase. A buffer in phase 2 is freed when
+// the context it loads reports the end of the load.
+module ly_sched_buf
+  import ly_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic tag_expired[JOBS],
+
+    input logic commit,
+    input logic [UE_W-1:0] commit_ue,
+    input logic [TAG_W-1:0] commit_tag,
+    input logic [C_W-1:0] commit_cb,
+    input logic build_valid,
+    input cb_t build_cb,
+    input logic [BUF_W-1:0] build_buf,
+    input logic dispatch_take,
+    input logic [BUF_W-1:0] dispatch_buf,
+
+    input logic staged_take,
+    input logic [BUF_W-1:0] staged_buffer,
+    input err_e staged_err,
+    input logic [NCB_W-1:0] staged_fill_end,
+    input logic stale_drop,
+    input logic [BUF_W-1:0] stale_buf,
+
+    input logic phase2_go,
+    input logic [BUF_W-1:0] phase2_buf,
+    input logic [GCTX_W-1:0] phase2_ctx,
+    input logic loaded_take,
+    input logic [GCTX_W-1:0] loaded_ctx,
+
+    output logic [2:0] buf_state_bits[STAGE_BUFFERS],
+    output logic [UE_W-1:0] buf_ue[STAGE_BUFFERS],
+    output cb_t buf_rec[STAGE_BUFFERS],
+    output logic buf_expired[STAGE_BUFFERS],
+    output logic buf_newer[STAGE_BUFFERS][STAGE_BUFFERS],
+    output logic any_free_buf,
+    output logic [BUF_W-1:0] free_buf,
+    output logic abort_stage[STAGE_BUFFERS]
+);
+
+  typedef enum logic [2:0] {
+    BUF_FREE,
+    BUF_DISPATCH,
+    BUF_PHASE1,
+    BUF_STAGED,
+    BUF_PHASE2
+  } buf_state_e;
+
+  buf_state_e buf_state[STAGE_BUFFERS];
+  logic [GCTX_W-1:0] buf_ctx[STAGE_BUFFERS];
+
+  // Lowest free buffer
+  always_comb begin
+    any_free_buf = 1'b0;
+    free_buf = '0;
+    for (int b = STAGE_BUFFERS - 1; b >= 0; b--) begin
+      if (buf_state[b] == BUF_FREE) begin
+        any_free_buf = 1'b1;
+        free_buf = BUF_W'(b);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int b = 0; b < STAGE_BUFFERS; b++) begin
+        buf_state[b] <= BUF_FREE;
+        for (int c = 0; c < STAGE_BUFFERS; c++) buf_newer[b][c] <= 1'b0;
+      end
+    end else begin
+      // Dispatch
+      if (commit) buf_state[free_buf] <= BUF_DISPATCH;
+      if (dispatch_take) buf_state[dispatch_buf] <= BUF_PHASE1;
+
+      // End of phase 1. The buffer staged last is newer than every other.
+      if (staged_take) begin
+        if (staged_err != ERR_NONE || buf_expired[staged_buffer]) begin
+          buf_state[staged_buffer] <= BUF_FREE;
+        end else begin
+          buf_state[staged_buffer] <= BUF_STAGED;
+          for (int c = 0; c < STAGE_BUFFERS; c++) begin
+            buf_newer[staged_buffer][c] <= (BUF_W'(c) != staged_buffer);
+            buf_newer[c][staged_buffer] <= 1'b0;
+          end
+        end
+      end
+      if (stale_drop) buf_state[stale_buf] <= BUF_FREE;
+
+      // Phase 2
+      if (phase2_go) buf_state[phase2_buf] <= BUF_PHASE2;
+      if (loaded_take) begin
+        for (int b = 0; b < STAGE_BUFFERS; b++) begin
+          if (buf_state[b] == BUF_PHASE2 && buf_ctx[b] == loaded_ctx) buf_state[b] <= BUF_FREE;
+        end
+      end
+    end
+  end
+
+  // Records
+  always_ff @(posedge clk) begin
+    if (commit) begin
+      buf_rec[free_buf].ue  <= commit_ue;
+      buf_rec[free_buf].tag <= commit_tag;
+      buf_rec[free_buf].cb  <= commit_cb;
+    end
+    if (build_valid) buf_rec[build_buf] <= build_cb;
+    if (staged_take && staged_err == ERR_NONE) buf_rec[staged_buffer].fill_end <= staged_fill_end;
+    if (phase2_go) buf_ctx[phase2_buf] <= phase2_ctx;
+  end
+
+  always_comb begin
+    for (int b = 0; b < STAGE_BUFFERS; b++) begin
+      buf_state_bits[b] = buf_state[b];
+      buf_ue[b] = buf_rec[b].ue;
+      buf_expired[b] = tag_expired[buf_rec[b].tag];
+      abort_stage[b] = (buf_state[b] == BUF_PHASE1 || buf_state[b] == BUF_PHASE2) && buf_expired[b];
+    end
+  end
+
+endmodule

@@ -1,0 +1,64 @@
+// Assertions for ly_sched_buf
+module ly_sched_buf_chk
+  import ly_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic [2:0] buf_state_bits[STAGE_BUFFERS],
+    input logic [GCTX_W-1:0] buf_ctx[STAGE_BUFFERS],
+    input logic buf_newer[STAGE_BUFFERS][STAGE_BUFFERS],
+    input logic commit,
+    input logic any_free_buf,
+    input logic dispatch_take,
+    input logic [BUF_W-1:0] dispatch_buf,
+    input logic phase2_go,
+    input logic [BUF_W-1:0] phase2_buf
+);
+
+  localparam logic [2:0] BUF_DISPATCH = 3'd1;
+  localparam logic [2:0] BUF_STAGED = 3'd3;
+  localparam logic [2:0] BUF_PHASE2 = 3'd4;
+
+  // Staged blocks in a strict order, and one buffer per context in phase 2
+  logic order_broken;
+  logic shared_ctx;
+
+  always_comb begin
+    order_broken = 1'b0;
+    shared_ctx = 1'b0;
+    for (int b = 0; b < STAGE_BUFFERS; b++) begin
+      for (int c = 0; c < STAGE_BUFFERS; c++) begin
+        if (b != c && buf_state_bits[b] == BUF_STAGED && buf_state_bits[c] == BUF_STAGED && buf_newer[b][c] == buf_newer[c][b]) order_broken = 1'b1;
+        if (b != c && buf_state_bits[b] == BUF_PHASE2 && buf_state_bits[c] == BUF_PHASE2 && buf_ctx[b] == buf_ctx[c]) shared_ctx = 1'b1;
+      end
+    end
+  end
+
+  staged_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !order_broken);
+  one_buffer_per_context :
+  assert property (@(posedge clk) disable iff (!rst_n) !shared_ctx);
+
+  // Moves only from the state before
+  commit_into_free :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> any_free_buf);
+  dispatch_after_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) dispatch_take |-> buf_state_bits[dispatch_buf] == BUF_DISPATCH);
+  phase2_from_staged :
+  assert property (@(posedge clk) disable iff (!rst_n) phase2_go |-> buf_state_bits[phase2_buf] == BUF_STAGED);
+
+endmodule
+
+bind ly_sched_buf ly_sched_buf_chk u_ly_sched_buf_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .buf_state_bits(buf_state_bits),
+    .buf_ctx(buf_ctx),
+    .buf_newer(buf_newer),
+    .commit(commit),
+    .any_free_buf(any_free_buf),
+    .dispatch_take(dispatch_take),
+    .dispatch_buf(dispatch_buf),
+    .phase2_go(phase2_go),
+    .phase2_buf(phase2_buf)
+);
