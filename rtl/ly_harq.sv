@@ -69,8 +69,8 @@ module ly_harq
 
   state_e state;
   cb_t cb;
-  logic buffer;
-  logic [CTX_W-1:0] ctx;
+  logic [BUF_W-1:0] buffer;
+  logic [GCTX_W-1:0] ctx;
   err_e err;
   logic first;
   logic gap;

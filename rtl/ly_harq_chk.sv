@@ -9,14 +9,14 @@ module ly_harq_chk
     input logic phase2_valid,
     input logic phase2_ready,
     input cb_t phase2_cb,
-    input logic phase2_buffer,
-    input logic [CTX_W-1:0] phase2_ctx,
+    input logic [BUF_W-1:0] phase2_buffer,
+    input logic [GCTX_W-1:0] phase2_ctx,
     input err_e phase2_err,
     input logic loaded_valid,
     input logic loaded_ready,
     input cb_t loaded_cb,
-    input logic loaded_buffer,
-    input logic [CTX_W-1:0] loaded_ctx,
+    input logic [BUF_W-1:0] loaded_buffer,
+    input logic [GCTX_W-1:0] loaded_ctx,
     input err_e loaded_err,
     input logic sbdone_valid,
     input logic sbdone_ready,
@@ -103,6 +103,10 @@ module ly_harq_chk
   reset_quiet :
   assert property (@(posedge clk)
       !rst_n |-> !(phase2_ready || loaded_valid || sbdone_valid || load_we || load_done || ar_valid || aw_valid || w_valid));
+
+  // Buffer and context indices name a staging buffer and a context that exist
+  index_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) phase2_valid |-> int'(phase2_buffer) < STAGE_BUFFERS && int'(phase2_ctx) < CTX_ALL);
 
   // Handshakes hold until taken
   phase2_stable :

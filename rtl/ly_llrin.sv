@@ -1,9 +1,10 @@
-// LLR fetch of one code block at a time, scaled and saturated to 6 bits.
-// We read the code block's E bytes in bursts that stay inside 4 KB pages, with
-// return-buffer space reserved for every beat before its AR goes out, so the
-// read data is always taken at once. The output side strips the unaligned head,
-// shifts each LLR by the UE's scale with rounding and sends 32 LLRs a beat,
-// while the request side already fetches the next code block.
+// LLR fetch for phase 1, scaled and saturated to 6 bits. We read each code
+// block's E bytes in bursts that stay inside 4 KB pages, with return-buffer
+// space reserved for every beat before its AR goes out, so the read data is
+// always taken at once. Up to one code block per staging buffer is held here,
+// and the next one is taken as soon as the reads of the one ahead are issued,
+// so the blocks' data returns back to back. The output side strips the
+// unaligned head, shifts each LLR by the UE's scale and sends 32 LLRs a beat.
 module ly_llrin
   import ly_pkg::*;
 (
@@ -24,19 +25,20 @@ module ly_llrin
   localparam int unsigned PAGE_W = $clog2(PAGE_BEATS);
   localparam int unsigned BURST_W = $clog2(BURST_MAX + 1);
   localparam int unsigned ENTRIES = STAGE_BUFFERS;
+  localparam int unsigned ENTRY_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1;
   localparam int unsigned RBUF_W = DATA_W + 1;
   localparam int unsigned COUNT_W = $clog2(LLRS_PER_CYCLE + 1);
 
   // Code blocks between dispatch and their last beat
   logic [ENTRIES-1:0] entry_valid;
   cb_t entry_cb[ENTRIES];
-  logic [ENTRIES-1:0] entry_buffer;
+  logic [BUF_W-1:0] entry_buffer[ENTRIES];
   logic [BEATS_W-1:0] entry_issued[ENTRIES];
   logic [ENTRIES-1:0] entry_req_done;
   logic [ENTRIES-1:0] entry_aborted;
-  logic alloc_index;
-  logic req_index;
-  logic out_index;
+  logic [ENTRY_W-1:0] alloc_index;
+  logic [ENTRY_W-1:0] req_index;
+  logic [ENTRY_W-1:0] out_index;
 
   // Request side
   logic req_busy;
@@ -82,6 +84,10 @@ module ly_llrin
   logic [LLRS_PER_CYCLE-1:0][CH_W-1:0] scaled;
   logic out_valid;
 
+  function automatic logic [ENTRY_W-1:0] next_entry(input logic [ENTRY_W-1:0] index);
+    return (index == ENTRY_W'(ENTRIES - 1)) ? '0 : index + 1'b1;
+  endfunction
+
   function automatic logic [CH_W-1:0] scale_llr(input logic [LLR_IN_W-1:0] x, input logic [SCALE_W-1:0] shift);
     logic signed [LLR_IN_W:0] value;
     logic signed [LLR_IN_W:0] rounded;
@@ -119,8 +125,8 @@ module ly_llrin
       req_busy <= 1'b0;
       req_addr <= '0;
       req_left <= '0;
-      req_index <= 1'b0;
-      alloc_index <= 1'b0;
+      req_index <= '0;
+      alloc_index <= '0;
       ar_pending <= 1'b0;
       ar_addr_q <= '0;
       ar_len_q <= '0;
@@ -132,7 +138,7 @@ module ly_llrin
         req_addr <= {dispatch.cb.llr_addr[ADDR_W-1:OFFSET_W], OFFSET_W'(0)};
         req_left <= beats_total;
         req_index <= alloc_index;
-        alloc_index <= !alloc_index;
+        alloc_index <= next_entry(alloc_index);
       end else if (req_abort) begin
         req_busy <= 1'b0;
       end else if (issue) begin
@@ -179,11 +185,11 @@ module ly_llrin
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       entry_valid <= '0;
-      entry_buffer <= '0;
       entry_req_done <= '0;
       entry_aborted <= '0;
       for (int i = 0; i < ENTRIES; i++) begin
         entry_cb[i] <= '0;
+        entry_buffer[i] <= '0;
         entry_issued[i] <= '0;
       end
     end else begin
@@ -235,7 +241,7 @@ module ly_llrin
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      out_index <= 1'b0;
+      out_index <= '0;
       head_started <= 1'b0;
       head_received <= '0;
       out_left <= '0;
@@ -277,7 +283,7 @@ module ly_llrin
 
         if (emit_last) begin
           head_started <= 1'b0;
-          out_index <= !out_index;
+          out_index <= next_entry(out_index);
         end
       end
     end
@@ -292,7 +298,7 @@ module ly_llrin
       llr.first <= 1'b0;
       llr.last <= 1'b0;
       llr.cb <= '0;
-      llr.buffer <= 1'b0;
+      llr.buffer <= '0;
       llr.llr <= '0;
       llr.count <= '0;
       llr.err <= 1'b0;

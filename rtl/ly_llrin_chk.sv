@@ -7,11 +7,14 @@ module ly_llrin_chk
     input logic dispatch_valid,
     input logic dispatch_ready,
     input cb_t dispatch_cb,
+    input logic [BUF_W-1:0] dispatch_buffer,
+    input logic abort_stage[STAGE_BUFFERS],
     input logic ar_valid,
     input logic ar_ready,
     input logic [ADDR_W-1:0] ar_addr,
     input logic [LEN_W-1:0] ar_len,
     input logic r_valid,
+    input logic r_err,
     input logic llr_valid,
     input logic llr_ready,
     input logic llr_first,
@@ -19,6 +22,10 @@ module ly_llrin_chk
     input logic llr_err,
     input logic [$clog2(LLRS_PER_CYCLE+1)-1:0] llr_count,
     input logic [LLRS_PER_CYCLE-1:0][CH_W-1:0] llr_llr,
+    input cb_t llr_cb,
+    input logic [BUF_W-1:0] llr_buffer,
+    input logic [STAGE_BUFFERS-1:0] entry_req_done,
+    input logic [11:0] entry_issued[STAGE_BUFFERS],
     input logic [$clog2(QUOTA_RD_LLR+1)-1:0] outstanding,
     input logic [$clog2(QUOTA_RD_LLR*BURST_MAX+1)-1:0] credit,
     input logic rbuf_full_write,
@@ -26,6 +33,163 @@ module ly_llrin_chk
 );
 
   localparam int unsigned COUNT_W = $clog2(LLRS_PER_CYCLE + 1);
+  localparam int unsigned OFFSET_W = $clog2(BEAT_BYTES);
+  localparam int unsigned ENTRIES = STAGE_BUFFERS;
+  localparam int unsigned ENTRY_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1;
+  // One more slot than the unit has entries, because a freed entry can take a
+  // new block while the last beat of its old one waits in the output register
+  localparam int unsigned SLOTS = ENTRIES + 1;
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
+  localparam int unsigned BEATS_W = 12;
+
+  // Blocks from dispatch to their last LLR beat, in dispatch order. Each
+  // slot notes the unit's entry, which takes blocks round robin, to read how
+  // many beats the entry issued once an abort cut its reads short.
+  logic [SLOTS-1:0] slot_valid;
+  logic [TAG_W-1:0] slot_tag[SLOTS];
+  logic [C_W-1:0] slot_cb[SLOTS];
+  logic [BUF_W-1:0] slot_buffer[SLOTS];
+  logic [ENTRY_W-1:0] slot_entry[SLOTS];
+  logic [BEATS_W-1:0] slot_total[SLOTS];
+  logic [BEATS_W-1:0] slot_received[SLOTS];
+  logic [SLOTS-1:0] slot_aborted;
+  logic [SLOTS-1:0] slot_err;
+  logic [SLOT_W-1:0] slot_in;
+  logic [SLOT_W-1:0] slot_rx;
+  logic [SLOT_W:0] rx_left;
+  logic [SLOT_W-1:0] slot_out;
+  logic [ENTRY_W-1:0] entry_in;
+
+  logic dispatch_clash;
+  logic beat_orphan;
+  logic beat_foreign;
+  logic err_misplaced;
+  logic tail_unaborted;
+  logic short_unaborted;
+
+  function automatic logic [SLOT_W-1:0] next_slot(input logic [SLOT_W-1:0] slot);
+    return (slot == SLOT_W'(SLOTS - 1)) ? '0 : slot + 1'b1;
+  endfunction
+
+  function automatic logic [BEATS_W-1:0] block_beats(input cb_t cb);
+    logic [OFFSET_W+E_W:0] last_byte;
+    last_byte = (OFFSET_W + E_W + 1)'(cb.llr_addr[OFFSET_W-1:0]) + (OFFSET_W + E_W + 1)'(cb.e) - 1'b1;
+    return BEATS_W'(last_byte >> OFFSET_W) + 1'b1;
+  endfunction
+
+  // A dispatch never names a buffer that a block still here holds
+  always_comb begin
+    dispatch_clash = 1'b0;
+    for (int i = 0; i < SLOTS; i++) begin
+      if (slot_valid[i] && slot_buffer[i] == dispatch_buffer) dispatch_clash = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_valid <= '0;
+      slot_aborted <= '0;
+      slot_err <= '0;
+      slot_in <= '0;
+      slot_rx <= '0;
+      rx_left <= '0;
+      slot_out <= '0;
+      entry_in <= '0;
+      beat_orphan <= 1'b0;
+      beat_foreign <= 1'b0;
+      err_misplaced <= 1'b0;
+      tail_unaborted <= 1'b0;
+      short_unaborted <= 1'b0;
+      for (int i = 0; i < SLOTS; i++) begin
+        slot_tag[i] <= '0;
+        slot_cb[i] <= '0;
+        slot_buffer[i] <= '0;
+        slot_entry[i] <= '0;
+        slot_total[i] <= '0;
+        slot_received[i] <= '0;
+      end
+    end else begin
+      logic [SLOT_W-1:0] rx;
+      logic [SLOT_W:0] left;
+      beat_orphan <= 1'b0;
+      beat_foreign <= 1'b0;
+      err_misplaced <= 1'b0;
+      tail_unaborted <= 1'b0;
+      short_unaborted <= 1'b0;
+
+      // Deadline stops of each block's own buffer
+      for (int i = 0; i < SLOTS; i++) begin
+        if (slot_valid[i] && abort_stage[slot_buffer[i]]) slot_aborted[i] <= 1'b1;
+      end
+
+      // Read data belongs to the oldest block that has not had every beat it
+      // issued. Blocks whose reads an abort cut to nothing are passed at once.
+      rx = slot_rx;
+      left = rx_left;
+      for (int i = 0; i < SLOTS; i++) begin
+        if (left != '0 && entry_req_done[slot_entry[rx]] && slot_received[rx] == entry_issued[slot_entry[rx]]) begin
+          if (!slot_aborted[rx] && entry_issued[slot_entry[rx]] != slot_total[rx]) short_unaborted <= 1'b1;
+          rx = next_slot(rx);
+          left = left - 1'b1;
+        end
+      end
+      if (r_valid) begin
+        if (!slot_valid[rx]) begin
+          beat_orphan <= 1'b1;
+        end else begin
+          slot_received[rx] <= slot_received[rx] + 1'b1;
+          if (r_err) slot_err[rx] <= 1'b1;
+        end
+      end
+      slot_rx <= rx;
+      rx_left <= left + (SLOT_W + 1)'(dispatch_valid && dispatch_ready);
+
+      // LLR beats in dispatch order, an error only on a block that read one
+      if (llr_valid && llr_ready) begin
+        if (!slot_valid[slot_out] || llr_cb.tag != slot_tag[slot_out] || llr_cb.cb != slot_cb[slot_out] || llr_buffer != slot_buffer[slot_out])
+          beat_foreign <= 1'b1;
+        if (llr_last) begin
+          if (llr_count == '0 && !slot_aborted[slot_out]) tail_unaborted <= 1'b1;
+          if (llr_count != '0 && llr_err != slot_err[slot_out]) err_misplaced <= 1'b1;
+          slot_valid[slot_out] <= 1'b0;
+          slot_out <= next_slot(slot_out);
+        end
+      end
+
+      if (dispatch_valid && dispatch_ready) begin
+        slot_valid[slot_in] <= 1'b1;
+        slot_tag[slot_in] <= dispatch_cb.tag;
+        slot_cb[slot_in] <= dispatch_cb.cb;
+        slot_buffer[slot_in] <= dispatch_buffer;
+        slot_entry[slot_in] <= entry_in;
+        slot_total[slot_in] <= block_beats(dispatch_cb);
+        slot_received[slot_in] <= '0;
+        slot_aborted[slot_in] <= abort_stage[dispatch_buffer];
+        slot_err[slot_in] <= 1'b0;
+        slot_in <= next_slot(slot_in);
+        entry_in <= (entry_in == ENTRY_W'(ENTRIES - 1)) ? '0 : entry_in + 1'b1;
+      end
+    end
+  end
+
+  // Blocks in phase 1 here, each on its own staging buffer
+  buffer_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) dispatch_valid |-> int'(dispatch_buffer) < STAGE_BUFFERS);
+  distinct_buffers :
+  assert property (@(posedge clk) disable iff (!rst_n) dispatch_valid && dispatch_ready |-> !dispatch_clash);
+  slot_room :
+  assert property (@(posedge clk) disable iff (!rst_n) dispatch_valid && dispatch_ready |-> !slot_valid[slot_in]);
+  // Read data, LLR beats and their marks stay with their own block
+  data_has_block :
+  assert property (@(posedge clk) disable iff (!rst_n) !beat_orphan);
+  dispatch_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !beat_foreign);
+  err_own_block :
+  assert property (@(posedge clk) disable iff (!rst_n) !err_misplaced);
+  tail_own_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) !tail_unaborted);
+  reads_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) !short_unaborted);
 
   // Symmetric saturation never gives -32
   function automatic logic has_minus_32(input logic [LLRS_PER_CYCLE-1:0][CH_W-1:0] values);
@@ -88,6 +252,8 @@ module ly_llrin_chk
   cover property (@(posedge clk) disable iff (!rst_n) llr_valid && llr_ready && llr_first && llr_last);
   cover_aborted :
   cover property (@(posedge clk) disable iff (!rst_n) llr_valid && llr_ready && llr_count == '0);
+  cover_three_blocks :
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(slot_valid) >= ENTRIES);
 
 endmodule
 
@@ -97,11 +263,14 @@ bind ly_llrin ly_llrin_chk u_ly_llrin_chk (
     .dispatch_valid(dispatch.valid),
     .dispatch_ready(dispatch.ready),
     .dispatch_cb(dispatch.cb),
+    .dispatch_buffer(dispatch.buffer),
+    .abort_stage(ctl.abort_stage),
     .ar_valid(rd.ar_valid),
     .ar_ready(rd.ar_ready),
     .ar_addr(rd.ar_addr),
     .ar_len(rd.ar_len),
     .r_valid(rd.r_valid),
+    .r_err(rd.r_err),
     .llr_valid(llr.valid),
     .llr_ready(llr.ready),
     .llr_first(llr.first),
@@ -109,6 +278,10 @@ bind ly_llrin ly_llrin_chk u_ly_llrin_chk (
     .llr_err(llr.err),
     .llr_count(llr.count),
     .llr_llr(llr.llr),
+    .llr_cb(llr.cb),
+    .llr_buffer(llr.buffer),
+    .entry_req_done(entry_req_done),
+    .entry_issued(entry_issued),
     .outstanding(outstanding),
     .credit(credit),
     .rbuf_full_write(u_rbuf.in_valid && u_rbuf.stored == ($clog2(QUOTA_RD_LLR * BURST_MAX + 1))'(QUOTA_RD_LLR * BURST_MAX)),

@@ -1,11 +1,11 @@
 // Rate recovery of phase 1: de-interleaving, circular-buffer placement and
-// repetition accumulation into one of two staging buffers. A beat of 32 LLRs is
-// split into its Qm sub-streams, each lane places its share at its own write
-// pointer, and full line-buffer words are added into the even or odd bank of the
-// staging buffer, one read-modify-write per bank and cycle. The code block is
-// reported as staged once its last word is written. The first beat of the next
-// code block starts its setup as it enters the input queue, so that the setup
-// runs while the lanes still work on the queued beats of the current one.
+// repetition accumulation into the code block's staging buffer. A beat of 32
+// LLRs is split into its Qm sub-streams, each lane places its share at its own
+// write pointer, and full line-buffer words are added into the even or odd bank
+// of the buffer, one read-modify-write per bank and cycle. Code blocks arrive
+// back to back: the first beat of the next one starts its setup as it enters
+// the input queue, and it starts streaming while the block ahead still drains
+// its last words and waits to be reported as staged.
 module ly_ratercv
   import ly_pkg::*;
 (
@@ -61,7 +61,7 @@ module ly_ratercv
   // Next code block, taken from its first beat as it enters the queue
   logic next_valid;
   cb_t next_cb;
-  logic next_buffer;
+  logic [BUF_W-1:0] next_buffer;
   logic next_tail;
   logic next_abort;
   logic next_setup;
@@ -69,7 +69,7 @@ module ly_ratercv
 
   // Active code block
   cb_t active_cb;
-  logic active_buffer;
+  logic [BUF_W-1:0] active_buffer;
   logic abort_seen;
   logic [3:0] qm;
   logic [2:0] phase;
@@ -114,7 +114,7 @@ module ly_ratercv
   logic [BANK_ROW_W-1:0] push_row[STREAMS];
   logic [1:0][STREAMS-1:0] bank_full;
   logic [1:0] commit_valid;
-  logic [1:0] commit_buffer;
+  logic [BUF_W-1:0] commit_buffer[2];
   logic [1:0][LLRS_PER_CYCLE-1:0][APP_W-1:0] bank_read_data;
   logic [1:0] bank_read;
   logic read_bank;
@@ -125,7 +125,7 @@ module ly_ratercv
   // Report waiting for its buffer to drain
   logic report_pending;
   cb_t report_cb;
-  logic report_buffer;
+  logic [BUF_W-1:0] report_buffer;
   err_e report_err;
   err_e end_err;
 
@@ -152,10 +152,11 @@ module ly_ratercv
   // An aborted stream ends with an empty beat
   assign tail = head.last && (head.count == '0);
 
-  // Control
+  // Control. The next block may start while the report of the one ahead is
+  // pending, on its own buffer, but its last beat waits for the report slot.
   assign setup_start = next_valid && !next_tail && !next_setup;
-  assign load = (state == IDLE) && head_valid && head.first && !tail && next_setup && setup_done && !setup_start && !report_pending;
-  assign step = (state == STREAM) && head_valid && !tail && !(|bank_full);
+  assign load = (state == IDLE) && head_valid && head.first && !tail && next_setup && setup_done && !setup_start;
+  assign step = (state == STREAM) && head_valid && !tail && !(|bank_full) && !(head.last && report_pending);
   assign beat_done = step && (&lane_done);
 
   always_comb begin
@@ -177,18 +178,18 @@ module ly_ratercv
     if (!rst_n) begin
       state <= IDLE;
       active_cb <= '0;
-      active_buffer <= 1'b0;
+      active_buffer <= '0;
       abort_seen <= 1'b0;
       qm <= '0;
       phase <= '0;
       stamp <= '0;
       report_pending <= 1'b0;
       report_cb <= '0;
-      report_buffer <= 1'b0;
+      report_buffer <= '0;
       report_err <= ERR_NONE;
       next_valid <= 1'b0;
       next_cb <= '0;
-      next_buffer <= 1'b0;
+      next_buffer <= '0;
       next_tail <= 1'b0;
       next_abort <= 1'b0;
       next_setup <= 1'b0;
@@ -251,7 +252,7 @@ module ly_ratercv
     if (!rst_n) begin
       report_valid <= 1'b0;
       staged.cb <= '0;
-      staged.buffer <= 1'b0;
+      staged.buffer <= '0;
       staged.err <= ERR_NONE;
     end else begin
       if (report_valid && staged.ready) report_valid <= 1'b0;
@@ -429,11 +430,11 @@ module ly_ratercv
       for (int b = 0; b < STAGE_BUFFERS; b++) begin
         logic [PENDING_W-1:0] pushes;
         pushes = '0;
-        if (active_buffer == b[0]) begin
+        if (active_buffer == BUF_W'(b)) begin
           for (int s = 0; s < STREAMS; s++) pushes = pushes + PENDING_W'(push_valid[s]);
         end
-        in_flight[b] <= in_flight[b] + pushes - PENDING_W'(commit_valid[0] && commit_buffer[0] == b[0]) -
-            PENDING_W'(commit_valid[1] && commit_buffer[1] == b[0]);
+        in_flight[b] <= in_flight[b] + pushes - PENDING_W'(commit_valid[0] && commit_buffer[0] == BUF_W'(b)) -
+            PENDING_W'(commit_valid[1] && commit_buffer[1] == BUF_W'(b));
       end
     end
   end

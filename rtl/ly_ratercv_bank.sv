@@ -1,4 +1,4 @@
-// Half of both staging buffers (the even or the odd words) with its
+// Half of every staging buffer (the even or the odd words) with its
 // read-modify-write pipeline. Each sub-stream has its own small queue, and we
 // take the oldest head (then the lowest sub-stream) each cycle, so the adds to
 // one word keep the order of the steps that closed them. The pick is registered
@@ -18,28 +18,28 @@ module ly_ratercv_bank
     input logic [STREAMS-1:0] push_valid,
     input logic [$clog2(ROWS)-1:0] push_row[STREAMS],
     input logic [STREAMS-1:0][LLRS_PER_CYCLE-1:0][CH_W-1:0] push_data,
-    input logic push_buffer,
+    input logic [BUF_W-1:0] push_buffer,
     input logic [STAMP_W-1:0] stamp,
     output logic [STREAMS-1:0] full,
 
     // Valid bits of one buffer cleared at the start of a code block
     input logic clear,
-    input logic clear_buffer,
+    input logic [BUF_W-1:0] clear_buffer,
 
     // Stage read port, data one cycle after the request
     input logic read_en,
-    input logic read_buffer,
+    input logic [BUF_W-1:0] read_buffer,
     input logic [$clog2(ROWS)-1:0] read_row,
     output logic [LLRS_PER_CYCLE-1:0][APP_W-1:0] read_data,
 
     // Word added into a buffer, for the code block's drain count
     output logic commit_valid,
-    output logic commit_buffer
+    output logic [BUF_W-1:0] commit_buffer
 );
 
   localparam int unsigned BANK_ROW_W = $clog2(ROWS);
   localparam int unsigned WORD_BITS = LLRS_PER_CYCLE * CH_W;
-  localparam int unsigned ENTRY_W = 1 + BANK_ROW_W + STAMP_W + WORD_BITS;
+  localparam int unsigned ENTRY_W = BUF_W + BANK_ROW_W + STAMP_W + WORD_BITS;
   localparam int unsigned QUEUE_DEPTH = 2;
   localparam int unsigned LEVEL_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned STREAM_W = $clog2(STREAMS);
@@ -54,9 +54,12 @@ module ly_ratercv_bank
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic pick_valid;
-  logic pick_buffer;
+  logic [BUF_W-1:0] pick_buffer;
   logic [BANK_ROW_W-1:0] pick_row;
+  // The pick's own stamp is only compared inside the tree
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [ENTRY_W-1:0] pick_head;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic [STAGE_BUFFERS-1:0][ROWS-1:0] word_valid;
   logic [STAGE_BUFFERS-1:0] ram_read;
@@ -66,7 +69,7 @@ module ly_ratercv_bank
 
   // Read-modify-write stages: issue, add, write, and the word written last cycle
   logic issue_valid;
-  logic issue_buffer;
+  logic [BUF_W-1:0] issue_buffer;
   logic [STAGE_BUFFERS-1:0] issue_read;
   logic [BANK_ROW_W-1:0] issue_row;
   // Copies that drive only macro pins, kept apart from their equals
@@ -76,19 +79,19 @@ module ly_ratercv_bank
   logic add_from_write;
   logic add_from_late;
   logic add_from_ram;
-  logic add_buffer;
+  logic [BUF_W-1:0] add_buffer;
   logic [BANK_ROW_W-1:0] add_row;
   logic [LLRS_PER_CYCLE-1:0][CH_W-1:0] add_llr;
   logic [LLRS_PER_CYCLE-1:0][APP_W-1:0] add_old;
   logic [LLRS_PER_CYCLE-1:0][APP_W-1:0] add_sum;
   logic write_valid;
-  logic write_buffer;
+  logic [BUF_W-1:0] write_buffer;
   logic [BANK_ROW_W-1:0] write_row;
   (* keep *) logic [BANK_ROW_W-1:0] write_ram_row;
   logic [LLRS_PER_CYCLE-1:0][APP_W-1:0] write_data;
   logic [LLRS_PER_CYCLE-1:0][APP_W-1:0] late_data;
 
-  logic stage_buffer;
+  logic [BUF_W-1:0] stage_buffer;
   logic stage_word_valid;
 
   // Per sub-stream queues
@@ -138,7 +141,7 @@ module ly_ratercv_bank
     pick_valid = node_valid[0];
     pick_head = node_head[0];
     queue_pop = pick_valid ? node_pop[0] : '0;
-    pick_buffer = pick_head[ENTRY_W-1];
+    pick_buffer = pick_head[ENTRY_W-1-:BUF_W];
     pick_row = pick_head[WORD_BITS+STAMP_W+:BANK_ROW_W];
   end
 
@@ -153,7 +156,7 @@ module ly_ratercv_bank
       issue_read  <= '0;
     end else begin
       issue_valid <= pick_valid;
-      for (int b = 0; b < STAGE_BUFFERS; b++) issue_read[b] <= pick_valid && pick_buffer == b[0];
+      for (int b = 0; b < STAGE_BUFFERS; b++) issue_read[b] <= pick_valid && pick_buffer == BUF_W'(b);
     end
   end
 
@@ -167,8 +170,8 @@ module ly_ratercv_bank
   // RAM read ports: the stage port owns the buffer that is in phase 2
   always_comb begin
     for (int b = 0; b < STAGE_BUFFERS; b++) begin
-      ram_read[b] = (read_en && read_buffer == b[0]) || issue_read[b];
-      ram_read_row[b] = (read_en && read_buffer == b[0]) ? read_row : issue_ram_row[b];
+      ram_read[b] = (read_en && read_buffer == BUF_W'(b)) || issue_read[b];
+      ram_read_row[b] = (read_en && read_buffer == BUF_W'(b)) ? read_row : issue_ram_row[b];
     end
   end
 
@@ -226,7 +229,7 @@ module ly_ratercv_bank
     end else begin
       add_valid   <= issue_valid;
       write_valid <= add_valid;
-      for (int b = 0; b < STAGE_BUFFERS; b++) ram_write[b] <= add_valid && add_buffer == b[0];
+      for (int b = 0; b < STAGE_BUFFERS; b++) ram_write[b] <= add_valid && add_buffer == BUF_W'(b);
     end
   end
 
@@ -254,7 +257,7 @@ module ly_ratercv_bank
   // Stage read: unwritten words read as zero
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stage_buffer <= 1'b0;
+      stage_buffer <= '0;
       stage_word_valid <= 1'b0;
     end else if (read_en) begin
       stage_buffer <= read_buffer;

@@ -9,32 +9,43 @@ module ly_ratercv_chk
     input logic head_first,
     input logic head_last,
     input logic [$clog2(LLRS_PER_CYCLE+1)-1:0] head_count,
-    input logic active_buffer,
+    input logic [BUF_W-1:0] active_buffer,
     input logic load,
     input logic beat_done,
-    input logic next_buffer,
-    input logic [6:0] in_flight_0,
-    input logic [6:0] in_flight_1,
+    input logic [BUF_W-1:0] next_buffer,
+    input logic report_pending,
+    input logic [BUF_W-1:0] report_buffer,
+    input logic [6:0] in_flight[STAGE_BUFFERS],
     input logic stage_read,
-    input logic stage_buffer,
+    input logic [BUF_W-1:0] stage_buffer,
     input logic staged_valid,
     input logic staged_ready,
     input cb_t staged_cb,
-    input logic staged_buffer,
+    input logic [BUF_W-1:0] staged_buffer,
     input err_e staged_err,
+    input logic llr_valid,
     input logic llr_ready,
+    input logic llr_first,
+    input logic llr_last,
+    input logic llr_err,
+    input logic [$clog2(LLRS_PER_CYCLE+1)-1:0] llr_count,
+    input cb_t llr_cb,
+    input logic [BUF_W-1:0] llr_buffer,
+    input logic abort_stage[STAGE_BUFFERS],
     input logic [1:0][7:0] bank_full,
     input logic [1:0] bank_rmw_read,
-    input logic [1:0] bank_rmw_buffer,
+    input logic [1:0][BUF_W-1:0] bank_rmw_buffer,
     input logic [1:0] bank_choice_ok,
     input logic [1:0] bank_write,
-    input logic [1:0] bank_write_buffer,
+    input logic [1:0][BUF_W-1:0] bank_write_buffer,
     input logic [3:0] qm,
     input logic [2:0] phase,
     input logic [7:0][5:0] share
 );
 
   localparam int unsigned COUNT_W = $clog2(LLRS_PER_CYCLE + 1);
+  localparam int unsigned SLOTS = 4;
+  localparam int unsigned SLOT_W = 2;
 
   // Beats at the head of the input queue: no first beat once a block has begun
   logic begun;
@@ -49,9 +60,13 @@ module ly_ratercv_chk
 
   // Staging buffer ownership: a new code block and the stage port find no words in flight
   clear_when_drained :
-  assert property (@(posedge clk) disable iff (!rst_n) load |-> (next_buffer ? in_flight_1 : in_flight_0) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) load |-> in_flight[next_buffer] == '0);
+  clear_not_reported :
+  assert property (@(posedge clk) disable iff (!rst_n) load && report_pending |-> next_buffer != report_buffer);
+  stage_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_read |-> int'(stage_buffer) < STAGE_BUFFERS);
   read_idle_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n) stage_read |-> (stage_buffer ? in_flight_1 : in_flight_0) == '0 &&
+  assert property (@(posedge clk) disable iff (!rst_n) stage_read |-> in_flight[stage_buffer] == '0 &&
                                          !(streaming && stage_buffer == active_buffer));
   read_port_free_0 :
   assert property (@(posedge clk) disable iff (!rst_n) stage_read |-> !(bank_rmw_read[0] && bank_rmw_buffer[0] == stage_buffer));
@@ -68,10 +83,99 @@ module ly_ratercv_chk
   // The add's choice of old word, made a cycle ahead, against the stages it meets
   forward_choice :
   assert property (@(posedge clk) disable iff (!rst_n) &bank_choice_ok);
-  count_bound_0 :
-  assert property (@(posedge clk) disable iff (!rst_n) in_flight_0 <= 7'd64);
-  count_bound_1 :
-  assert property (@(posedge clk) disable iff (!rst_n) in_flight_1 <= 7'd64);
+  for (genvar b = 0; b < STAGE_BUFFERS; b++) begin : g_count
+    count_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) in_flight[b] <= 7'd64);
+  end
+
+  // Blocks from their first beat to their staged report, in arrival order,
+  // with the marks each one earned: a deadline stop of its own buffer, an
+  // empty closing beat, or a read error on its last beat
+  logic [SLOTS-1:0] slot_valid;
+  logic [TAG_W-1:0] slot_tag[SLOTS];
+  logic [C_W-1:0] slot_cb[SLOTS];
+  logic [BUF_W-1:0] slot_buffer[SLOTS];
+  logic [SLOTS-1:0] slot_aborted;
+  logic [SLOTS-1:0] slot_tail;
+  logic [SLOTS-1:0] slot_err;
+  logic [SLOT_W-1:0] slot_in;
+  logic [SLOT_W-1:0] slot_out;
+  logic [SLOT_W-1:0] slot_last;
+  logic [SLOT_W:0] slot_count;
+  logic arrival_clash;
+
+  always_comb begin
+    arrival_clash = 1'b0;
+    for (int i = 0; i < SLOTS; i++) begin
+      if (slot_valid[i] && slot_buffer[i] == llr_buffer) arrival_clash = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_valid <= '0;
+      slot_aborted <= '0;
+      slot_tail <= '0;
+      slot_err <= '0;
+      slot_in <= '0;
+      slot_out <= '0;
+      slot_last <= '0;
+      slot_count <= '0;
+      for (int i = 0; i < SLOTS; i++) begin
+        slot_tag[i] <= '0;
+        slot_cb[i] <= '0;
+        slot_buffer[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < SLOTS; i++) begin
+        if (slot_valid[i] && abort_stage[slot_buffer[i]]) slot_aborted[i] <= 1'b1;
+      end
+
+      if (llr_valid && llr_ready && llr_last) begin
+        slot_tail[llr_first ? slot_in : slot_last] <= (llr_count == '0);
+        slot_err[llr_first ? slot_in : slot_last] <= llr_err;
+      end
+
+      if (staged_valid && staged_ready) begin
+        slot_valid[slot_out] <= 1'b0;
+        slot_out <= slot_out + 1'b1;
+      end
+
+      if (llr_valid && llr_ready && llr_first) begin
+        slot_valid[slot_in] <= 1'b1;
+        slot_tag[slot_in] <= llr_cb.tag;
+        slot_cb[slot_in] <= llr_cb.cb;
+        slot_buffer[slot_in] <= llr_buffer;
+        slot_aborted[slot_in] <= abort_stage[llr_buffer];
+        if (!llr_last) begin
+          slot_tail[slot_in] <= 1'b0;
+          slot_err[slot_in] <= 1'b0;
+        end
+        slot_last <= slot_in;
+        slot_in <= slot_in + 1'b1;
+      end
+
+      slot_count <= slot_count + (SLOT_W + 1)'(llr_valid && llr_ready && llr_first) - (SLOT_W + 1)'(staged_valid && staged_ready);
+    end
+  end
+
+  // At most one block per staging buffer, each on its own buffer
+  blocks_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(slot_count) <= STAGE_BUFFERS);
+  arrival_own_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n) llr_valid && llr_ready && llr_first |-> !arrival_clash);
+  // Reports leave in the order the blocks came, each with its own marks
+  staged_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) staged_valid |-> slot_valid[slot_out] && staged_cb.tag == slot_tag[slot_out] &&
+                                  staged_cb.cb == slot_cb[slot_out] && staged_buffer == slot_buffer[slot_out]);
+  staged_clean :
+  assert property (@(posedge clk) disable iff (!rst_n) staged_valid && staged_err == ERR_NONE |-> !slot_tail[slot_out] && !slot_err[slot_out]);
+  staged_read_error :
+  assert property (@(posedge clk) disable iff (!rst_n) staged_valid && staged_err == ERR_LLR_READ |-> slot_err[slot_out] && !slot_tail[slot_out]);
+  staged_deadline :
+  assert property (@(posedge clk) disable iff (!rst_n) staged_valid && staged_err == ERR_DEADLINE |-> slot_aborted[slot_out] || slot_tail[slot_out]);
+  staged_marked :
+  assert property (@(posedge clk) disable iff (!rst_n) staged_valid && (slot_tail[slot_out] || slot_err[slot_out]) |-> staged_err != ERR_NONE);
 
   // Beat shares, open plus taken in each lane, against the Qm and phase in force
   logic [7:0][5:0] expected_share;
@@ -124,8 +228,9 @@ bind ly_ratercv ly_ratercv_chk u_ly_ratercv_chk (
     .load(load),
     .beat_done(beat_done),
     .next_buffer(next_buffer),
-    .in_flight_0(in_flight[0]),
-    .in_flight_1(in_flight[1]),
+    .report_pending(report_pending),
+    .report_buffer(report_buffer),
+    .in_flight(in_flight),
     .stage_read(stage.rd_en),
     .stage_buffer(stage.buffer),
     .staged_valid(staged.valid),
@@ -133,7 +238,15 @@ bind ly_ratercv ly_ratercv_chk u_ly_ratercv_chk (
     .staged_cb(staged.cb),
     .staged_buffer(staged.buffer),
     .staged_err(staged.err),
+    .llr_valid(llr.valid),
     .llr_ready(llr.ready),
+    .llr_first(llr.first),
+    .llr_last(llr.last),
+    .llr_err(llr.err),
+    .llr_count(llr.count),
+    .llr_cb(llr.cb),
+    .llr_buffer(llr.buffer),
+    .abort_stage(ctl.abort_stage),
     .bank_full(bank_full),
     .bank_rmw_read({g_bank[1].u_bank.issue_valid, g_bank[0].u_bank.issue_valid}),
     .bank_rmw_buffer({g_bank[1].u_bank.issue_buffer, g_bank[0].u_bank.issue_buffer}),

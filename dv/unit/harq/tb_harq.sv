@@ -169,7 +169,7 @@ module tb_harq;
   );
 
   // Staging buffers: unwritten words read as zero, data two cycles after the address
-  logic [DATA_W-1:0] stage_mem  [2][longint];
+  logic [DATA_W-1:0] stage_mem  [STAGE_BUFFERS][longint];
   logic [DATA_W-1:0] stage_pipe;
 
   always @(posedge clk) begin
@@ -332,12 +332,25 @@ module tb_harq;
   end
 
   logic abort_now;
-  logic abort_buffer;
+  logic [BUF_W-1:0] abort_buffer;
+  logic stray_abort;
+  int unsigned stray_turn;
   logic release_pending;
-  assign ctl.abort_stage[0] = abort_now && !abort_buffer;
-  assign ctl.abort_stage[1] = abort_now && abort_buffer;
 
-  task automatic run_block(input int fd, input logic stage_buffer);
+  // Deadline stops of the buffers still in phase 1 come and go while a block is in phase 2
+  for (genvar b = 0; b < STAGE_BUFFERS; b++) begin : g_abort
+    assign ctl.abort_stage[b] = (abort_now && abort_buffer == BUF_W'(b)) || (stray_abort && abort_buffer != BUF_W'(b));
+  end
+
+  // Context index of the block, global, on every column write and the load done
+  logic [GCTX_W-1:0] block_ctx;
+  int unsigned ctx_errors;
+
+  always @(posedge clk) begin
+    if (rst_n && (load.we || load.done) && load.ctx !== block_ctx) ctx_errors++;
+  end
+
+  task automatic run_block(input int fd, input logic [BUF_W-1:0] stage_buffer);
     longint field[25];
     int unsigned count;
     longint word_index;
@@ -353,6 +366,7 @@ module tb_harq;
     logic [LANES*APP_W-1:0] app_word;
     longint app_addr;
     cb_t cb;
+    bit block_loaded;
     longint accept_cycle;
     int unsigned mismatches;
     bit after_reset;
@@ -410,7 +424,11 @@ module tb_harq;
     phase2.valid = 1'b1;
     phase2.cb = cb;
     phase2.buffer = stage_buffer;
-    phase2.ctx = CTX_W'($urandom);
+    block_ctx = GCTX_W'($urandom_range(0, CTX_ALL - 1));
+    block_loaded = 1'b0;
+    stray_turn++;
+    phase2.ctx = block_ctx;
+    ctx_errors = 0;
     phase2.err = err_e'(field[20]);
     abort_buffer = stage_buffer;
     if (field[21] == 3) begin
@@ -476,16 +494,28 @@ module tb_harq;
         if (field[21] == 1) begin
           repeat (40) @(posedge clk);
           abort_now = 1'b1;
+        end else if (field[21] == 0 && stray_turn % 2 == 1) begin
+          repeat (30) @(posedge clk);
+          if (!block_loaded) stray_abort = 1'b1;
+          repeat (20) @(posedge clk);
+          stray_abort = 1'b0;
         end
       end
       begin
         do @(posedge clk); while (!(loaded.valid && loaded.ready));
+        block_loaded = 1'b1;
       end
     join_any
     while (!(loaded.valid && loaded.ready)) @(posedge clk);
     @(negedge clk);
     abort_now = 1'b0;
+    stray_abort = 1'b0;
 
+    if (loaded.ctx !== block_ctx || ctx_errors != 0) begin
+      $display("FAIL: block tag %0d cb %0d loaded into context %0d, expected %0d, with %0d column writes to another context", cb.tag, cb.cb,
+               loaded.ctx, block_ctx, ctx_errors);
+      failures++;
+    end
     if (loaded.err !== err_e'(exp_err) || loaded.cb.tag !== cb.tag || loaded.cb.cb !== cb.cb || loaded.buffer !== stage_buffer) begin
       $display("FAIL: block tag %0d cb %0d loaded with err %h, expected %h", cb.tag, cb.cb, loaded.err, exp_err);
       failures++;
@@ -569,7 +599,7 @@ module tb_harq;
     string cases;
     string command;
     int unsigned blocks;
-    logic stage_buffer;
+    logic [BUF_W-1:0] stage_buffer;
 
     if (!$value$plusargs("cases=%s", cases)) begin
       $display("FAIL: no +cases");
@@ -582,9 +612,13 @@ module tb_harq;
     end
     phase2.valid = 1'b0;
     abort_now = 1'b0;
-    abort_buffer = 1'b0;
+    abort_buffer = '0;
+    stray_abort = 1'b0;
+    stray_turn = 0;
+    block_ctx = '0;
+    ctx_errors = 0;
     release_pending = 1'b0;
-    stage_buffer = 1'b0;
+    stage_buffer = '0;
     blocks = 0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -609,7 +643,7 @@ module tb_harq;
         end_job(fd);
       end else if (command == "cb") begin
         run_block(fd, stage_buffer);
-        stage_buffer = !stage_buffer;
+        stage_buffer = (int'(stage_buffer) + 1 == STAGE_BUFFERS) ? '0 : stage_buffer + 1'b1;
         blocks++;
       end else if (command == "guard") begin
         longint lo;

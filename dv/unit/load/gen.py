@@ -30,6 +30,16 @@ ERR_NONE = 0x00
 ERR_LLR_READ = 0x10
 ERR_DEADLINE = 0x20
 
+# Read responses of an errored beat
+SLVERR = 2
+DECERR = 3
+
+# What a deadline stop waits for: a delay after dispatch, or a count of LLR
+# beats streamed by the block itself or by the block ahead of it
+ABORT_DELAY = 0
+ABORT_OWN_BEATS = 1
+ABORT_AHEAD_BEATS = 2
+
 
 class Shape:
     def __init__(self, graph, zc, filler, ncb):
@@ -226,7 +236,18 @@ class Writer:
         return start % (1 << 40)
 
     def case(self, shape, rv, qm, e, e_max=None, shift=0, values=None, near_page=False, error=False, abort=0,
-             check_stage=True, throughput=False, start=None):
+             check_stage=True, throughput=False, start=None, response=SLVERR, error_at=None, abort_on=ABORT_DELAY,
+             abort_beats=0, reset_beats=0, barrier=False, hold_staged=0):
+        """One code block.
+
+        error_at picks the first errored line, an index into the block's lines
+        (negative from the end). abort is the delay of a deadline stop after
+        dispatch, or with abort_on the delay after abort_beats beats have
+        streamed. reset_beats resets the unit once the block has streamed that
+        many beats. A barrier holds the block's dispatch until every block
+        before it is done, and hold_staged keeps the staged port from taking
+        reports for that many cycles after the block's dispatch.
+        """
         rng = self.rng
         assert e % qm == 0 and e > 0
         e_max = e if e_max is None else e_max
@@ -246,7 +267,10 @@ class Writer:
 
         error_lines = (0, 0)
         if error:
-            low = int(rng.integers(first_line, last_line + 1))
+            if error_at is None:
+                low = int(rng.integers(first_line, last_line + 1))
+            else:
+                low = (first_line if error_at >= 0 else last_line + 1) + error_at
             error_lines = (low, min(low + int(rng.integers(1, 4)), last_line + 1))
         delivered = list(raw)
         for i in range(e):
@@ -254,7 +278,7 @@ class Writer:
                 delivered[i] = 0
         stream = [scale(b, shift) for b in delivered]
 
-        if abort:
+        if abort or abort_beats:
             err = ERR_DEADLINE
         elif error:
             err = ERR_LLR_READ
@@ -268,7 +292,8 @@ class Writer:
         path = self.out / f"case_{self.count:03d}.txt"
         with path.open("w") as f:
             f.write(f"P {self.count} {shape.graph - 1} {shape.zc} {shape.kp} {shape.filler} {shape.ncb} {rv} {qm} {e} {e_max} "
-                    f"{shift} {addr:x} {fill_end(shape, rv, e_max)} {error_lines[0]:x} {error_lines[1]:x} {abort} "
+                    f"{shift} {addr:x} {fill_end(shape, rv, e_max)} {error_lines[0]:x} {error_lines[1]:x} {response} "
+                    f"{abort} {abort_on} {abort_beats} {reset_beats} {int(barrier)} {hold_staged} "
                     f"{int(staged is not None)} {int(throughput)} {err} {len(memory)}\n")
             for line, data in memory.items():
                 f.write(f"M {line:x} {pack(data, 8):x}\n")
@@ -366,7 +391,7 @@ def main():
     # Read errors and deadline aborts
     for i in range(3):
         shape = random_shape(rng, graph=1, zc=384, full=True)
-        writer.case(shape, int(rng.integers(0, 4)), 8, 8000, error=True)
+        writer.case(shape, int(rng.integers(0, 4)), 8, 8000, error=True, response=(SLVERR, DECERR)[i % 2])
     for delay in (1, 30, 120, 260):
         shape = random_shape(rng, graph=1, zc=384, full=True)
         writer.case(shape, 0, 8, 12000, abort=delay)
@@ -381,10 +406,56 @@ def main():
         writer.case(shape, 0, 2, multiple(payload // 2, 2))
         writer.case(shape, 3, 4, multiple(int(payload * 1.6), 4))
 
-    # Throughput: the target workload, BG1 Zc 384 at rate near 0.9
-    for qm in (8, 8, 6, 4, 2, 8, 8, 8):
+    # Two blocks in phase 1 at once, each pair started from an idle load path.
+    # A deadline stop of the block behind while the block ahead streams, early,
+    # late and three beats before its end; then of the block ahead, in
+    # mid-stream and three beats before its end, while the block behind waits.
+    long_shape = Shape(1, 384, 0, 66 * 384)
+    for e, beats in ((6000, 40), (12000, 250), (12000, 372)):
+        writer.case(long_shape, 0, 8, e, barrier=True)
+        writer.case(long_shape, 0, 8, 12000, abort_on=ABORT_AHEAD_BEATS, abort_beats=beats)
+    for beats in (180, 372):
+        writer.case(long_shape, 0, 8, 12000, abort_on=ABORT_OWN_BEATS, abort_beats=beats, barrier=True)
+        writer.case(long_shape, 0, 8, 12000)
+    # A two-beat block behind, stopped a few cycles after the block ahead
+    # sends its last beat, when the short block has left the reader and waits
+    # for its setup in rate recovery
+    for delay in (4, 7, 10):
+        writer.case(long_shape, 0, 8, 12000, barrier=True)
+        writer.case(long_shape, 0, 8, 48, abort=delay, abort_on=ABORT_AHEAD_BEATS, abort_beats=375)
+
+    # As many short blocks in phase 1 as there are staging buffers, their
+    # reads all out at once: clean with the report of the first held up until
+    # the others have streamed, then with a deadline stop of the second block
+    # and a read error on the third
+    short_shape = Shape(1, 384, 0, 66 * 384)
+    writer.case(short_shape, 0, 8, 2000, barrier=True, hold_staged=1000)
+    writer.case(short_shape, 1, 6, 1998)
+    writer.case(short_shape, 2, 4, 2000)
+    writer.case(short_shape, 0, 8, 2000, barrier=True)
+    writer.case(short_shape, 0, 8, 2000, abort_on=ABORT_AHEAD_BEATS, abort_beats=20)
+    writer.case(short_shape, 0, 8, 2000, error=True, response=DECERR)
+
+    # SLVERR and DECERR on the block behind, on its first, a middle and its
+    # last line, and on the block ahead with a clean block behind it
+    for response in (SLVERR, DECERR):
+        for where in (0, 150, -1):
+            writer.case(long_shape, 0, 6, 9600, barrier=True)
+            writer.case(long_shape, 0, 6, 9600, error=True, response=response, error_at=where)
+        writer.case(long_shape, 0, 6, 9600, error=True, response=response, error_at=-1, barrier=True)
+        writer.case(long_shape, 0, 6, 9600)
+
+    # Reset while two blocks are in phase 1, the one ahead in mid-stream
+    writer.case(long_shape, 0, 8, 12000, reset_beats=200, barrier=True)
+    writer.case(long_shape, 0, 8, 12000)
+    writer.case(long_shape, 0, 8, 12000)
+
+    # Throughput: the target workload, first transmissions of BG1 Zc 384 at
+    # rate near 0.9, dispatched from an idle load path so that the first three
+    # queue up back to back
+    for i, qm in enumerate((8, 8, 6, 4, 2, 8, 8, 8, 8, 6, 8, 8)):
         shape = Shape(1, 384, int(rng.integers(0, 200)), 66 * 384)
-        writer.case(shape, int(rng.integers(0, 4)), qm, multiple(9400, qm), throughput=True)
+        writer.case(shape, 0, qm, multiple(9400, qm), throughput=True, barrier=(i == 0))
 
     print(f"{writer.count} cases, {writer.differ} staged positions where rate-matching order would give another sum")
 

@@ -1,13 +1,23 @@
-// Load path unit test: ly_llrin and ly_ratercv against a behavioral LLR memory
+// Load path unit test: ly_llrin and ly_ratercv behind the memory arbiter, against a behavioral AXI memory
 module tb_load;
   import ly_pkg::*;
 
   localparam int unsigned MAX_CASES = 256;
   localparam int unsigned WATCHDOG_CYCLES = 4_000_000;
   localparam int unsigned STALL_CYCLES = 40_000;
+  // 600 ns at 3.0 ns a cycle
   localparam int unsigned LATENCY_MAX = 200;
   localparam int unsigned STAGE_WORDS = (COLS_MAX * ZC_MAX + LLRS_PER_CYCLE - 1) / LLRS_PER_CYCLE;
-  localparam int unsigned RESET_CASE = 40;
+  // Loader pace a block near rate 0.9 that the throughput cases must meet
+  // with three staging buffers, with our margin. Two buffers have no target.
+  localparam int unsigned PACE_TARGET = 350;
+  localparam int unsigned PACE_MARGIN_PCT = 5;
+
+  // Deadline stop triggers and read responses, as the case files give them
+  localparam int ABORT_DELAY = 0;
+  localparam int ABORT_OWN_BEATS = 1;
+  localparam int ABORT_AHEAD_BEATS = 2;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
 
   logic   clk;
   logic   rst_n;
@@ -19,6 +29,10 @@ module tb_load;
   ly_llr_if llr ();
   ly_ctl_if ctl ();
   ly_stage_if stage ();
+  ly_rd_if desc_rd ();
+  ly_rd_if sb_rd ();
+  ly_wr_if sb_wr ();
+  ly_wr_if res_wr ();
 
   ly_llrin u_llrin (
       .clk(clk),
@@ -36,6 +50,102 @@ module tb_load;
       .staged(staged),
       .stage(stage),
       .ctl(ctl)
+  );
+
+  // Memory arbiter with only the LLR reader active
+  logic m_axi_awvalid;
+  logic m_axi_awready;
+  logic [ID_W-1:0] m_axi_awid;
+  logic [ADDR_W-1:0] m_axi_awaddr;
+  logic [LEN_W-1:0] m_axi_awlen;
+  logic [2:0] m_axi_awsize;
+  logic [1:0] m_axi_awburst;
+  logic m_axi_wvalid;
+  logic m_axi_wready;
+  logic [DATA_W-1:0] m_axi_wdata;
+  logic [STRB_W-1:0] m_axi_wstrb;
+  logic m_axi_wlast;
+  logic m_axi_bvalid;
+  logic m_axi_bready;
+  logic [ID_W-1:0] m_axi_bid;
+  logic [1:0] m_axi_bresp;
+  logic m_axi_arvalid;
+  logic m_axi_arready;
+  logic [ID_W-1:0] m_axi_arid;
+  logic [ADDR_W-1:0] m_axi_araddr;
+  logic [LEN_W-1:0] m_axi_arlen;
+  logic [2:0] m_axi_arsize;
+  logic [1:0] m_axi_arburst;
+  logic m_axi_rvalid;
+  logic m_axi_rready;
+  logic [ID_W-1:0] m_axi_rid;
+  logic [DATA_W-1:0] m_axi_rdata;
+  logic [1:0] m_axi_rresp;
+  logic m_axi_rlast;
+
+  assign desc_rd.ar_valid = 1'b0;
+  assign desc_rd.ar_addr = '0;
+  assign desc_rd.ar_len = '0;
+  assign sb_rd.ar_valid = 1'b0;
+  assign sb_rd.ar_addr = '0;
+  assign sb_rd.ar_len = '0;
+  assign sb_wr.aw_valid = 1'b0;
+  assign sb_wr.aw_addr = '0;
+  assign sb_wr.aw_len = '0;
+  assign sb_wr.w_valid = 1'b0;
+  assign sb_wr.w_data = '0;
+  assign sb_wr.w_strb = '0;
+  assign sb_wr.w_last = 1'b0;
+  assign res_wr.aw_valid = 1'b0;
+  assign res_wr.aw_addr = '0;
+  assign res_wr.aw_len = '0;
+  assign res_wr.w_valid = 1'b0;
+  assign res_wr.w_data = '0;
+  assign res_wr.w_strb = '0;
+  assign res_wr.w_last = 1'b0;
+  assign m_axi_awready = 1'b0;
+  assign m_axi_wready = 1'b0;
+  assign m_axi_bvalid = 1'b0;
+  assign m_axi_bid = '0;
+  assign m_axi_bresp = '0;
+
+  ly_mem u_arbiter (
+      .clk(clk),
+      .rst_n(rst_n),
+      .desc_rd(desc_rd),
+      .llr_rd(rd),
+      .sb_rd(sb_rd),
+      .sb_wr(sb_wr),
+      .res_wr(res_wr),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_awid(m_axi_awid),
+      .m_axi_awaddr(m_axi_awaddr),
+      .m_axi_awlen(m_axi_awlen),
+      .m_axi_awsize(m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_wvalid(m_axi_wvalid),
+      .m_axi_wready(m_axi_wready),
+      .m_axi_wdata(m_axi_wdata),
+      .m_axi_wstrb(m_axi_wstrb),
+      .m_axi_wlast(m_axi_wlast),
+      .m_axi_bvalid(m_axi_bvalid),
+      .m_axi_bready(m_axi_bready),
+      .m_axi_bid(m_axi_bid),
+      .m_axi_bresp(m_axi_bresp),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_arid(m_axi_arid),
+      .m_axi_araddr(m_axi_araddr),
+      .m_axi_arlen(m_axi_arlen),
+      .m_axi_arsize(m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(m_axi_rready),
+      .m_axi_rid(m_axi_rid),
+      .m_axi_rdata(m_axi_rdata),
+      .m_axi_rresp(m_axi_rresp),
+      .m_axi_rlast(m_axi_rlast)
   );
 
   initial clk = 1'b0;
@@ -57,7 +167,13 @@ module tb_load;
   int case_fill_end[MAX_CASES];
   logic [ADDR_W-1:0] case_err_low[MAX_CASES];
   logic [ADDR_W-1:0] case_err_high[MAX_CASES];
+  int case_response[MAX_CASES];
   int case_abort[MAX_CASES];
+  int case_abort_on[MAX_CASES];
+  int case_abort_beats[MAX_CASES];
+  int case_reset_beats[MAX_CASES];
+  int case_barrier[MAX_CASES];
+  int case_hold_staged[MAX_CASES];
   int case_check_stage[MAX_CASES];
   int case_throughput[MAX_CASES];
   int case_err[MAX_CASES];
@@ -65,6 +181,20 @@ module tb_load;
   int case_stream_beats[MAX_CASES];
   int case_stage_base[MAX_CASES];
   bit case_done[MAX_CASES];
+
+  // Per run of a case: its buffer, where it is, and when
+  int case_buffer[MAX_CASES];
+  bit case_dispatched[MAX_CASES];
+  bit case_staged[MAX_CASES];
+  int case_beats[MAX_CASES];
+  bit case_aborted[MAX_CASES];
+  bit abort_armed[MAX_CASES];
+  longint abort_cycle[MAX_CASES];
+  longint dispatch_cycle[MAX_CASES];
+  longint first_beat_cycle[MAX_CASES];
+  longint last_beat_cycle[MAX_CASES];
+  longint staged_cycle[MAX_CASES];
+  longint finish_cycle[MAX_CASES];
 
   logic [LLRS_PER_CYCLE*CH_W-1:0] stream_data[$];
   int stream_count[$];
@@ -105,7 +235,7 @@ module tb_load;
       if (code != 1 || tag != "P") fail($sformatf("%s: no parameter line", path));
       code = $fscanf(
           fd,
-          "%d %d %d %d %d %d %d %d %d %d %d %h %d %h %h %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %h %d %h %h %d %d %d %d %d %d %d %d %d %d %d",
           id,
           case_bg2[id],
           case_zc[id],
@@ -121,13 +251,19 @@ module tb_load;
           case_fill_end[id],
           case_err_low[id],
           case_err_high[id],
+          case_response[id],
           case_abort[id],
+          case_abort_on[id],
+          case_abort_beats[id],
+          case_reset_beats[id],
+          case_barrier[id],
+          case_hold_staged[id],
           case_check_stage[id],
           case_throughput[id],
           case_err[id],
           lines
       );
-      if (code != 20 || id != case_count) fail($sformatf("%s: bad parameter line", path));
+      if (code != 26 || id != case_count) fail($sformatf("%s: bad parameter line", path));
       forever begin
         code = $fscanf(fd, "%s", tag);
         if (code != 1) break;
@@ -152,6 +288,7 @@ module tb_load;
       $fclose(fd);
       if (case_stream_beats[id] != (case_e[id] + 31) / 32) fail($sformatf("%s: stream length", path));
       if (case_check_stage[id] != 0 && stage_data.size() - case_stage_base[id] != (case_ncb[id] + 31) / 32) fail($sformatf("%s: stage length", path));
+      if (case_err_high[id] > case_err_low[id] && case_response[id] != 2 && case_response[id] != 3) fail($sformatf("%s: bad read response", path));
       case_done[id] = 1'b0;
       case_count++;
     end
@@ -233,23 +370,45 @@ module tb_load;
   int llr_cases[$];
   int staged_cases[$];
   int done_count;
+  int in_phase1;
+  int in_phase1_max;
+  int throughput_phase1_max;
   longint last_progress;
+  bit directed;
   bit fast_memory;
   longint fast_start;
   bit reset_done;
+  bit reset_request;
+  int reset_blocks;
   bit restart;
   int restart_case;
+  int beat_aborts;
+  longint staged_hold_end;
 
   // Throughput record
   longint stream_cycles;
   longint stream_beats;
   longint memory_beats;
-  longint cb_first_cycle;
-  longint dispatch_cycle[MAX_CASES];
-  longint phase1_cycles;
-  int phase1_blocks;
 
-  // Dispatch, one case at a time in order, into alternating buffers
+  function automatic bit all_done_before(input int id);
+    for (int i = 0; i < id; i++) begin
+      if (!case_done[i]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // A free staging buffer: the lowest in the directed part, any at random before it
+  function automatic int free_buffer();
+    int free[$];
+    for (int b = 0; b < STAGE_BUFFERS; b++) begin
+      if (!buffer_busy[b]) free.push_back(b);
+    end
+    if (free.size() == 0) return -1;
+    return directed ? free[0] : free[$urandom_range(0, free.size() - 1)];
+  endfunction
+
+  // Dispatch, in case order, each into a free buffer. A barrier case waits
+  // for every case before it, so that it starts on an idle load path.
   always @(posedge clk) begin
     if (!rst_n) begin
       // Held through a reset, so the first cycle after it carries a request
@@ -258,53 +417,74 @@ module tb_load;
       dispatch.ctx <= '0;
       if (restart) begin
         next_case <= restart_case;
+        case_buffer[restart_case] = 0;
         dispatch.valid <= 1'b1;
-        dispatch.buffer <= 1'(restart_case % 2);
+        dispatch.buffer <= '0;
         dispatch.cb <= case_cb(restart_case);
       end else begin
         dispatch.valid <= 1'b0;
       end
     end else if (dispatch.valid && dispatch.ready) begin
-      buffer_busy[dispatch.buffer] <= 1'b1;
-      buffer_case[dispatch.buffer] <= next_case;
+      if (buffer_busy[dispatch.buffer]) fail("dispatch into a busy buffer");
+      buffer_busy[dispatch.buffer] = 1'b1;
+      buffer_case[dispatch.buffer] = next_case;
       ar_cases.push_back(next_case);
       llr_cases.push_back(next_case);
       staged_cases.push_back(next_case);
-      dispatch_cycle[next_case] <= cycle;
-      if (case_throughput[next_case] != 0 && !fast_memory) begin
-        fast_memory <= 1'b1;
-        fast_start  <= cycle;
+      dispatch_cycle[next_case] = cycle;
+      case_dispatched[next_case] = 1'b1;
+      case_staged[next_case] = 1'b0;
+      case_beats[next_case] = 0;
+      case_aborted[next_case] = 1'b0;
+      abort_armed[next_case] = case_abort_on[next_case] == ABORT_DELAY && case_abort[next_case] != 0;
+      abort_cycle[next_case] = cycle + longint'(case_abort[next_case]);
+      if (case_hold_staged[next_case] != 0) staged_hold_end = cycle + longint'(case_hold_staged[next_case]);
+      in_phase1++;
+      if (in_phase1 > in_phase1_max) in_phase1_max = in_phase1;
+      if (case_throughput[next_case] != 0) begin
+        if (!fast_memory) begin
+          fast_memory <= 1'b1;
+          fast_start  <= cycle;
+        end
+        if (in_phase1 > throughput_phase1_max) throughput_phase1_max = in_phase1;
       end
       next_case <= next_case + 1;
       dispatch.valid <= 1'b0;
-    end else if (!dispatch.valid && next_case < case_count && !buffer_busy[next_case%2] && $urandom_range(0, 3) != 0) begin
-      dispatch.valid <= 1'b1;
-      dispatch.buffer <= 1'(next_case % 2);
-      dispatch.cb <= case_cb(next_case);
-      dispatch.err <= ERR_NONE;
-      dispatch.ctx <= '0;
+    end else if (!dispatch.valid && next_case < case_count) begin
+      int buffer;
+      buffer = free_buffer();
+      if (case_barrier[next_case] != 0) directed = 1'b1;
+      if (buffer >= 0 && (case_barrier[next_case] == 0 || all_done_before(next_case)) && (directed || $urandom_range(0, 3) != 0)) begin
+        case_buffer[next_case] = buffer;
+        dispatch.valid <= 1'b1;
+        dispatch.buffer <= BUF_W'(buffer);
+        dispatch.cb <= case_cb(next_case);
+        dispatch.err <= ERR_NONE;
+        dispatch.ctx <= '0;
+      end
     end
   end
 
-  // Deadline stops, a one-cycle pulse at a fixed delay after dispatch
+  // Deadline stops, one-cycle pulses: at a delay after dispatch, or at a
+  // delay after a count of beats has streamed
   always @(posedge clk) begin
     for (int b = 0; b < STAGE_BUFFERS; b++) begin
+      int id;
+      id = buffer_case[b];
       ctl.abort_stage[b] <= 1'b0;
-      if (rst_n && buffer_busy[b] && case_abort[buffer_case[b]] != 0 && cycle == dispatch_cycle[buffer_case[b]] + longint'(case_abort[buffer_case[b]]))
+      if (rst_n && buffer_busy[b] && abort_armed[id] && cycle == abort_cycle[id]) begin
+        if (case_staged[id]) fail($sformatf("case %0d: staged before its deadline stop", id));
         ctl.abort_stage[b] <= 1'b1;
+        abort_armed[id] = 1'b0;
+        case_aborted[id] = 1'b1;
+      end
     end
   end
 
-  // Memory: AR checks and bursts in order with random latency
-  typedef struct {
-    logic [ADDR_W-1:0] addr;
-    int beats;
-    longint due;
-  } burst_t;
-  burst_t bursts[$];
-  int burst_beat;
+  // AR checks on the LLR reader's port
   logic [ADDR_W-6:0] ar_next_line;
   bit ar_open;
+  int llr_outstanding;
 
   function automatic logic [ADDR_W-6:0] first_line(input int id);
     return case_addr[id][ADDR_W-1:5];
@@ -317,15 +497,15 @@ module tb_load;
   endfunction
 
   always @(posedge clk) begin
-    rd.ar_ready <= fast_memory || ($urandom_range(0, 3) != 0);
+    if (rst_n && rd.r_valid && rd.r_last) llr_outstanding--;
     if (rst_n && rd.ar_valid && rd.ar_ready) begin
-      burst_t burst;
       logic [ADDR_W-6:0] line;
       line = rd.ar_addr[ADDR_W-1:5];
+      llr_outstanding++;
       if (rd.ar_addr[4:0] != '0) fail("unaligned AR");
       if (int'(rd.ar_len) >= BURST_MAX) fail("burst over 16 beats");
       if (int'(rd.ar_addr[11:0]) + (int'(rd.ar_len) + 1) * BEAT_BYTES > 4096) fail($sformatf("burst at %h crosses 4 KB", rd.ar_addr));
-      if (bursts.size() >= QUOTA_RD_LLR) fail("more than 16 bursts outstanding");
+      if (llr_outstanding > int'(QUOTA_RD_LLR)) fail("more than 16 bursts outstanding");
       if (!ar_open || line != ar_next_line) begin
         // Start of the next code block's reads
         while (ar_cases.size() > 0 && line != first_line(ar_cases[0])) void'(ar_cases.pop_front());
@@ -338,38 +518,84 @@ module tb_load;
         void'(ar_cases.pop_front());
         ar_open = 1'b0;
       end
-      burst.addr  = rd.ar_addr;
-      burst.beats = int'(rd.ar_len) + 1;
-      // The throughput cases use the full 600 ns on every burst, so the memory
-      // can return a beat every cycle; the others get random latency.
+    end
+  end
+
+  // Memory: bursts in order, random latency and gaps, or a fixed 600 ns and
+  // a beat every cycle once the throughput cases run. Errored lines answer
+  // with their case's SLVERR or DECERR.
+  typedef struct {
+    logic [ADDR_W-1:0] addr;
+    int beats;
+    longint due;
+  } burst_t;
+  burst_t bursts[$];
+  int burst_beat;
+
+  always @(posedge clk) begin
+    m_axi_arready <= fast_memory || ($urandom_range(0, 3) != 0);
+    if (rst_n && m_axi_arvalid && m_axi_arready) begin
+      burst_t burst;
+      if (m_axi_arid != ID_LLR || m_axi_arsize != 3'd5 || m_axi_arburst != 2'b01) fail("AR with another ID, size or burst type");
+      burst.addr  = m_axi_araddr;
+      burst.beats = int'(m_axi_arlen) + 1;
       burst.due   = cycle + (fast_memory ? longint'(LATENCY_MAX) : longint'($urandom_range(1, LATENCY_MAX)));
       bursts.push_back(burst);
     end
   end
 
   always @(posedge clk) begin
-    rd.r_valid <= 1'b0;
-    rd.r_last  <= 1'b0;
-    rd.r_err   <= 1'b0;
+    if (rst_n && m_axi_rvalid && !m_axi_rready) fail("R not taken");
+    m_axi_rvalid <= 1'b0;
+    m_axi_rlast  <= 1'b0;
+    m_axi_rresp  <= RESP_OKAY;
+    m_axi_rid    <= ID_LLR;
     if (rst_n && bursts.size() > 0 && bursts[0].due <= cycle && (fast_memory || $urandom_range(0, 7) != 0)) begin
       logic [ADDR_W-6:0] line;
       line = bursts[0].addr[ADDR_W-1:5] + (ADDR_W - 5)'(burst_beat);
-      rd.r_valid <= 1'b1;
-      rd.r_data  <= memory.exists(line) ? memory[line] : {8{$urandom()}};
-      rd.r_err   <= 1'b0;
+      m_axi_rvalid <= 1'b1;
+      m_axi_rdata  <= memory.exists(line) ? memory[line] : {8{$urandom()}};
       for (int i = 0; i < case_count; i++) begin
-        if (line >= case_err_low[i][ADDR_W-6:0] && line < case_err_high[i][ADDR_W-6:0]) rd.r_err <= 1'b1;
+        if (line >= case_err_low[i][ADDR_W-6:0] && line < case_err_high[i][ADDR_W-6:0]) begin
+          m_axi_rresp <= 2'(case_response[i]);
+          m_axi_rdata <= {8{$urandom()}};
+        end
       end
       if (fast_memory) memory_beats <= memory_beats + 1;
       if (burst_beat + 1 == bursts[0].beats) begin
-        rd.r_last  <= 1'b1;
-        burst_beat <= 0;
+        m_axi_rlast <= 1'b1;
+        burst_beat  <= 0;
         void'(bursts.pop_front());
       end else begin
         burst_beat <= burst_beat + 1;
       end
     end
   end
+
+  // A beat-counted trigger of a case, checked as each beat of its block or of
+  // the block ahead is taken. It needs the block behind or ahead in phase 1 too.
+  task automatic beat_trigger(input int id, input int beats);
+    for (int other = id; other <= id + 1 && other < case_count; other++) begin
+      int partner;
+      bit own;
+      own = case_abort_on[other] == ABORT_OWN_BEATS && other == id;
+      if ((own || (case_abort_on[other] == ABORT_AHEAD_BEATS && other == id + 1)) && case_abort_beats[other] == beats) begin
+        partner = own ? id + 1 : id;
+        if (!case_dispatched[other] || case_staged[other] || !case_dispatched[partner] || case_staged[partner])
+          fail($sformatf("case %0d: the deadline stop did not find two blocks in phase 1", other));
+        $display("deadline stop of case %0d (buffer %0d) %0d cycles after case %0d streams its beat %0d, %0d blocks in phase 1", other,
+                 case_buffer[other], case_abort[other] + 1, id, beats, in_phase1);
+        abort_armed[other] = 1'b1;
+        abort_cycle[other] = cycle + 1 + longint'(case_abort[other]);
+        beat_aborts++;
+      end
+    end
+    if (case_reset_beats[id] == beats && !reset_done) begin
+      if (in_phase1 < 2) fail($sformatf("case %0d: reset with %0d blocks in phase 1", id, in_phase1));
+      reset_blocks  = in_phase1;
+      reset_request = 1'b1;
+    end
+  endtask
 
   // LLR stream against the expected scaled values
   int llr_beat;
@@ -381,14 +607,17 @@ module tb_load;
       if (llr_cases.size() == 0) fail("LLR beat without a code block");
       id = llr_cases[0];
       last_progress <= cycle;
-      if (llr.cb !== case_cb(id) || llr.buffer != 1'(id % 2)) fail($sformatf("case %0d: beat carries another code block", id));
+      if (llr.cb !== case_cb(id) || int'(llr.buffer) != case_buffer[id]) fail($sformatf("case %0d: beat carries another code block", id));
       if (llr.first != (llr_beat == 0)) fail($sformatf("case %0d: first flag on beat %0d", id, llr_beat));
+      if (llr_beat == 0) first_beat_cycle[id] = cycle;
+      if (llr.last) last_beat_cycle[id] = cycle;
       if (case_throughput[id] != 0) begin
-        if (llr_beat == 0) cb_first_cycle = cycle;
         stream_beats++;
-        if (llr.last) stream_cycles += cycle - cb_first_cycle + 1;
+        if (llr.last) stream_cycles += cycle - first_beat_cycle[id] + 1;
       end
-      if (case_abort[id] != 0 && llr.count == '0) begin
+      case_beats[id]++;
+      beat_trigger(id, case_beats[id]);
+      if (case_err[id] == int'(ERR_DEADLINE) && llr.count == '0) begin
         if (!llr.last || !llr.err) fail($sformatf("case %0d: empty beat that does not end an aborted stream", id));
         void'(llr_cases.pop_front());
         llr_beat = 0;
@@ -409,7 +638,7 @@ module tb_load;
             seen_llr_clipped <= 1'b1;
         end
         if (llr.last != (llr_beat + 1 == case_stream_beats[id])) fail($sformatf("case %0d: last flag on beat %0d", id, llr_beat));
-        if (llr.last && llr.err != (case_err[id] == int'(ERR_LLR_READ))) fail($sformatf("case %0d: err %0d on the last beat", id, llr.err));
+        if (llr.last && llr.err != (case_err_high[id] > case_err_low[id])) fail($sformatf("case %0d: err %0d on the last beat", id, llr.err));
         if (!llr.last && llr.err) fail($sformatf("case %0d: err before the last beat", id));
         if (llr.last) begin
           void'(llr_cases.pop_front());
@@ -421,39 +650,42 @@ module tb_load;
     end
   end
 
-  // Staged reports
+  // Staged reports, not taken for a while after the dispatch of a case that asks for a stall
   int readback_cases[$];
   always @(posedge clk) begin
-    staged.ready <= ($urandom_range(0, 7) != 0);
+    staged.ready <= cycle >= staged_hold_end && (fast_memory || ($urandom_range(0, 7) != 0));
     if (rst_n && staged.valid && staged.ready) begin
       int  id;
       cb_t expected;
       if (staged_cases.size() == 0) fail("staged report without a code block");
       id = staged_cases.pop_front();
       last_progress <= cycle;
+      staged_cycle[id] = cycle;
+      case_staged[id] = 1'b1;
+      in_phase1--;
       expected = case_cb(id);
       expected.fill_end = staged.cb.fill_end;
       if (staged.cb !== expected) fail($sformatf("case %0d: staged report carries another code block", id));
-      if (staged.buffer != 1'(id % 2)) fail($sformatf("case %0d: staged buffer %0d", id, staged.buffer));
+      if (int'(staged.buffer) != case_buffer[id]) fail($sformatf("case %0d: staged buffer %0d, expected %0d", id, staged.buffer, case_buffer[id]));
       if (int'(staged.err) != case_err[id]) fail($sformatf("case %0d: staged err %h, expected %h", id, staged.err, case_err[id]));
-      if (case_abort[id] == 0 && int'(staged.cb.fill_end) != case_fill_end[id])
+      if (case_err[id] == int'(ERR_DEADLINE) && !case_aborted[id]) fail($sformatf("case %0d: staged before its deadline stop", id));
+      if (case_err[id] == int'(ERR_NONE) && int'(staged.cb.fill_end) != case_fill_end[id])
         fail($sformatf("case %0d: fill end %0d, expected %0d", id, staged.cb.fill_end, case_fill_end[id]));
-      if (case_throughput[id] != 0) begin
-        phase1_cycles += cycle - dispatch_cycle[id];
-        phase1_blocks++;
-      end
       if (case_check_stage[id] != 0) readback_cases.push_back(id);
       else finish_case(id);
     end
   end
 
   task automatic finish_case(input int id);
-    buffer_busy[id%2] = 1'b0;
+    buffer_busy[case_buffer[id]] = 1'b0;
+    finish_cycle[id] = cycle;
     if (!case_done[id]) done_count++;
     case_done[id] = 1'b1;
   endtask
 
-  // Phase 2 stand-in: read the whole buffer back through the stage port
+  // Phase 2 stand-in, one buffer at a time. Other cases read the whole
+  // buffer back at random; the throughput cases read positions 0 to the fill
+  // end at one word a cycle, as phase 2 of a first transmission streams them.
   int read_case;
   int read_word;
   int read_words;
@@ -508,14 +740,19 @@ module tb_load;
       pipe_valid[0] = 1'b0;
 
       if (!reading && readback_cases.size() > 0) begin
-        read_case  = readback_cases.pop_front();
-        read_word  = 0;
-        read_words = (case_ncb[read_case] + 31) / 32;
-        if (read_words < STAGE_WORDS) read_words++;
-        reading = 1'b1;
-      end else if (reading && read_word < read_words && $urandom_range(0, 7) != 0) begin
+        read_case = readback_cases.pop_front();
+        read_word = 0;
+        reading   = 1'b1;
+        if (case_throughput[read_case] != 0) begin
+          read_words = (case_fill_end[read_case] + 31) / 32;
+        end else begin
+          read_words = (case_ncb[read_case] + 31) / 32;
+          if (read_words < STAGE_WORDS) read_words++;
+        end
+      end
+      if (reading && read_word < read_words && (case_throughput[read_case] != 0 || $urandom_range(0, 7) != 0)) begin
         stage.rd_en  <= 1'b1;
-        stage.buffer <= 1'(read_case % 2);
+        stage.buffer <= BUF_W'(case_buffer[read_case]);
         stage.addr   <= $clog2(STAGE_WORDS)'(read_word);
         pipe_valid[0] = 1'b1;
         pipe_word[0]  = read_word;
@@ -527,7 +764,7 @@ module tb_load;
   // Reset in mid-traffic: everything in flight is dropped and run again
   task automatic mid_reset();
     int earliest;
-    $display("reset in mid-traffic at cycle %0d", cycle);
+    $display("reset in mid-traffic at cycle %0d with %0d blocks in phase 1", cycle, reset_blocks);
     earliest = next_case;
     for (int i = 0; i < case_count; i++) begin
       if (!case_done[i] && i < earliest) earliest = i;
@@ -537,19 +774,67 @@ module tb_load;
     rst_n <= 1'b0;
     repeat (6) begin
       @(posedge clk);
-      if (rd.ar_valid || llr.valid || staged.valid || dispatch.ready || llr.ready) fail("a port is active in reset");
+      if (rd.ar_valid || llr.valid || staged.valid || dispatch.ready || llr.ready || m_axi_arvalid) fail("a port is active in reset");
     end
     bursts.delete();
     burst_beat = 0;
     ar_cases.delete();
     ar_open = 1'b0;
+    llr_outstanding = 0;
     llr_cases.delete();
     llr_beat = 0;
     staged_cases.delete();
     readback_cases.delete();
-    buffer_busy[0] = 1'b0;
-    buffer_busy[1] = 1'b0;
+    for (int b = 0; b < STAGE_BUFFERS; b++) buffer_busy[b] = 1'b0;
+    in_phase1 = 0;
     rst_n <= 1'b1;
+  endtask
+
+  // Loader pace over the throughput cases, which run last and in order
+  task automatic report_pace();
+    int first;
+    int last;
+    int blocks;
+    longint gaps;
+    real staged_pace;
+    real loader_pace;
+    real pace_limit;
+    first = -1;
+    last = -1;
+    gaps = 0;
+    for (int i = 0; i < case_count; i++) begin
+      if (case_throughput[i] != 0) begin
+        if (first < 0) first = i;
+        else gaps += first_beat_cycle[i] - last_beat_cycle[last] - 1;
+        last = i;
+      end
+    end
+    blocks = last - first + 1;
+    if (first < 0 || blocks < 4) fail("too few throughput cases");
+    for (int i = first; i <= last; i++) begin
+      if (case_throughput[i] == 0) fail("the throughput cases are not one run");
+    end
+    staged_pace = real'(staged_cycle[last] - staged_cycle[first]) / real'(blocks - 1);
+    loader_pace = real'(finish_cycle[last] - finish_cycle[first]) / real'(blocks - 1);
+    pace_limit  = real'(PACE_TARGET) * (100.0 + real'(PACE_MARGIN_PCT)) / 100.0;
+    $display("first three blocks from an idle load path: dispatched at +0, +%0d, +%0d cycles, staged at +%0d, +%0d, +%0d",
+             dispatch_cycle[first+1] - dispatch_cycle[first], dispatch_cycle[first+2] - dispatch_cycle[first],
+             staged_cycle[first] - dispatch_cycle[first], staged_cycle[first+1] - dispatch_cycle[first],
+             staged_cycle[first+2] - dispatch_cycle[first]);
+    $display("at most %0d blocks in phase 1 at once over the throughput cases, %0d over the run, %0d staging buffers", throughput_phase1_max,
+             in_phase1_max, STAGE_BUFFERS);
+    $display("LLR stream at 600 ns latency: %0d beats in %0d cycles of its blocks, %0.3f beats a cycle, %0.1f idle cycles between blocks",
+             stream_beats, stream_cycles, real'(stream_beats) / real'(stream_cycles), real'(gaps) / real'(blocks - 1));
+    if (STAGE_BUFFERS >= 3)
+      $display("loader pace at 600 ns latency, BG1 Zc 384 rate near 0.9, %0d blocks, phase 2 stand-in at one word a cycle: %0.1f cycles a block between staged reports, %0.1f between phase-2 ends (limit %0.1f)",
+               blocks, staged_pace, loader_pace, pace_limit);
+    else
+      $display("loader pace at 600 ns latency, BG1 Zc 384 rate near 0.9, %0d blocks, phase 2 stand-in at one word a cycle: %0.1f cycles a block between staged reports, %0.1f between phase-2 ends (no limit with two buffers)",
+               blocks, staged_pace, loader_pace);
+    $display("memory while the throughput cases ran: %0d beats in %0d cycles, %0.3f beats a cycle", memory_beats, cycle - fast_start,
+             real'(memory_beats) / real'(cycle - fast_start));
+    if (in_phase1_max != STAGE_BUFFERS) fail($sformatf("the run had at most %0d blocks in phase 1", in_phase1_max));
+    if (STAGE_BUFFERS >= 3 && (staged_pace > pace_limit || loader_pace > pace_limit)) fail("loader pace over its limit");
   endtask
 
   // Sequence, watchdog and summary
@@ -559,43 +844,59 @@ module tb_load;
     cycle = 0;
     next_case = 0;
     done_count = 0;
+    in_phase1 = 0;
+    in_phase1_max = 0;
+    throughput_phase1_max = 0;
+    directed = 1'b0;
     fast_memory = 1'b0;
     reset_done = 1'b0;
+    reset_request = 1'b0;
+    reset_blocks = 0;
+    beat_aborts = 0;
     stream_cycles = 0;
     stream_beats = 0;
     memory_beats = 0;
-    phase1_cycles = 0;
-    phase1_blocks = 0;
     burst_beat = 0;
     ar_open = 1'b0;
+    llr_outstanding = 0;
     llr_beat = 0;
     reading = 1'b0;
-    buffer_busy[0] = 1'b0;
-    buffer_busy[1] = 1'b0;
+    for (int b = 0; b < STAGE_BUFFERS; b++) begin
+      buffer_busy[b] = 1'b0;
+      buffer_case[b] = 0;
+      ctl.abort_stage[b] = 1'b0;
+    end
     restart = 1'b0;
     restart_case = 0;
     seen_rv3_filler_wrap = 1'b0;
     seen_filler_from_zero = 1'b0;
     seen_llr_clipped = 1'b0;
     seen_sum_saturated = 1'b0;
-    ctl.abort_stage[0] = 1'b0;
-    ctl.abort_stage[1] = 1'b0;
     staged.ready = 1'b0;
     stage.rd_en = 1'b0;
-    stage.buffer = 1'b0;
+    stage.buffer = '0;
     stage.addr = '0;
-    rd.ar_ready = 1'b0;
-    rd.r_valid = 1'b0;
-    rd.r_last = 1'b0;
-    rd.r_err = 1'b0;
-    rd.r_data = '0;
+    m_axi_arready = 1'b0;
+    m_axi_rvalid = 1'b0;
+    m_axi_rlast = 1'b0;
+    m_axi_rresp = RESP_OKAY;
+    m_axi_rid = ID_LLR;
+    m_axi_rdata = '0;
     read_cases();
+    staged_hold_end = 0;
+    for (int i = 0; i < case_count; i++) begin
+      case_dispatched[i] = 1'b0;
+      case_staged[i] = 1'b0;
+      case_beats[i] = 0;
+      case_aborted[i] = 1'b0;
+      abort_armed[i] = 1'b0;
+    end
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     last_progress = 0;
     forever begin
       @(posedge clk);
-      if (!reset_done && next_case > RESET_CASE && llr_cases.size() > 0 && llr_beat > 3) begin
+      if (reset_request && !reset_done) begin
         reset_done = 1'b1;
         mid_reset();
       end
@@ -604,13 +905,8 @@ module tb_load;
       if (cycle - last_progress > longint'(STALL_CYCLES)) fail($sformatf("watchdog: no progress, %0d of %0d cases done", done_count, case_count));
     end
     if (!reset_done) fail("the mid-traffic reset never ran");
-    if (stream_cycles == 0 || phase1_blocks == 0) fail("no throughput case ran");
-    $display("phase 1 streaming at 600 ns latency: %0d beats in %0d cycles, %0.3f beats a cycle (32 LLRs a beat)", stream_beats, stream_cycles,
-             real'(stream_beats) / real'(stream_cycles));
-    $display("phase 1 from dispatch to staged: %0.1f cycles a code block over %0d blocks of E near 9400",
-             real'(phase1_cycles) / real'(phase1_blocks), phase1_blocks);
-    $display("memory while the throughput cases ran: %0d beats in %0d cycles, %0.3f beats a cycle", memory_beats, cycle - fast_start,
-             real'(memory_beats) / real'(cycle - fast_start));
+    if (beat_aborts == 0) fail("no deadline stop met two blocks in phase 1");
+    report_pace();
     $display("PASS: %0d load-path cases", case_count);
     $finish;
   end
