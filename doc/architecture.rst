@@ -4,21 +4,37 @@ Longyan-LDPC micro-architecture
 The block is a pipeline of units that hand code blocks to each other through
 SystemVerilog interfaces. A transport block enters as a descriptor, is split
 into code blocks that are loaded, decoded and written out independently, and
-leaves as one completion entry. Every unit has its own state and its own slice
+leaves as one completion entry. Every unit has its own state and its own share
 of the memory port, so a slow or broken job of one UE only ever stalls that
 UE's own work.
+
+Decoding happens in engine slices. A slice (ly_slice) is one set of context
+banks (ly_ctx), one engine (ly_ldpc) and one unloader (ly_term). The large
+build has two slices and the small build one, and everything around them (the
+scheduler, the load path, the TB CRC and the writer) exists once. The load
+path sends each column to both slices, and ly_result_mux merges what the
+slices unload into one stream for ly_tbcrc and ly_wr.
 
 .. code-block:: text
 
     AXI4-Lite --> ly_reg ----- settings, doorbells, counters, irq ---------------+
                     |                                                            |
     memory <--> ly_mem <-+- ly_jobq --> ly_sched --> ly_llrin --> ly_ratercv --> ly_harq
-    (AXI4 256)           |  (descriptors)  |  code blocks          (staging)      | APP columns
-                         |                 |  abort, evict                        v
-                         |                 +------------------> ly_ctx <--> ly_ldpc --> ly_term
-                         |                                     (banks)    (engine)       |
-                         +- ly_harq (soft-buffer reads and writes)                       | data, status
-                         +- ly_wr <-------------- ly_tbcrc <-----------------------------+
+    (AXI4 256)           |  (descriptors)  |  code blocks          (staging)      |
+                         |                 |  abort, evict, hold                  | APP columns,
+                         |                 |                                      | global context
+                         |                 +--------------+-----------------------+
+                         |                                v
+                         |                  +- ly_slice 0 ----------------------------+
+                         |                  |  ly_ctx <--> ly_ldpc --> ly_term        |
+                         |                  +- ly_slice 1 (large build) --------------+
+                         |                  |  ly_ctx <--> ly_ldpc --> ly_term        |
+                         |                  +-------------------+---------------------+
+                         |                                      | data, status, partial CRCs
+                         |                                      v
+                         +- ly_harq (soft-buffer reads     ly_result_mux
+                         |  and writes)                         |
+                         +- ly_wr <-------- ly_tbcrc <----------+
 
 Units
 -----
@@ -46,19 +62,28 @@ Units
      - LLR read stream
    * - ly_ratercv
      - bit de-interleaving, circular-buffer placement, repetition
-     - two staging buffers
+     - the staging buffers (three in the large build, two in the small)
    * - ly_harq
      - HARQ pointer table, combining, soft-buffer traffic, column assembly
      - pointer table
+   * - ly_slice
+     - one engine slice: the register stage of the column bus, ly_ctx, ly_ldpc
+       and ly_term
+     -
    * - ly_ctx
-     - context banks with APP and check-node memory and saved decoder state
-     - APP and CN RAMs of every context
+     - context banks with APP and check-node memory and saved decoder state,
+       one per slice
+     - APP and CN RAMs of the slice's contexts
    * - ly_ldpc
-     - layered offset min-sum engine, one circulant a cycle
+     - layered offset min-sum engine, one circulant a cycle, one per slice
      - v2c FIFO, hazard scoreboard
    * - ly_term
-     - syndrome, early termination, unload, CRC24B and the partial TB CRC
+     - syndrome, early termination, unload, CRC24B and the partial TB CRC, one
+       per slice
      -
+   * - ly_result_mux
+     - round-robin of whole code blocks from the slices to ly_tbcrc and ly_wr
+     - the grant
    * - ly_tbcrc
      - TB CRC combined from partial CRCs in any order
      - one accumulator per job tag
@@ -81,20 +106,22 @@ registered with ly_wr at once, so ly_wr knows the UE's completion order before
 any code block has run. Accepted jobs go on to ly_sched.
 
 ly_sched keeps each UE's accepted jobs in descriptor order and dispatches
-their code blocks one at a time. A dispatched code block takes one of the two
-staging buffers. In the first load phase ly_llrin reads its E LLRs and
+their code blocks one at a time. A dispatched code block takes a free staging
+buffer. In the first load phase ly_llrin reads its E LLRs and
 ly_ratercv places them in the staging buffer. In the second phase ly_harq
 combines the staged values with the soft buffer, writes the result back to
 the soft buffer and assembles the columns of the context's APP memory. The
 context is taken at the start of this phase, so a context only waits on its
 own load and not on the first phase.
 
-When the load is done the context is resident and ly_ldpc decodes it, one
-layer per turn, interleaved with the other resident contexts. ly_term watches
+When the load is done the context is resident and its slice's ly_ldpc decodes
+it, one layer per turn, interleaved with the other resident contexts of that
+slice. ly_term watches
 the syndrome as layers are read and written, decides early termination, and at
 the end unloads the hard decisions, checks CRC24B, computes the partial TB CRC
-and produces the status. ly_tbcrc folds the partial CRCs of a job together in
-any order. ly_wr writes the data and status of each code block as it finishes,
+and produces the status. ly_result_mux passes one whole code block at a time
+from the slices on. ly_tbcrc folds the partial CRCs of a job together in any
+order. ly_wr writes the data and status of each code block as it finishes,
 and the completion once the job is whole and every earlier job of the UE has
 completed.
 
@@ -127,6 +154,17 @@ read-modify-write with saturating addition a cycle. Results still in the
 pipeline are forwarded, so two sub-streams landing in the same word (as they do
 for repetition at a multiple of the word) both count. A valid bit per word
 makes unwritten words read as zero, so a buffer needs no clearing.
+
+The first phase is a pipeline over code blocks. A code block is dispatched as
+soon as a staging buffer is free, and ly_llrin issues its LLR reads once every
+read of the block ahead has been issued. The blocks share one AXI ID, so their
+data returns in order, and ly_ratercv takes it back to back. Release 1.0
+dispatched only when the first phase was idle, so every block paid the whole
+memory latency before its first LLR arrived, about 510 cycles a block at 600
+ns for a block near rate 0.9. That pace would leave a second engine idle. With
+the pipeline the loader needs about 350 cycles a block (the larger of about
+294 cycles of LLR beats and 331 of the second phase), and the large build's
+third staging buffer lets one buffer be in phase 2 while two are in phase 1.
 
 Phase 2 streams the staging buffer at 32 positions a cycle. The combined
 values are written through to the soft buffer during the load rather than
@@ -246,12 +284,63 @@ on. A shift by ``s`` maps pass ``f`` to pass ``(f + s) mod F`` with a cyclic
 shift inside ``Zc / F`` lanes, so every pass reads one APP word and the rows of
 a pass are independent of the other passes.
 
+Engine slices
+-------------
+
+Each slice owns CONTEXTS banks, four in the large build and two in the small.
+Outside the slices a context is known by its global number, ``slice *
+CONTEXTS + bank``, so context 5 of the large build is bank 1 of slice 1. The
+scheduler keeps the state of every global context, and every message between
+the scheduler, the load path and the slices (abort, evict, hold, release,
+resident and the layer reports) carries the global number. The engine's pick,
+its hazard scoreboard, the hold and the stop at a layer boundary stay inside
+the slice, so a held context only gives its turns to the other contexts of its
+own slice.
+
+A code block that starts its second load phase takes a free context on the
+slice with fewer contexts in use (reserved, loading, resident or unloading),
+and on a tie on the slice that was not picked last. Counting a reservation as
+in use matters because the reserved context is the next one loaded, and with
+equal counts the picked slice then always has a free context when any slice
+has one. An evicted code block is reloaded into any free context, on either
+slice. The waiting rule counts the contexts of both slices, and the eviction
+picks its victim among all of them.
+
+ly_harq assembles each APP column once and sends it with the global context
+number. Each slice registers the column word at its input and writes it only
+when the number names one of its banks. The wide column bus therefore has a
+register stage at each slice, so the two slices can be placed apart. The
+end-of-load marker passes through the same register stage as the columns, and
+a bank goes to its engine only after the slice has written the last column.
+Without that, the last column of a block for context 5 could still sit in
+slice 1's register when ly_harq hands the block back, the scheduler would make
+context 5 resident in the next cycle, and the column would be dropped or
+written into a bank that the engine already owns. ly_slice_chk asserts that no
+loader write reaches a bank that the loader does not own.
+
+Each slice unloads its own finished contexts through its own ly_term.
+ly_result_mux grants one whole code block at a time, round-robin between the
+slices, and holds the grant until that block's last data beat, its status and
+its partial CRC have passed, in whatever order they come. The streams of two
+code blocks never interleave, and a slice that is not granted keeps its
+context in the unloading state. ly_tbcrc and ly_wr still see one stream, so
+code blocks of one job can finish in any order as before. With one slice the
+arbiter passes the streams straight through.
+
+Each slice reports the layers it starts with the global context number and
+the cost. The two reports can come in the same cycle and can charge the same
+UE, so ly_sched_share adds both to the UE's counter in one update. The
+quantum stays in circulants per unit of weight, and a refill comes once every
+backlogged UE has used its credit on either slice. The four utilization
+counters exist per slice, and lane utilization is counted per slice over the
+cycles in which that slice has two or more resident contexts.
+
 Scheduling and isolation
 ------------------------
 
-ly_sched shares the engine among UEs by deficit round-robin over engine
+ly_sched shares the engine slices among UEs by deficit round-robin over engine
 cycles. Every UE has a signed credit counter, counted in circulants, where one
-circulant is one cycle of the engine's issue. The engine reports each layer it
+circulant is one cycle of an engine's issue. Each slice reports each layer it
 starts together with its context and its cost, the circulants of the layer's
 row times its passes. The scheduler charges that cost to the UE holding the
 context, whether the layer was taken in the UE's own turn or in a turn nobody
@@ -283,9 +372,9 @@ decisions:
 * A UE out of credit takes a free context for its second load phase only while
   no UE in credit has a code block in a staging buffer or the reload pool and
   no context.
-* The contexts of UEs out of credit are held. The engine gives a held context
-  a layer turn only when no context that isn't held is ready, so held contexts
-  still fill the engine's idle turns. A context being stopped for its deadline
+* The contexts of UEs out of credit are held. A slice's engine gives a held
+  context a layer turn only when no context of that slice that isn't held is
+  ready, so held contexts still fill the engine's idle turns. A context being stopped for its deadline
   or for an eviction is never held.
 
 The hold is what makes the share hold for a UE whose code blocks run to the
@@ -325,11 +414,11 @@ credit that waits counts like any other here, and since a second context is
 only given while nobody waits, credit never lets one UE hold two contexts
 beside a waiting UE.
 
-The waiting rule can also jam both staging buffers. If each holds a staged
-block of a UE that already has a context, neither block may take a free
+The waiting rule can also jam every staging buffer. If each holds a staged
+block of a UE that already has a context, none of these blocks may take a free
 context while someone waits, and a waiting UE without a buffer never gets one.
-ly_sched_ctx then moves the staged block of the UE holding fewer contexts into
-the idle context (a free one, or one reserved for a UE without a buffer) and
+ly_sched_ctx then moves the staged block of the UE holding the fewest contexts
+into the idle context (a free one, or one reserved for a UE without a buffer) and
 owes the freed buffer to the waiting UEs, which take it ahead of the usual
 dispatch order. We only do this while every wait is younger than 256 cycles,
 because the moved block's UE may now hold two contexts beside a waiting UE, and
@@ -348,9 +437,11 @@ table current.
 
 The scheduler is split along its state. ly_sched_jobs holds the per-UE job
 queues and heads, the tag table and the deadline scan. ly_sched_dispatch
-picks and builds the dispatched code blocks. ly_sched_ctx owns the staging
-buffers, contexts and the reload pool, with the phase-2 start, reservations
-and eviction. ly_sched_fail queues the records of code blocks that end in an
+picks and builds the dispatched code blocks. ly_sched_buf keeps the staging
+buffers and the order in which their blocks finished the first phase.
+ly_sched_view keeps the registered per-UE view of what each UE holds over
+every slice. ly_sched_ctx owns the global contexts and the reload pool, with
+the phase-2 start, the choice of slice, reservations and eviction. ly_sched_fail queues the records of code blocks that end in an
 error or at their deadline. ly_sched_share holds the credit counters and
 drives the hold. ly_sched connects them by name, and each has its own bound
 checker.
@@ -367,18 +458,35 @@ Budgets
    * - engine cycles per code block (BG1, Zc 384, rate 0.9, 4 iterations, 85% issue)
      - about 370
      - about 1,490
-   * - engine-bound throughput
+   * - engine-bound throughput of one slice
      - about 7.5 Gb/s
      - about 1.9 Gb/s
-   * - load phases at 600 ns, each, overlapped
-     - about 500 cycles
-     - about 500 cycles
+   * - loader cycles a code block at 600 ns, first phase pipelined
+     - about 350
+     - about 500
+   * - engine cycles a code block at the cap of 8 (711 circulants, 90% issue)
+     - about 790 a slice
+     - about 3,160
    * - APP and CN RAM per context
      - 209 kbit and 601 kbit
      - 209 kbit and 601 kbit
    * - staging buffers
-     - 406 kbit
-     - 406 kbit
+     - 609 kbit (three)
+     - 406 kbit (two)
+
+A BG1 code block at rate 0.9 that stops at the cap of 8 runs 8 iterations and
+the read-only pass, 9 times 79 = 711 circulants. In the large build one engine is
+then the limit at about 790 cycles a block. Two slices need about 395, and the
+loader about 350, so the ratio of two slices to one is near 2 against the 1.7
+required. The small build keeps two staging buffers and gets the same
+pipelined first phase.
+
+A block takes about 294 beats of LLR reads and 331 beats of soft-buffer
+writes, which fill about 60% of the read channel and 66% of the write channel
+at one block every 500 cycles. At rate 1/3 the soft-buffer write quota (12 bursts of 16 beats per
+216 cycles at 600 ns, about 0.89 beats a cycle) holds two slices to about
+3.1 Gb/s. The result arbiter carries about 33 beats a code block and is never
+the limit.
 
 These are planning figures. Measured figures are in the README with the make
 target that measured them.

@@ -8,9 +8,10 @@ below is a case that broke the plan, with the fix now in the design or the
 reason for none. A second reading of the plan and the requirements later added
 DR-14 to DR-18. The weighted engine share was reviewed in the same way from the
 requirements and its plan alone (DR-19 to DR-24), and so were the job ends and
-the pairing gate between ly_wr and ly_harq (DR-30 to DR-34). The last column
-names the test or run that covers the case, or says plainly that it does not
-exist yet.
+the pairing gate between ly_wr and ly_harq (DR-30 to DR-34). The second engine
+slice was reviewed from the requirements, its plan and the micro-architecture
+before it was built (E2-1 to E2-3). The last column names the test or run that
+covers the case, or says plainly that it does not exist yet.
 
 .. list-table::
    :header-rows: 1
@@ -298,3 +299,48 @@ exist yet.
        looks up a process while an earlier job on it has not been ended.
      - HARQ checker assertion in every simulation, top-level cases
        ``ndi_resident`` and ``harq_every_tag``
+   * - E2-1
+     - Large build at 600 ns, every code block BG1 at Zc 384 and rate 0.9 at the
+       cap of 8. Dispatch waits for the first load phase to be idle, so the
+       loader hands over one block per 18 + 200 + 294 = 510 cycles. One engine
+       needs about 790 cycles a block (711 circulants with the read-only pass),
+       so two engines reach at most 1.55 times one, below the 1.7 required. The
+       rate-1/3 budget was also wrong, because the soft-buffer write quota holds
+       two engines to about 3.1 Gb/s, not 3.5.
+     - target impossible
+     - The first load phase is a pipeline over code blocks. A code block is
+       dispatched on a free staging buffer, its LLR reads are issued once those
+       of the block ahead are issued, and the large build gets a third staging
+       buffer. The loader then takes about 350 cycles a block. The budgets now
+       use 711 circulants and 3.1 Gb/s.
+     - top-level case ``cap8_ratio`` in the large build and in the one-engine
+       large build (the ratio of the two), and top-level case ``throughput``
+       measured again
+   * - E2-2
+     - The last APP column of block X for context 5 (slice 1) sits in the slice's
+       input register when ly_harq hands X back. The scheduler makes context 5
+       resident in the next cycle and the bank's write port goes to the engine,
+       so the column is dropped and X decodes with a column of the previous
+       block, possibly another UE's.
+     - data corruption across UEs
+     - The end-of-load marker passes through the same register stage as the
+       columns, and a bank goes to its engine only after the slice has written
+       the last column. A checker asserts that no loader write reaches a bank
+       the loader does not own.
+     - the assertion in ly_slice_chk, in every simulation, and top-level case
+       ``slices_back_to_back`` (back-to-back loads into both slices, compared
+       with the model)
+   * - E2-3
+     - One UE alone has a job of C of 8 or more on all eight contexts. Its
+       deadline passes, and 8 blocks of at least 3 data bursts each plus the
+       record bursts go through four outstanding result bursts, about 8 round
+       trips before the completion. That is 16,000 cycles at T = 2,000 against
+       a bound of 4,000 + 4 T = 12,000.
+     - bound not met
+     - The specification derives ``a + b * T`` again for each build from the
+       result quota, the contexts, the staging buffers and the largest job, for
+       T up to 2,000 cycles: ``4,000 + 25 T`` in the large build,
+       ``4,000 + 16 T`` in the one-engine large build and ``4,000 + 11 T`` in
+       the small build.
+     - top-level case ``deadline_all_contexts`` (one job on every context of
+       the large build, deadline passed at T = 2,000)

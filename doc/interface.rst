@@ -10,26 +10,52 @@ transport block back to memory. This document states everything that can be
 seen at the ports and registers. Where it gives a number or rule, the
 testbench and the reference model use exactly that.
 
-Both builds come from the same RTL. The small build is selected with the
-``LY_SMALL`` define.
+Every build comes from the same RTL. Code blocks are decoded by one or two
+engine slices, each with its own contexts, behind one scheduler, one load path
+and one result writer. The small build is selected with the ``LY_SMALL``
+define. The large build with ``LY_ONE_ENGINE`` is not shipped. It is the
+reference for the second slice's gain, so it must build and pass its tests
+like the other two.
 
 .. list-table:: Builds
    :header-rows: 1
 
    * - Build
+     - Define
      - Lanes
-     - Contexts
+     - Engine slices
+     - Contexts per slice
+     - Contexts in all
+     - Staging buffers
      - UEs
      - Job tags
      - Passes per layer for Zc above the lanes
    * - large
+     -
      - 384
+     - 2
      - 4
+     - 8
+     - 3
      - 64
      - 128
      - none (every Zc fits)
+   * - large, one engine
+     - ``LY_ONE_ENGINE``
+     - 384
+     - 1
+     - 4
+     - 4
+     - 3
+     - 64
+     - 128
+     - none
    * - small
+     - ``LY_SMALL``
      - 96
+     - 1
+     - 2
+     - 2
      - 2
      - 16
      - 32
@@ -204,7 +230,7 @@ strobes are honoured. Fields not listed read as zero.
      - BUILD
      - RO
      - build
-     - [15:0] lanes, [19:16] contexts, [31:24] UEs
+     - [15:0] lanes, [19:16] contexts per slice, [23:20] engine slices, [31:24] UEs
    * - 0x0008
      - CTRL
      - RW
@@ -255,7 +281,7 @@ strobes are honoured. Fields not listed read as zero.
      - RO
      - 0
      - the same for UEs 32 to 63
-   * - 0x0040 to 0x0074
+   * - 0x0040 to 0x0084
      - counters
      - RO, write clears
      - 0
@@ -299,13 +325,21 @@ is built and the CB counters when a status record is formed.
    * - 0x0064
      - failed completion writes
    * - 0x0068
-     - cycles with at least one resident context
+     - cycles with at least one resident context on slice 0
    * - 0x006C
-     - cycles in which the engine issues a circulant
+     - cycles in which the engine of slice 0 issues a circulant
    * - 0x0070
-     - cycles with two or more resident contexts
+     - cycles with two or more resident contexts on slice 0
    * - 0x0074
-     - cycles with two or more resident contexts in which a circulant issues
+     - cycles with two or more resident contexts on slice 0 in which its engine
+       issues a circulant
+   * - 0x0078 to 0x0084
+     - the same four counters for slice 1, in the same order, present only with
+       two engine slices
+
+With one engine slice, addresses 0x0078 to 0x0084 behave like any other
+undefined address. The BUILD register tells software how many slices there
+are.
 
 Per-UE registers
 ~~~~~~~~~~~~~~~~
@@ -870,6 +904,11 @@ Requests that meet on one address or resource have these outcomes.
      - they may decode in parallel; completions still follow descriptor order
    * - code blocks of one job finishing out of order
      - data and records are written as they finish; the completion waits for all
+   * - both engine slices finishing a code block in the same cycle
+     - the two code blocks are written one after the other, each with its data,
+       its record and its partial CRC together, in either order
+   * - both engine slices starting a layer of one UE in the same cycle
+     - the UE is charged both costs in one update
    * - a UE's completion ring without room for another tag
      - that UE's fetching waits; other UEs go on
    * - a soft-buffer read overlapping an outstanding soft-buffer write
@@ -896,91 +935,114 @@ reserved one or a shared one), and its completion ring has room:
 ``(CPL_IDX - CPL_READ) mod CPL_SIZE + tags held + 1 <= CPL_SIZE - 1``. Fetching
 is round-robin over the UEs that qualify.
 
-Dispatch. Code blocks of a UE are dispatched in descriptor and code-block
-order. Among UEs with a code block ready, UEs in credit (see Engine share) go
-first, then those holding the fewest contexts and staging buffers, and ties are
-broken round-robin. A staging buffer owed to waiting UEs (see Stuck staging
-buffers) is the exception. A code block holds a staging buffer from dispatch
-to the end of its load, and takes a context when the second phase of its load
-starts. A UE takes a second staging buffer only while its first is in the
-second phase. A UE in credit with a code block ready is dispatched before the other UEs
-have been dispatched ``2 * UES`` times (32 in the small build, 128 in the
-large). The bound is given in dispatches because a staging buffer comes free
-only at the end of a load, so its length in cycles depends on the decode times
-of the other code blocks. A UE out of credit is dispatched within that bound
-once it is in credit again.
+Engine slices and contexts. Each engine slice decodes the code blocks in its
+own CONTEXTS contexts. A context has one global number, ``slice * CONTEXTS +
+bank``, so in the large build contexts 0 to 3 belong to slice 0 and 4 to 7 to
+slice 1. The scheduler's rules below count the contexts of every slice
+together. A code block that starts the second phase of its load takes a free
+context on the slice with fewer contexts in use, and on a tie on the slice that
+was not picked last. A context is in use while it is reserved, loading,
+resident or unloading. The engine's turns, the hold and the stop at a layer
+boundary act within one slice, so a held context only gives its turn to
+contexts of its own slice.
 
-Engine share. Every UE has a credit counter in circulants (engine cycles). The
-engine reports each layer it starts with its cost, the circulants of the
+Dispatch. Code blocks of a UE are dispatched in descriptor and code-block order.
+Among UEs with a code block ready, UEs in credit (see Engine share) go first,
+then those holding the fewest contexts and staging buffers, and ties are broken
+round-robin. A staging buffer owed to waiting UEs (see Stuck staging buffers) is
+the exception. A code block holds a staging buffer from dispatch to the end of
+its load, and takes a context when the second phase of its load starts. A code
+block is dispatched as soon as a staging buffer is free, also while another code
+block is still in its first load phase. Its LLR reads are issued once every LLR
+read of the code block dispatched before it has been issued, so the first phases
+of consecutive code blocks overlap. A UE takes a second staging buffer only
+while its first is in the second phase. A UE in credit with a code block ready
+is dispatched before the other UEs have been dispatched ``2 * UES`` times (32 in
+the small build, 128 in the large). The bound is given in dispatches because a
+staging buffer comes free only at the end of a load, so its length in cycles
+depends on the decode times of the other code blocks. A UE out of credit is
+dispatched within that bound once it is in credit again.
+
+Engine share. Every UE has a credit counter in circulants (engine cycles). Each
+engine slice reports each layer it starts with its cost, the circulants of the
 layer's base-graph row times the passes per layer, which is 1 to 76. The UE
-holding that context is charged the cost. A UE is backlogged while it has a
-queued job, a code block in a staging buffer or a context, or an evicted code block waiting for its reload. When at least
-one UE is backlogged and every backlogged UE's counter is negative, every
+holding that context is charged the cost, and two reports of one cycle are both
+charged. A UE is backlogged while it has a queued job, a code block in a staging
+buffer or a context, or an evicted code block waiting for its reload. When at
+least one UE is backlogged and every backlogged UE's counter is negative, every
 counter gains ``Q * w`` (a refill), where ``w`` is the UE's weight and the
-quantum ``Q`` is 512 circulants in the large build and 2,048 in the small
-build. A counter never exceeds ``Q * w`` and never falls below ``-2 * Q * w``,
-and the counter of
-a UE that isn't backlogged is cut to zero if it is above. A UE is in credit
-while its counter is zero or more. A UE out of credit that holds no context is
-charged nothing, so it is in credit again after at most two refills, and a
-refill follows once every backlogged UE in credit has been charged its credit.
+quantum ``Q`` is 512 circulants in the large build and 2,048 in the small build.
+A counter never exceeds ``Q * w`` and never falls below ``-2 * Q * w``, and the
+counter of a UE that isn't backlogged is cut to zero if it is above. A UE is in
+credit while its counter is zero or more. A UE out of credit that holds no
+context is charged nothing, so it is in credit again after at most two refills,
+and a refill follows once every backlogged UE in credit has been charged its
+credit.
 
 The weight is the UE_CFG field, 1 to 255, and 0 counts as 1. It is read from
 UE_CFG each time it is used, so unlike the other UE_CFG settings it is not part
 of a job's snapshot, and after a write the counter is brought into the new
 range within two cycles.
 
-Credit acts on dispatch, on contexts and on the engine. While a UE in credit
-has a code block ready for dispatch, a UE out of credit is not dispatched
-unless it already has a reserved context or a staging buffer is owed to it,
-and it is reserved a context for a code block not yet dispatched only while no
-UE in credit waits. A UE with a reserved context is dispatched ahead of the
-other UEs with the same credit state. A UE out of credit takes a free context only while no UE in credit has
-a code block in a staging buffer or the reload pool and no context, and it is
-reserved a context only after such UEs. The resident contexts of a UE out of
-credit are held: the engine gives a held context a layer turn only when no
-context that isn't held is ready, or when every such context would only wait
-for the write-back of its own previous layer and the held one would not. A
-context that is being stopped for its deadline or evicted is never held.
+Credit acts on dispatch, on contexts and on the engine. While a UE in credit has
+a code block ready for dispatch, a UE out of credit is not dispatched unless it
+already has a reserved context or a staging buffer is owed to it, and it is
+reserved a context for a code block not yet dispatched only while no UE in
+credit waits. With two slices a context is nearly always free, so there it is
+reserved such a context only while no UE in credit waits or has a code block
+ready for dispatch. A UE with a reserved context is dispatched ahead of the other UEs
+with the same credit state. A UE out of credit takes a free context only while
+no UE in credit has a code block in a staging buffer or the reload pool and no
+context, and it is reserved a context only after such UEs. The resident contexts
+of a UE out of credit are held: a slice gives a held context a layer turn only
+when no context of that slice that isn't held is ready, or when every such
+context would only wait for the write-back of its own previous layer and the
+held one would not. A context that is being stopped for its deadline or evicted
+is never held.
 
-Resident contexts. A context is resident from the end of its load until its
-code block terminates, reaches its cap, is stopped or is evicted. Lane
-utilization is the ratio of counter 0x0074 to counter 0x0070: cycles issuing a
-circulant while two or more contexts are resident, over cycles with two or
-more contexts resident.
+Resident contexts. A context is resident from the end of its load until its code
+block terminates, reaches its cap, is stopped or is evicted. Lane utilization is
+counted per slice, over the cycles in which that slice has two or more resident
+contexts. It is the ratio of counter 0x0074 to counter 0x0070 for slice 0, and
+of 0x0084 to 0x0080 for slice 1. Each ratio is the cycles in which the slice
+issues a circulant while two or more of its contexts are resident, over the
+cycles with two or more of its contexts resident.
 
 Waiting and eviction. A UE is waiting while it has a code block ready for
-dispatch or loaded into a staging buffer and holds no context. When a UE
-starts waiting, no context is free and another UE holds more than one, the
-block evicts the most recently loaded resident context of the UE that holds
-the most. A wait that has lasted 400 cycles while another UE holds more than
-one context also causes an eviction, even when a context is free, because the
-waiting UE may be held up in its own first load phase. The eviction takes place
-within 1,000 cycles of the start of the wait, plus the rest of a second load
-phase when the context being evicted is still loading. Outside that window, a
-UE holds at most one context while another UE waits. An evicted code block is
-loaded again straight from its soft buffer, without a staging buffer. It takes
-a context before any new code block of its UE, and the UE is not dispatched
-while it has one. An eviction needs a free entry in the reload pool, which has
-one entry per context.
+dispatch or loaded into a staging buffer and holds no context on any slice. When
+a UE starts waiting, no context is free and another UE holds more than one, the
+block evicts the most recently loaded resident context of the UE that holds the
+most, on whichever slice it is. A wait that has lasted 400 cycles while another
+UE holds more than one context also causes an eviction, even when a context is
+free, because the waiting UE may be held up in its own first load phase. The
+eviction takes place within 1,000 cycles of the start of the wait, plus the rest
+of a second load phase when the context being evicted is still loading. Outside
+that window, a UE holds at most one context while another UE waits, counting the
+contexts of every slice. An evicted code block is loaded again straight from its
+soft buffer, without a staging buffer, into a free context of either slice. It
+takes a context before any new code block of its UE, and the UE is not
+dispatched while it has one. An eviction needs a free entry in the reload pool,
+which has one entry per context of every slice (eight in the large build).
 
-Stuck staging buffers. The waiting rule can block both staging buffers at
-once. Each holds a staged code block of a UE that already holds a context, so
-neither block may take a free context while a UE waits, and a waiting UE
-without a staging buffer gets none. When a context is free, or reserved for a
-UE without a staging buffer, no wait has lasted 128 cycles and the reload pool
-has a free entry, the staged block of the UE holding fewer contexts takes that
-context anyway within four cycles. Once a wait has lasted 256 cycles this is
+Stuck staging buffers. The waiting rule can block every staging buffer at
+once. The buffers are stuck when each of them holds a staged code block of a
+UE that already holds a context. None of these blocks may then take a free
+context while a UE waits, and a waiting UE without a staging buffer gets none.
+When the buffers are stuck, a context is free or reserved for a UE without a
+staging buffer, no wait has lasted 128 cycles and the reload pool has a free
+entry, the staged block of the UE holding the fewest contexts (on a tie, the
+block staged first) takes that context anyway within four cycles. Once a wait has lasted 256 cycles this is
 never done, because the extra context must be evicted within the window of
 every wait. The staging buffer it frees goes to a UE that waits with a code
 block ready and no staging buffer, in credit or not, in the dispatch order
 among such UEs. Only one such buffer is owed at a time. The UE of the moved
 block may then hold two contexts beside a waiting UE, and the waiting rule
-evicts one again within the window above. For example, UEs X and Y in credit
-hold two contexts each of four and have staged both buffers when W, out of
-credit, posts a job. W's second load phase starts at most 200 cycles plus one
-first load phase, one second load phase and two evictions at a layer boundary
-after the post.
+evicts one again within the window above. The rule reads the same for two and
+for three staging buffers. For example, in the large build three UEs that hold
+contexts can each have a block staged in one of the three buffers. A fourth UE
+that posts a job then waits with no buffer, and the first context that is free
+or reserved for it takes the staged block of the UE holding the fewest
+contexts, so that this block's buffer goes to the fourth UE.
 
 Deadlines. A job is past its deadline when ``deadline - CYCLE_LO``, taken as a
 signed 32-bit number, is negative. From then on its code blocks that were
@@ -989,10 +1051,70 @@ evicted code block waiting for its reload gets its record without a reload,
 and a resident code block stops at its next layer boundary. Each such code
 block gets a record with the DEADLINE error, and the job's HARQ entry becomes
 not valid.
-The completion's write response arrives at most ``4,000 + 4 * T`` cycles after
-the deadline, where ``T`` is the largest memory latency in cycles seen on the
-port, provided every earlier job of the UE had an earlier deadline or has
-completed.
+The completion's write response arrives at most ``a + b * T`` cycles after the
+deadline, where ``T`` is the largest memory latency in cycles seen on the port
+and ``a`` and ``b`` are given per build below. The bound is specified for
+``T`` up to 2,000 cycles (6 µs), and it holds provided every earlier job of the
+UE had an earlier deadline or has completed.
+
+.. list-table:: Deadline bound
+   :header-rows: 1
+
+   * - Build
+     - ``a``
+     - ``b``
+     - Bound at T = 200
+     - Bound at T = 2,000
+   * - large
+     - 4,000
+     - 25
+     - 9,000
+     - 54,000
+   * - large, one engine
+     - 4,000
+     - 16
+     - 7,200
+     - 36,000
+   * - small
+     - 4,000
+     - 11
+     - 6,200
+     - 26,000
+
+The completion goes out only after every data and record write of the job has
+its response, and all of them share the four outstanding result bursts. Each
+burst holds its place for one latency plus its beats, so ``b`` is the number
+of result bursts ``B`` that can stand between the deadline and the completion,
+divided by four and rounded up, plus one latency for the completion itself.
+``B`` is the sum of three parts:
+
+* Data. Every context unloads its code block, whether it finished or was
+  stopped. The largest payload is 1,056 bytes and a data burst ends at every
+  512-byte boundary, so a code block takes at most 4 bursts, which gives
+  ``4 * contexts``.
+* Records. The job's records (at most 152 of 8 bytes) take at most 4 bursts
+  when they come back to back. A record of another code block that comes in
+  between adds its own burst and splits the run, and a soft-buffer report in
+  between splits it. Such records come from the contexts' decodes, the reload
+  pool (one entry per context) and the staging buffers, and the reports from
+  the contexts, which gives ``4 + 2 * (2 * contexts + staging buffers) +
+  contexts``.
+* Bursts already granted or queued in the writer at the deadline, at most 12
+  (four outstanding, four data bursts and four record bursts).
+
+With 8 contexts and 3 staging buffers this is ``32 + 50 + 12 = 94`` bursts, 24
+round trips and one for the completion. The one-engine large build has
+``16 + 30 + 12 = 58`` (``b`` = 16) and the small build ``8 + 18 + 12 = 38``
+(``b`` = 11). The constant ``a`` covers what does not grow with the latency:
+the deadline scan over the job tags (one a cycle), the stop at the next layer
+boundary, the unload of every context one code block at a time, the beats of
+each round trip and the assembly of the completion. These add up to about
+1,100 cycles in the large build and less in the others, and ``a`` leaves room
+above that.
+
+Completions of other jobs, and the data of code blocks that enter a context
+after the deadline, are not in ``B``. Each of their bursts that the writer
+grants before the completion can add a quarter of a round trip.
 
 Throughput and isolation. UEs that stay backlogged get engine cycles in
 proportion to their weights, whatever iterations, rate or lifting size their
@@ -1007,3 +1129,11 @@ weight sends pure noise at the iteration cap, in both builds, with at least
 eight jobs per UE. This holds both when all four send BG1 code blocks near
 rate 0.9 and when the three send BG1 code blocks at rate 1/3 beside noise at
 rate 0.9.
+
+Second engine slice. With every code block at the iteration cap of 8 (BG1, Zc
+384, rate near 0.9, at an SNR where no code block terminates early), the large
+build decodes at least 1.7 times as many code blocks a second as the one-engine
+large build under the same memory latency and backpressure. With early
+termination on the same code blocks, at an SNR where they take at most four
+iterations on average, its decoded throughput is not lower than that of the
+one-engine build.

@@ -84,8 +84,8 @@ module ly_reg
   localparam int unsigned IRQ_REJECT = 3;
   localparam int unsigned IRQ_MEM_ERR = 4;
 
-  // Event counters in address order from 0x40
-  localparam int unsigned COUNTERS = 14;
+  // Event counters in address order from 0x40. Every slice has its own four
+  // engine counters, slice 0 at 0x68 and slice 1 at 0x78.
   localparam int unsigned CNT_JOBS_ACCEPTED = 0;
   localparam int unsigned CNT_JOBS_REJECTED = 1;
   localparam int unsigned CNT_TB_PASS = 2;
@@ -96,10 +96,15 @@ module ly_reg
   localparam int unsigned CNT_EVICTIONS = 7;
   localparam int unsigned CNT_MEM_ERRORS = 8;
   localparam int unsigned CNT_CPL_WRITE_ERRORS = 9;
-  localparam int unsigned CNT_ENGINE_BUSY = 10;
-  localparam int unsigned CNT_ENGINE_ISSUE = 11;
-  localparam int unsigned CNT_ENGINE_MULTI = 12;
-  localparam int unsigned CNT_ENGINE_MULTI_ISSUE = 13;
+  localparam int unsigned CNT_ENGINE = 10;
+  localparam int unsigned ENGINE_COUNTERS = 4;
+  localparam int unsigned COUNTERS = CNT_ENGINE + ENGINE_COUNTERS * ENGINES;
+
+  // Engine counters of a slice, offsets from its first counter
+  localparam int unsigned ENGINE_BUSY = 0;
+  localparam int unsigned ENGINE_ISSUE = 1;
+  localparam int unsigned ENGINE_MULTI = 2;
+  localparam int unsigned ENGINE_MULTI_ISSUE = 3;
 
   localparam int unsigned PENDING_WORDS = 2;
   localparam int unsigned PENDING_BITS = 32 * PENDING_WORDS;
@@ -339,7 +344,7 @@ module ly_reg
     end else begin
       case (rd_word)
         ADDR_ID: read_value = ID_VALUE;
-        ADDR_BUILD: read_value = {8'(UES), 4'b0, 4'(CONTEXTS), 16'(LANES)};
+        ADDR_BUILD: read_value = {8'(UES), 4'(ENGINES), 4'(CONTEXTS), 16'(LANES)};
         ADDR_CTRL: read_value[0] = enable;
         ADDR_STATUS: read_value[0] = idle;
         ADDR_CYCLE_LO: read_value = cycle[31:0];
@@ -438,10 +443,15 @@ module ly_reg
   assign counter_event[CNT_EVICTIONS] = stat.ev_eviction;
   assign counter_event[CNT_MEM_ERRORS] = stat.ev_mem_err || stat.ev_sb_write_err;
   assign counter_event[CNT_CPL_WRITE_ERRORS] = stat.ev_cpl_write_err;
-  assign counter_event[CNT_ENGINE_BUSY] = stat.ev_engine_busy;
-  assign counter_event[CNT_ENGINE_ISSUE] = stat.ev_engine_issue;
-  assign counter_event[CNT_ENGINE_MULTI] = stat.ev_engine_multi;
-  assign counter_event[CNT_ENGINE_MULTI_ISSUE] = stat.ev_engine_multi_issue;
+
+  for (genvar slice = 0; slice < ENGINES; slice++) begin : g_engine_counters
+    localparam int unsigned FIRST = CNT_ENGINE + ENGINE_COUNTERS * slice;
+
+    assign counter_event[FIRST+ENGINE_BUSY] = stat.ev_engine_busy[slice];
+    assign counter_event[FIRST+ENGINE_ISSUE] = stat.ev_engine_issue[slice];
+    assign counter_event[FIRST+ENGINE_MULTI] = stat.ev_engine_multi[slice];
+    assign counter_event[FIRST+ENGINE_MULTI_ISSUE] = stat.ev_engine_multi_issue[slice];
+  end
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < COUNTERS; i++) begin

@@ -19,6 +19,10 @@
 #define LY_CPL_PENDING_1        0x0034u
 
 #define LY_ID_VALUE             0x4C590100u
+#define LY_BUILD_LANES(v)       ((v) & 0xFFFFu)
+#define LY_BUILD_CONTEXTS(v)    (((v) >> 16) & 0xFu)   /* per engine slice */
+#define LY_BUILD_ENGINES(v)     (((v) >> 20) & 0xFu)
+#define LY_BUILD_UES(v)         (((v) >> 24) & 0xFFu)
 #define LY_CTRL_ENABLE          (1u << 0)
 #define LY_STATUS_IDLE          (1u << 0)
 
@@ -32,7 +36,9 @@
 #define LY_CPL_ERR_UE(v)        (((v) >> 8) & 0x3Fu)
 #define LY_CPL_ERR_SLOT(v)      (((v) >> 16) & 0xFFFFu)
 
-/* Counters; writing any value clears one */
+/* Counters; writing any value clears one. The ENGINE counters belong to
+   engine slice 0, and the ENGINE1 counters to slice 1, which is present only
+   when LY_BUILD_ENGINES reads 2 (otherwise they read as zero). */
 #define LY_CNT_JOBS_ACCEPTED    0x0040u
 #define LY_CNT_JOBS_REJECTED    0x0044u
 #define LY_CNT_TB_PASS          0x0048u
@@ -47,6 +53,10 @@
 #define LY_CNT_ENGINE_ISSUE     0x006Cu
 #define LY_CNT_ENGINE_MULTI     0x0070u
 #define LY_CNT_ENGINE_MULTI_ISSUE 0x0074u
+#define LY_CNT_ENGINE1_BUSY     0x0078u
+#define LY_CNT_ENGINE1_ISSUE    0x007Cu
+#define LY_CNT_ENGINE1_MULTI    0x0080u
+#define LY_CNT_ENGINE1_MULTI_ISSUE 0x0084u
 
 /* Per-UE registers */
 #define LY_UE_BASE(ue)          (0x1000u + 0x80u * (uint32_t)(ue))

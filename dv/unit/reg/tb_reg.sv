@@ -3,7 +3,23 @@ module tb_reg;
   import ly_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 400000;
-  localparam int unsigned COUNTERS = 14;
+
+  // The build as the register map gives it, taken from the build's defines
+  // rather than from the package
+`ifdef LY_SMALL
+  localparam int unsigned BUILD_ENGINES = 1;
+  localparam logic [31:0] BUILD_VALUE = 32'h1012_0060;
+`elsif LY_ONE_ENGINE
+  localparam int unsigned BUILD_ENGINES = 1;
+  localparam logic [31:0] BUILD_VALUE = 32'h4014_0180;
+`else
+  localparam int unsigned BUILD_ENGINES = 2;
+  localparam logic [31:0] BUILD_VALUE = 32'h4024_0180;
+`endif
+
+  // Ten block counters, then busy, issue, multi and multi issue of each slice
+  localparam int unsigned ENGINE_FIRST = 10;
+  localparam int unsigned COUNTERS = ENGINE_FIRST + 4 * BUILD_ENGINES;
   localparam logic [15:0] UE_BASE = 16'h1000;
 
   logic clk = 1'b0;
@@ -172,7 +188,7 @@ module tb_reg;
     if (word >= 16'h40 && word < 16'h40 + 16'(4 * COUNTERS)) return m_counter[(word-16'h40)>>2];
     case (word)
       16'h0000: return 32'h4C59_0100;
-      16'h0004: return {8'(UES), 4'b0, 4'(CONTEXTS), 16'(LANES)};
+      16'h0004: return BUILD_VALUE;
       16'h0008: return 32'(m_enable);
       16'h000C: begin
         for (int u = 0; u < UES; u++) if (stat_bus.tags_held[u] != 0) return 0;
@@ -353,7 +369,7 @@ module tb_reg;
     for (int i = 0; i < COUNTERS; i++) global_addrs.push_back(16'h40 + 16'(4 * i));
     global_addrs.push_back(16'h001C);
     global_addrs.push_back(16'h002C);
-    global_addrs.push_back(16'h0078);
+    for (logic [15:0] a = 16'h0078; a <= 16'h0088; a += 4) global_addrs.push_back(a);
     global_addrs.push_back(16'h0800);
     for (int o = 0; o < 'h58; o += 4) ue_offsets.push_back(7'(o));
     ue_offsets.push_back(7'h58);
@@ -382,10 +398,16 @@ module tb_reg;
   assign stat_bus.ev_eviction = ev_drive[7];
   assign stat_bus.ev_mem_err = ev_drive[8];
   assign stat_bus.ev_cpl_write_err = ev_drive[9];
-  assign stat_bus.ev_engine_busy = ev_drive[10];
-  assign stat_bus.ev_engine_issue = ev_drive[11];
-  assign stat_bus.ev_engine_multi = ev_drive[12];
-  assign stat_bus.ev_engine_multi_issue = ev_drive[13];
+
+  for (genvar slice = 0; slice < ENGINES; slice++) begin : g_slice_events
+    localparam int unsigned FIRST = ENGINE_FIRST + 4 * slice;
+
+    assign stat_bus.ev_engine_busy[slice] = ev_drive[FIRST];
+    assign stat_bus.ev_engine_issue[slice] = ev_drive[FIRST+1];
+    assign stat_bus.ev_engine_multi[slice] = ev_drive[FIRST+2];
+    assign stat_bus.ev_engine_multi_issue[slice] = ev_drive[FIRST+3];
+  end
+
   assign stat_bus.ev_result_write_err = ev_result_write_err_drive;
   assign stat_bus.ev_sb_write_err = ev_sb_write_err_drive;
   assign stat_bus.cpl_err_ue = cpl_err_ue_drive;
@@ -594,16 +616,44 @@ module tb_reg;
       read_check(16'h40 + 16'(4 * i), $sformatf("counter %0d cleared", i));
     end
 
-    // Several events on one cycle
+    // Several events on one cycle, every engine counter of every slice
     for (int k = 0; k < 5; k++) begin
       @(negedge clk);
-      ev_drive[13:10] = 4'hF;
+      for (int i = ENGINE_FIRST; i < COUNTERS; i++) ev_drive[i] = 1;
       @(negedge clk);
-      ev_drive[13:10] = 4'h0;
-      for (int i = 10; i < 14; i++) m_counter[i]++;
+      for (int i = ENGINE_FIRST; i < COUNTERS; i++) begin
+        ev_drive[i] = 0;
+        m_counter[i]++;
+      end
     end
     @(posedge clk);
-    for (int i = 10; i < 14; i++) read_check(16'h40 + 16'(4 * i), $sformatf("counter %0d with simultaneous events", i));
+    for (int i = ENGINE_FIRST; i < COUNTERS; i++) read_check(16'h40 + 16'(4 * i), $sformatf("counter %0d with simultaneous events", i));
+
+    // Slice 0 and slice 1 counting while a slice 1 counter is cleared
+    if (BUILD_ENGINES > 1) begin
+      int busy0 = ENGINE_FIRST;
+      int busy1 = ENGINE_FIRST + 4;
+      int issue1 = ENGINE_FIRST + 5;
+      for (int k = 0; k < 3; k++) begin
+        fork
+          axi_write(16'h40 + 16'(4 * busy1), 0, 4'hF, 0);
+          begin
+            @(negedge clk);
+            ev_drive[busy0] = 1;
+            ev_drive[issue1] = 1;
+            repeat (6) @(negedge clk);
+            ev_drive[busy0] = 0;
+            ev_drive[issue1] = 0;
+          end
+        join
+        m_counter[busy0] += 6;
+        m_counter[issue1] += 6;
+        repeat (2) @(posedge clk);
+        read_check(16'h40 + 16'(4 * busy0), "slice 0 busy beside a slice 1 clear");
+        read_check(16'h40 + 16'(4 * busy1), "slice 1 busy after its clear");
+        read_check(16'h40 + 16'(4 * issue1), "slice 1 issue beside a slice 1 clear");
+      end
+    end
   endtask
 
   // Interrupt causes, enables and the level output
@@ -870,7 +920,7 @@ module tb_reg;
       $display("FAIL: %0d of %0d checks failed", errors, checks);
       $fatal(1, "register test failed");
     end
-    $display("PASS: %0d checks, UES %0d", checks, UES);
+    $display("PASS: %0d checks, UES %0d, engines %0d", checks, UES, BUILD_ENGINES);
     $finish;
   end
 
