@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import pathlib
+import re
 import shlex
 import subprocess
 import sys
@@ -13,10 +14,19 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 BUILDS = ("large", "small")
 TIMEOUT_S = 1800
 
+# Figures of one build against another, each from the two runs of the same
+# invocation: check name -> (test, reference test, figure, least ratio)
+RATIOS = {
+    "ratio-cap8": ("top-cap8_ratio-large", "top-cap8_ratio-large_one", "cap8_code_blocks", 1.7),
+    "ratio-throughput": ("top-throughput-large", "top-throughput-large_one", "throughput_all", 1.0),
+}
+FIGURE = re.compile(r"^figure (\S+) ([0-9.]+)")
+
 # Tests that run longest go first, so that none of them starts near the end. A
 # run's own times, kept in its output folder, take over from this list.
-LONG_TESTS = ("bgpkg", "top-isolation", "unit-core-", "top-throughput", "top-utilization-", "top-weights", "model", "top-random_mix-",
-              "top-sweep-", "unit-tbcrc-", "top-eviction-", "unit-sched-", "top-multi_cb-")
+LONG_TESTS = ("bgpkg", "top-isolation", "unit-core-", "top-cap8_ratio-", "top-throughput", "top-utilization-", "top-weights", "model",
+              "top-slices_", "top-deadline_all_contexts-", "top-random_mix-", "top-sweep-", "unit-tbcrc-", "top-eviction-", "unit-sched-",
+              "top-multi_cb-")
 TIMES = "times.txt"
 
 
@@ -80,6 +90,48 @@ def python_test(name, command, out):
         log_file.flush()
         result = subprocess.run(command, cwd=ROOT, stdout=log_file, stderr=subprocess.STDOUT, timeout=TIMEOUT_S)
     return result.returncode == 0, log
+
+
+def read_figure(log, name):
+    """The last value the log gives for a figure, or None."""
+    value = None
+    if log.exists():
+        for line in log.read_text().splitlines():
+            match = FIGURE.match(line.strip())
+            if match and match.group(1) == name:
+                value = float(match.group(2))
+    return value
+
+
+def ratio_check(name, results, out):
+    """Ratio of a figure between two runs of this invocation. A missing or failed run, or a figure that isn't
+    in its log, fails the check."""
+    test, reference, figure, least = RATIOS[name]
+    work = out / name
+    work.mkdir(parents=True, exist_ok=True)
+    log = work / "log.txt"
+    lines = []
+    values = {}
+    for run in (test, reference):
+        if run not in results:
+            lines.append(f"FAIL: {run} did not run in this invocation")
+        elif not results[run]:
+            lines.append(f"FAIL: {run} failed, so its figure does not count")
+        else:
+            values[run] = read_figure(out / run / "log.txt", figure)
+            if values[run] is None:
+                lines.append(f"FAIL: no figure {figure} in the log of {run}")
+            else:
+                lines.append(f"{run}: {figure} {values[run]:.1f}")
+    passed = len(values) == 2 and None not in values.values()
+    if passed:
+        ratio = values[test] / values[reference] if values[reference] > 0 else 0.0
+        passed = ratio >= least
+        lines.append(f"ratio {ratio:.3f} (at least {least})")
+        lines.append(f"figure {name} {ratio:.3f}")
+        lines.append("PASS" if passed else f"FAIL: ratio {ratio:.3f} below {least}")
+    log.write_text("\n".join(lines) + "\n")
+    return passed, log
 
 
 def read_times(path):
@@ -166,8 +218,17 @@ def main():
         known[name] = reason.strip()
 
     tests = collect(args, out)
+    ratios = {}
     if args.only:
-        tests = {name: run for name, run in tests.items() if args.only in name}
+        selected = {name for name in tests if args.only in name}
+        # A ratio check comes with both of its runs, and a run with the checks it feeds
+        for name, (test, reference, _, _) in RATIOS.items():
+            if args.only in name or test in selected or reference in selected:
+                ratios[name] = RATIOS[name]
+                selected |= {run for run in (test, reference) if run in tests}
+        tests = {name: run for name, run in tests.items() if name in selected}
+    else:
+        ratios = dict(RATIOS)
     if not tests:
         print("FAIL: no tests selected")
         return 1
@@ -194,6 +255,15 @@ def main():
             state = "pass" if passed else ("known failure" if name in known else "FAIL")
             print(f"{state:14s} {name}  ({log.relative_to(ROOT) if log.is_relative_to(ROOT) else log}, {seconds:.0f} s)", flush=True)
     (out / TIMES).write_text("".join(f"{name} {seconds:.1f}\n" for name, seconds in sorted(times.items())))
+
+    sims = dict(results)
+    for name in ratios:
+        passed, log = ratio_check(name, sims, out)
+        results[name] = passed
+        state = "pass" if passed else ("known failure" if name in known else "FAIL")
+        print(f"{state:14s} {name}  ({log.relative_to(ROOT) if log.is_relative_to(ROOT) else log})", flush=True)
+        for line in log.read_text().splitlines():
+            print(f"               {line}")
 
     failed = [name for name, passed in results.items() if not passed and name not in known]
     expected = [name for name, passed in results.items() if not passed and name in known]

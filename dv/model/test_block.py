@@ -464,11 +464,17 @@ class RegisterTest(unittest.TestCase):
     def test_fixed_and_ring_rules(self):
         model = block.Block("large")
         self.assertEqual(model.read_reg(block.REG_ID)[0], 0x4C590100)
-        self.assertEqual(model.read_reg(block.REG_BUILD)[0], 384 | 4 << 16 | 64 << 24)
-        self.assertEqual(block.Block("small").read_reg(block.REG_BUILD)[0], 96 | 2 << 16 | 16 << 24)
+        self.assertEqual(model.read_reg(block.REG_BUILD)[0], 384 | 4 << 16 | 2 << 20 | 64 << 24)
+        self.assertEqual(block.Block("small").read_reg(block.REG_BUILD)[0], 96 | 2 << 16 | 1 << 20 | 16 << 24)
+        self.assertEqual(block.Block("large_one").read_reg(block.REG_BUILD)[0], 384 | 4 << 16 | 1 << 20 | 64 << 24)
         self.assertEqual(model.read_reg(block.REG_HORIZON)[0], block.HORIZON_RESET)
         self.assertEqual(model.read_reg(block.REG_STATUS)[0], 1)
-        self.assertEqual(model.read_reg(0x7C), (0, 0xFFFFFFFF))
+
+        # Counters of the second slice, timing-dependent where present, an unused address where not
+        self.assertEqual(model.read_reg(0x7C), (0, 0))
+        for build in ("small", "large_one"):
+            self.assertEqual(block.Block(build).read_reg(0x7C), (0, 0xFFFFFFFF))
+        self.assertEqual(block.Block("large").read_reg(0x88), (0, 0xFFFFFFFF))
 
         model.write_reg(ue_reg(0x08), 0x12345)
         self.assertEqual(model.read_reg(ue_reg(0x08))[0], 0x12340)

@@ -29,7 +29,9 @@ RES_OFFSET = 0x200_0000
 RES_SIZE = 0x100_0000
 FAR_DEADLINE = 0x1000_0000
 PREFILL_LIMIT = 0x8000
-TARGET_MBPS = {"large": 2300, "small": 450}
+TARGET_MBPS = {"large": 2300, "small": 450, "large_one": 2300}
+# Deadline bound a + b * T of each build, T the largest memory latency seen
+DEADLINE_BOUND = {"large": (4000, 25), "large_one": (4000, 16), "small": (4000, 11)}
 UTILIZATION_TARGET = 85
 ISOLATION_SHARE = 0.70
 ISOLATION_JOBS = 8
@@ -117,6 +119,8 @@ class Case:
         self.epoch = 0
         self.ues = {}
         self.ue_count = block.BUILDS[build]["ues"]
+        self.engines = block.BUILDS[build]["engines"]
+        self.contexts = self.engines * block.BUILDS[build]["contexts"]
         self.events = {}
         self.desc_slots = set()
         self.tb_bits = {}
@@ -147,6 +151,7 @@ class Case:
 
     def start(self, irq_enable=1):
         self.cmd(f"watchdog {self.watchdog}")
+        self.cmd("bound {} {}".format(*DEADLINE_BOUND[self.build]))
         self.expect_reg(block.REG_ID)
         self.expect_reg(block.REG_BUILD)
         self.write(block.REG_IRQ_ENABLE, irq_enable)
@@ -338,7 +343,7 @@ class Case:
         for address in (block.REG_CTRL, block.REG_STATUS, block.REG_IRQ_STATUS, block.REG_CPL_ERR, block.REG_CPL_PENDING_0,
                         block.REG_CPL_PENDING_1):
             self.expect_reg(address)
-        for address in block.COUNTERS:
+        for address in self.model.counter_map:
             self.cmd(f"rd {address:04x} 00000000 ffffffff")
         for number in numbers:
             for offset in block.UE_FIELDS:
@@ -349,7 +354,7 @@ class Case:
         for address in (block.REG_STATUS, block.REG_IRQ_STATUS, block.REG_CPL_ERR, block.REG_CPL_PENDING_0,
                         block.REG_CPL_PENDING_1, block.REG_CTRL, block.REG_HORIZON, block.REG_IRQ_ENABLE):
             self.expect_reg(address)
-        for address in block.COUNTERS:
+        for address in self.model.counter_map:
             self.expect_reg(address)
         for number in self.ues:
             for offset in (0x00, 0x04, 0x10, 0x14, 0x18, 0x1C, 0x28, 0x2C, 0x30):
@@ -431,7 +436,7 @@ def registers(case):
     case.write(ue_reg(0, 0x00), 0)
     case.write(ue_reg(0, 0x10), 0x20)
     case.expect_reg(ue_reg(0, 0x10))
-    for address in block.COUNTERS:
+    for address in case.model.counter_map:
         case.expect_reg(address)
     case.expect_reg(block.REG_CTRL)
     case.cmd("check")
@@ -739,7 +744,7 @@ def staging_hold(case):
     case.doorbell(first)
     case.sync()
     case.post(first, tb, qm=2, rv=2, g=96 * 40, harq=0, snr=6)
-    others = [case.add_ue(number) for number in (1, 2)]
+    others = [case.add_ue(1 + number) for number in range(block.BUILDS[case.build]["stage_buffers"])]
     for ue in others:
         case.post(ue, case.new_tb(2, 40, 376), qm=2, g=752)
     case.doorbell(first)
@@ -852,8 +857,7 @@ def throughput(case):
     case.sync()
     mask = sum(1 << ue.number for ue in ues)
     case.cmd(f"tput {mask:x} {TARGET_MBPS[case.build]} all")
-    case.cmd(f"show {0x70:04x}")
-    case.cmd(f"show {0x74:04x}")
+    case.cmd("util 0")
     case.finish()
 
 
@@ -1499,6 +1503,7 @@ RESET_PHASES = {
     "load1": (ID_LLR, (1, 6), 40),
     "load2": (ID_SB_WRITE, (1, 10), 60),
     "resident": (None, (1, 4), 3000),
+    "resident_all": (None, (1, 4), 3000),
     "result": (ID_RESULT, (1, 7), 40),
     "cpl": (ID_RESULT, (1, 4), 40),
 }
@@ -1525,7 +1530,7 @@ def reset_in_phase(case, phase):
     for processes in ((0, 1), (2, 3)):
         if requester is not None:
             case.cmd(f"latid {requester} 150 400")
-        reset_jobs(case, ues, processes, noisy=phase == "resident")
+        reset_jobs(case, ues, processes, noisy=phase.startswith("resident"))
         case.sync(wait=False)
         case.reset_in(phase, int(case.rng.integers(*bursts)), int(case.rng.integers(0, delays)))
         if requester is not None:
@@ -1534,6 +1539,8 @@ def reset_in_phase(case, phase):
         ues = [case.add_ue(number) for number in RESET_UES]
         reset_jobs(case, ues, processes)
         case.sync()
+    if phase == "resident_all":
+        case.cmd(f"slices {case.engines}")
     case.finish()
 
 
@@ -1559,6 +1566,229 @@ def reset_result(case):
 
 def reset_cpl(case):
     reset_in_phase(case, "cpl")
+
+
+# Engine slices
+
+# Largest memory latency for which the deadline bound holds
+DEADLINE_LATENCY = 2000
+SLICE_COUNTERS = (0x68, 0x6C, 0x70, 0x74, 0x78, 0x7C, 0x80, 0x84)
+CAP8_JOBS = 8
+CAP8_SNR = 6
+PAIR_JOBS = 24
+
+
+def full_blocks(case, ue, jobs, snr, iter_cap=8, llr_mode="awgn"):
+    """Jobs of two BG1 code blocks at Zc 384 near rate 0.9."""
+    for _ in range(jobs):
+        tb = case.new_tb(1, 384, 8448, c=2)
+        case.post(ue, tb, qm=8, g=2 * 9400 // 8 * 8, snr=snr, amplitude=10, iter_cap=iter_cap, llr_mode=llr_mode)
+
+
+def build_registers(case):
+    """BUILD against the build, and the issue counters of a second slice present or absent."""
+    case.start()
+    case.cmd(f"show {block.REG_BUILD:04x}")
+    for address in SLICE_COUNTERS:
+        case.cmd(f"rd {address:04x} 00000000 ffffffff")
+    absent = [address for address in SLICE_COUNTERS if address not in case.model.counter_map]
+    for address in absent:
+        case.write(address, 0xFFFF_FFFF)
+        case.expect_reg(address)
+
+    # More code blocks at once than one slice has contexts
+    ues = [case.add_ue(number) for number in range(4)]
+    for ue in ues:
+        for _ in range(2):
+            case.post(ue, case.new_tb(1, 64, 1376, c=2), qm=2, g=2 * 1376 * 2, snr=3, iter_cap=8)
+        case.doorbell(ue)
+    case.sync()
+    case.cmd(f"slices {case.engines}")
+    for slice_index in range(case.engines):
+        for address in (0x68, 0x6C):
+            case.cmd(f"atleast {address + 0x10 * slice_index:04x} 1")
+    for address in absent:
+        case.cmd(f"rd {address:04x} 00000000 ffffffff")
+    # Counters stand still once the block is idle, so a clear holds
+    for address in SLICE_COUNTERS:
+        if address not in absent:
+            case.write(address, 0)
+            case.cmd(f"rd {address:04x} 00000000 ffffffff")
+    case.finish()
+
+
+def slices_back_to_back(case):
+    """Short loads of many shapes one after another, so both slices take loads back to back."""
+    case.watchdog = 3_000_000
+    case.start()
+    case.cmd("lat 0 30")
+    case.cmd("stall 10 5 10 10 5")
+    shapes = [(1, 384, 8448), (2, 384, 3840), (1, 160, 3520), (2, 208, 2080), (1, 64, 1376), (2, 96, 960),
+              (1, 104, 2280), (2, 56, 544)]
+    ues = [case.add_ue(number, ring=16, cpl=16) for number in (4, 9, 17, 30)]
+    rng = case.rng
+    for _ in range(5):
+        for ue in ues:
+            graph, zc, kp = shapes[int(rng.integers(0, len(shapes)))]
+            c = int(rng.integers(1, 4))
+            if c > 1 and kp < 2 * zc + 32:
+                c = 1
+            tb = case.new_tb(graph, zc, kp, c=c)
+            qm = int(rng.choice([2, 4, 6, 8]))
+            g = c * kp * 4 // 3 // qm * qm
+            case.post(ue, tb, qm=qm, g=max(g, c * qm), snr=14, iter_cap=8)
+    for ue in ues:
+        case.doorbell(ue)
+    case.sync()
+    case.cmd(f"slices {case.engines}")
+    case.finish()
+
+
+def slices_same_cycle(case):
+    """One job of two code blocks at a time, so its blocks take one context on each slice.
+
+    Both blocks run the same shape. The second block's E and both blocks' SNR change from job to job, which moves
+    the second block's load end and both decode lengths against each other, so that in some jobs the two finish
+    together.
+    """
+    case.watchdog = 3_000_000
+    case.start()
+    case.cmd("lat 0 60")
+    ue = case.add_ue(6, ring=8, cpl=8)
+    for job in range(PAIR_JOBS):
+        tb = case.new_tb(1, 384, 8448, c=2)
+        e_second = (9400 + job * 480) // 8 * 8
+        snrs = [8 + (job % 4) * 0.5, 9 + (job // 4 % 3)]
+        descriptor = case.post(ue, tb, qm=8, e=(9400, e_second), cb_snr=snrs, amplitude=10, iter_cap=8)
+        # Issue counters cleared per job, so that each job shows a block on every slice
+        for slice_index in range(case.engines):
+            case.write(0x6C + 0x10 * slice_index, 0)
+        case.doorbell(ue)
+        case.sync()
+        case.cmd(f"slices {case.engines}")
+        case.cmd(f"pair {descriptor.out_addr:010x} {descriptor.payload_bits // 8} 2")
+    case.cmd("pairs 1")
+    case.finish()
+
+
+def slices_deadline(case):
+    """Two jobs of two code blocks, one block of each on each slice, both stopped by their deadlines while decoding."""
+    case.watchdog = 1_000_000
+    case.start()
+    ues = [case.add_ue(number) for number in (3, 8)]
+    tbs = []
+    for ue, deadline in zip(ues, (6000, 7000)):
+        tbs.append(case.new_tb(1, 64, 1376, c=2))
+        case.post(ue, tbs[-1], qm=2, g=2 * 66 * 64, harq=2, ndi=0, llr_mode="noise", iter_cap=31, deadline=deadline,
+                  bound=True)
+    for ue in ues:
+        case.doorbell(ue)
+    events = {("deadline", ue.number, 0, index): 100 for ue in ues for index in range(2)}
+    case.sync(events=events)
+    mask_stopped(case, ues, 0)
+    case.cmd(f"slices {case.engines}")
+    # The process of a stopped job is empty, so the retransmission must not combine
+    for ue, tb in zip(ues, tbs):
+        case.post(ue, tb, qm=2, rv=2, g=2 * 66 * 64, harq=2, ndi=0, snr=6)
+        case.doorbell(ue)
+    case.finish()
+    for ue in ues:
+        if any(record.combined for record in case.model.records[(ue.number, 1)]):
+            raise RuntimeError(f"UE {ue.number}: the job after the stopped one combined")
+
+
+def mask_stopped(case, ues, sequence):
+    """Leave open the iterations and syndrome weight of records stopped at a layer boundary, which depend on timing."""
+    for ue in ues:
+        records = case.model.records[(ue.number, sequence)]
+        slot = sequence % ue.ring
+        descriptor = block.parse_descriptor(case.memory.read(ue.base + DESC_OFFSET + block.DESC_BYTES * slot,
+                                                             block.DESC_BYTES))
+        for record in records:
+            if record.error != block.ERR_DEADLINE:
+                raise RuntimeError(f"UE {ue.number} code block {record.index} was not stopped by its deadline")
+            data, mask = record.pack()
+            mask = mask[:1] + bytes(3) + mask[4:]
+            case.model.expected.put(descriptor.status_addr + block.RECORD_BYTES * record.index, data, mask)
+        for position, (epoch, number, stale, bits, data, mask) in enumerate(case.completions):
+            if number == ue.number and epoch == case.epoch and data[:4] == descriptor.sw_tag.to_bytes(4, "little"):
+                mask = mask[:12] + bytes(4) + mask[16:]
+                case.completions[position] = (epoch, number, stale, bits, data, mask)
+                entry = next(entry for entry in case.model.completions
+                             if entry.ue == ue.number and entry.sequence == sequence)
+                case.model.expected.put(ue.base + CPL_OFFSET + block.CPL_BYTES * entry.index, data, mask)
+
+
+def slices_evict_reload(case):
+    """A UE holding every context is evicted on one slice, and the evicted block is reloaded on the other.
+
+    Loads alternate between the slices, so the eighth block, which is evicted for the late UE, sits on the other
+    slice from the first, whose context is the first to come free. The late UE's block runs to its cap too, so it
+    does not free its context first.
+    """
+    case.watchdog = 3_000_000
+    case.start()
+    hog = case.add_ue(0)
+    late = case.add_ue(1)
+    tb = case.new_tb(1, 64, 1376, c=case.contexts)
+    case.post(hog, tb, qm=2, g=case.contexts * 1376 * 5 // 4, snr=1.5, iter_cap=25)
+    case.doorbell(hog)
+    case.cmd("idle 4000")
+    case.post(late, case.new_tb(1, 64, 1376), qm=2, g=1376 * 5 // 4, snr=1.5, iter_cap=25)
+    case.doorbell(late)
+    case.sync()
+    case.cmd(f"atleast {0x5C:04x} 1")
+    case.cmd(f"slices {case.engines}")
+    case.finish()
+
+
+def deadline_all_contexts(case):
+    """One job on every context, stopped by its deadline while the memory answers at the longest latency of the bound."""
+    case.watchdog = 2_000_000
+    case.start()
+    ue = case.add_ue(5)
+    tb = case.new_tb(1, 384, 8448, c=case.contexts)
+    case.post(ue, tb, qm=8, g=case.contexts * 9400 // 8 * 8, harq=3, llr_mode="noise", amplitude=10, iter_cap=31,
+              deadline=8000, bound=True)
+    case.doorbell(ue)
+    # Every block is loaded well before the deadline; from here on the memory answers at the bound's latency
+    case.cmd("idle 5500")
+    case.cmd(f"lat {DEADLINE_LATENCY} {DEADLINE_LATENCY}")
+    case.sync(events={("deadline", ue.number, 0, index): 100 for index in range(case.contexts)})
+    mask_stopped(case, [ue], 0)
+    case.cmd("lat -1 -1")
+    case.cmd(f"slices {case.engines}")
+    case.finish()
+
+
+def slices_reset(case):
+    reset_in_phase(case, "resident_all")
+
+
+def cap8_ratio(case):
+    """Every code block at the iteration cap of 8, for the code-block rate of one build against another."""
+    case.watchdog = 4_000_000
+    case.start()
+    case.cmd("lat 0 200")
+    case.cmd("stall 20 10 20 20 10")
+    ues = [case.add_ue(number, ring=16, cpl=16) for number in range(4)]
+    mask = sum(1 << ue.number for ue in ues)
+    case.cmd(f"print cap8_ratio ({case.build} build): {len(ues)} UEs, {CAP8_JOBS} jobs of two code blocks each")
+    for ue in ues:
+        full_blocks(case, ue, CAP8_JOBS, CAP8_SNR)
+    case.cmd("tput_start")
+    for ue in ues:
+        case.doorbell(ue)
+    case.sync()
+    case.cmd(f"rate {mask:x} 2 cap8_code_blocks")
+    case.cmd("util 0")
+    case.cmd(f"slices {case.engines}")
+    case.finish()
+    iterations = [record.iterations for ue in ues for entry in case.model.completions if entry.ue == ue.number
+                  for record in case.model.records[(ue.number, entry.sequence)]]
+    if any(count != 8 for count in iterations):
+        raise RuntimeError(f"{sum(count != 8 for count in iterations)} code blocks stop before the cap of 8")
+    print(f"cap8_ratio: {len(iterations)} code blocks, each at the cap of 8")
 
 
 CASES = {
@@ -1609,6 +1839,14 @@ CASES = {
     "reset_resident": reset_resident,
     "reset_result": reset_result,
     "reset_cpl": reset_cpl,
+    "build_registers": build_registers,
+    "slices_back_to_back": slices_back_to_back,
+    "slices_same_cycle": slices_same_cycle,
+    "slices_deadline": slices_deadline,
+    "slices_evict_reload": slices_evict_reload,
+    "deadline_all_contexts": deadline_all_contexts,
+    "slices_reset": slices_reset,
+    "cap8_ratio": cap8_ratio,
 }
 
 

@@ -5,13 +5,18 @@ module tb_top;
 
   localparam int UE_MAX = 64;
   localparam int REG_ID = 'h0000;
+  localparam int REG_BUILD = 'h0004;
   localparam int REG_STATUS = 'h000C;
   localparam int REG_CYCLE_LO = 'h0010;
   localparam int REG_IRQ_ENABLE = 'h0024;
   localparam int REG_CPL_PENDING_0 = 'h0030;
   localparam int REG_CPL_PENDING_1 = 'h0034;
+  localparam int REG_ENGINE_BUSY = 'h0068;
+  localparam int REG_ENGINE_ISSUE = 'h006C;
   localparam int REG_ENGINE_MULTI = 'h0070;
   localparam int REG_ENGINE_MULTI_ISSUE = 'h0074;
+  localparam int SLICE_STRIDE = 'h10;
+  localparam int ENGINES_MAX = 2;
   localparam int UE_BASE = 'h1000;
   localparam int UE_STRIDE = 'h80;
   localparam int UE_CTRL = 'h00;
@@ -23,6 +28,7 @@ module tb_top;
   localparam int IRQ_SLACK = 64;
   localparam int UTIL_SAMPLE_MIN = 1000;
   localparam int RESULT_ID = 4;
+  localparam int CLOSE_GAP = 8;
   localparam real CLOCK_NS = 3.0;
 
   // Clock and reset
@@ -204,6 +210,10 @@ module tb_top;
   int            epoch = 0;
   longint        cycle = 0;
   longint        watchdog = 2000000;
+  longint        bound_fixed = 4000;
+  longint        bound_per_latency = 4;
+  int            pair_jobs = 0;
+  int            pair_close = 0;
   longint        tput_start = 0;
   real           tput_history       [     $];
   longint        done_cycle         [UE_MAX]  [$];
@@ -563,9 +573,9 @@ module tb_top;
         foreach (bounds[b]) begin
           if (bounds[b].ue == ue && bounds[b].tag == tag) begin
             longint limit;
-            limit = 4000 + 4 * u_mem.latency_seen;
-            $display("deadline bound: UE %0d tag %0d completion response %0d cycles after the deadline (limit 4000 + 4 * %0d = %0d)", ue, tag,
-                     cycle - bounds[b].due, u_mem.latency_seen, limit);
+            limit = bound_fixed + bound_per_latency * u_mem.latency_seen;
+            $display("deadline bound: UE %0d tag %0d completion response %0d cycles after the deadline (limit %0d + %0d * %0d = %0d)", ue, tag,
+                     cycle - bounds[b].due, bound_fixed, bound_per_latency, u_mem.latency_seen, limit);
             if (cycle - bounds[b].due > limit) fail($sformatf("UE %0d tag %0d: completion later than the deadline bound", ue, tag));
           end
         end
@@ -763,8 +773,8 @@ module tb_top;
     longint first;
     axil_lock();
     start = cycle;
-    if (phase == "resident") begin
-      resident_wait(count, delay, limit, line_no);
+    if (phase == "resident" || phase == "resident_all") begin
+      resident_wait(count, delay, limit, line_no, phase == "resident_all");
       leave_pending();
     end else begin
       if (!phase_bursts.exists(phase)) phase_bursts[phase] = 0;
@@ -813,28 +823,47 @@ module tb_top;
   endtask
 
   // Two counter reads that differ by at least half the cycles between them
-  // show two or more contexts resident over that stretch
-  task automatic resident_wait(int count, int delay, int limit, int line_no);
-    logic   [31:0] previous;
-    logic   [31:0] latest;
+  // show two or more contexts resident over that stretch. With every_slice
+  // set, the counter of each engine slice must show it.
+  task automatic resident_wait(int count, int delay, int limit, int line_no, bit every_slice);
+    logic   [31:0] value;
+    logic   [31:0] previous[ENGINES_MAX];
+    logic   [31:0] latest  [ENGINES_MAX];
     longint        start;
     longint        read_at;
     int            runs;
-    start = cycle;
+    int            slices;
+    bit            grown;
+    start  = cycle;
+    slices = 1;
+    if (every_slice) begin
+      axil_read_raw(REG_BUILD, value);
+      slices = int'(value[23:20]);
+      if (slices < 1 || slices > ENGINES_MAX) begin
+        fail($sformatf("program line %0d: BUILD reads %08h, which gives %0d engines", line_no, value, slices));
+        slices = 1;
+      end
+    end
     repeat (delay) @(posedge clk);
-    axil_read_raw(REG_ENGINE_MULTI, previous);
-    latest  = previous;
+    for (int slice = 0; slice < slices; slice++) begin
+      axil_read_raw(REG_ENGINE_MULTI + SLICE_STRIDE * slice, previous[slice]);
+      latest[slice] = previous[slice];
+    end
     read_at = cycle;
     runs    = 0;
     while (runs < count && cycle - start < limit) begin
-      axil_read_raw(REG_ENGINE_MULTI, latest);
-      if (latest != previous && latest - previous >= (cycle - read_at) / 2) runs++;
-      else runs = 0;
-      previous = latest;
-      read_at  = cycle;
+      grown = 1;
+      for (int slice = 0; slice < slices; slice++) begin
+        axil_read_raw(REG_ENGINE_MULTI + SLICE_STRIDE * slice, latest[slice]);
+        if (latest[slice] == previous[slice] || latest[slice] - previous[slice] < (cycle - read_at) / 2) grown = 0;
+      end
+      runs = grown ? runs + 1 : 0;
+      for (int slice = 0; slice < slices; slice++) previous[slice] = latest[slice];
+      read_at = cycle;
     end
-    if (runs < count) fail($sformatf("program line %0d: two contexts not resident within %0d cycles", line_no, limit));
-    $display("%0d: two or more contexts resident for %0d cycles so far", cycle, latest);
+    if (runs < count) fail($sformatf("program line %0d: two contexts not resident on %0d slice(s) within %0d cycles", line_no, slices, limit));
+    for (int slice = 0; slice < slices; slice++)
+      $display("%0d: slice %0d has had two or more contexts resident for %0d cycles so far", cycle, slice, latest[slice]);
   endtask
 
   // A read and a write on the register port in the first cycle after reset:
@@ -912,6 +941,7 @@ module tb_top;
     end
     mbps = (last > tput_start) ? bits / ((last - tput_start) * CLOCK_NS) * 1000.0 : 0.0;
     tput_history.push_back(mbps);
+    $display("figure throughput_%s %0.1f Mb/s", label, mbps);
     if (minimum > 0) begin
       $display("throughput %s: %0d bits in %0d cycles, %0.1f Mb/s (target at least %0d Mb/s)", label, bits, last - tput_start, mbps, minimum);
       if (mbps < minimum) fail($sformatf("throughput %s below its target", label));
@@ -996,17 +1026,121 @@ module tb_top;
     if (worst > tolerance) fail("shares: a UE's share is outside its limit");
   endfunction
 
+  task automatic read_engines(output int engines);
+    logic [31:0] value;
+    reg_read(REG_BUILD, value);
+    engines = int'(value[23:20]);
+    if (engines < 1 || engines > ENGINES_MAX) begin
+      fail($sformatf("BUILD reads %08h, which gives %0d engines", value, engines));
+      engines = 1;
+    end
+  endtask
+
+  // Lane utilization of each engine slice from its own counters. A minimum of
+  // zero prints the figures without judging them.
   task automatic report_utilization(int minimum);
     logic [31:0] multi;
     logic [31:0] issue;
     real         percent;
-    reg_read(REG_ENGINE_MULTI, multi);
-    reg_read(REG_ENGINE_MULTI_ISSUE, issue);
-    percent = multi != 0 ? 100.0 * issue / multi : 0.0;
-    if (multi < UTIL_SAMPLE_MIN) fail($sformatf("lane utilization: only %0d cycles with two or more contexts, too few to measure", multi));
-    $display("lane utilization: %0d of %0d cycles with two or more contexts issue, %0.1f%% (target at least %0d%%)", issue, multi, percent, minimum);
-    if (percent < minimum) fail("lane utilization below its target");
+    int          engines;
+    read_engines(engines);
+    for (int slice = 0; slice < engines; slice++) begin
+      reg_read(REG_ENGINE_MULTI + SLICE_STRIDE * slice, multi);
+      reg_read(REG_ENGINE_MULTI_ISSUE + SLICE_STRIDE * slice, issue);
+      percent = multi != 0 ? 100.0 * issue / multi : 0.0;
+      if (minimum > 0) begin
+        $display("lane utilization, slice %0d: %0d of %0d cycles with two or more contexts issue, %0.1f%% (target at least %0d%%)", slice, issue,
+                 multi, percent, minimum);
+        if (multi < UTIL_SAMPLE_MIN)
+          fail($sformatf("lane utilization, slice %0d: only %0d cycles with two or more contexts, too few to measure", slice, multi));
+        else if (percent < minimum) fail($sformatf("lane utilization of slice %0d below its target", slice));
+      end else begin
+        $display("lane utilization, slice %0d: %0d of %0d cycles with two or more contexts issue, %0.1f%% (printed only)", slice, issue, multi,
+                 percent);
+      end
+      $display("figure utilization_slice%0d %0.1f %%", slice, percent);
+    end
   endtask
+
+  // Issue counters of every slice; a slice that never issued fails
+  task automatic report_slices(int want, int line_no);
+    logic [31:0] busy;
+    logic [31:0] issue;
+    int          engines;
+    read_engines(engines);
+    if (engines != want) fail($sformatf("program line %0d: BUILD gives %0d engines, the build has %0d", line_no, engines, want));
+    for (int slice = 0; slice < engines; slice++) begin
+      reg_read(REG_ENGINE_BUSY + SLICE_STRIDE * slice, busy);
+      reg_read(REG_ENGINE_ISSUE + SLICE_STRIDE * slice, issue);
+      $display("slice %0d: %0d cycles with a context resident, %0d issuing", slice, busy, issue);
+      if (issue == 0) fail($sformatf("program line %0d: slice %0d issued no circulant", line_no, slice));
+    end
+  endtask
+
+  // Code blocks decoded per second, from the completions of the UEs in MASK
+  // since tput_start, each job carrying blocks code blocks
+  function automatic void report_rate(logic [63:0] ue_mask, int blocks, string label);
+    longint count;
+    longint last;
+    real    rate;
+    count = 0;
+    last  = tput_start;
+    for (int ue = 0; ue < UE_MAX; ue++) begin
+      if (!ue_mask[ue]) continue;
+      count += done_cycle[ue].size();
+      if (done_cycle[ue].size() > 0 && last_done[ue] > last) last = last_done[ue];
+    end
+    count *= blocks;
+    rate = (last > tput_start) ? count / ((last - tput_start) * CLOCK_NS * 1.0e-9) : 0.0;
+    $display("code block rate %s: %0d code blocks in %0d cycles, %0.0f a second", label, count, last - tput_start, rate);
+    $display("figure %s %0.1f code_blocks_per_second", label, rate);
+    if (count == 0) fail($sformatf("code block rate %s: no code block finished", label));
+  endfunction
+
+  // When the result data of two code blocks of one job leave back to back, the
+  // later one had finished before or just after the earlier one's unload ended.
+  // The slices themselves can't be seen at the ports, so this is the closest
+  // sign of both finishing together.
+  function automatic void report_pair(longint out, int payload_bytes, int blocks, int line_no);
+    longint first[$];
+    longint last [$];
+    int     order[$];
+    longint gap;
+    longint best;
+    for (int i = 0; i < blocks; i++) begin
+      first.push_back(-1);
+      last.push_back(-1);
+    end
+    foreach (u_mem.write_log[w]) begin
+      longint base;
+      if (u_mem.write_log[w].id != RESULT_ID) continue;
+      base = u_mem.write_log[w].line * 32;
+      for (int b = 0; b < 32; b++) begin
+        longint index;
+        if (!u_mem.write_log[w].strb[b] || base + b < out || base + b >= out + longint'(blocks) * payload_bytes) continue;
+        index = (base + b - out) / payload_bytes;
+        if (first[index] < 0) first[index] = u_mem.write_log[w].cycle;
+        last[index] = u_mem.write_log[w].cycle;
+      end
+    end
+    for (int i = 0; i < blocks; i++) begin
+      if (first[i] < 0) begin
+        fail($sformatf("program line %0d: code block %0d at 0x%010h has no data written", line_no, i, out));
+        return;
+      end
+      order.push_back(i);
+    end
+    order.sort() with (first[item]);
+    best = -1;
+    for (int i = 1; i < blocks; i++) begin
+      gap = first[order[i]] - last[order[i-1]];
+      if (best < 0 || gap < best) best = gap;
+    end
+    pair_jobs++;
+    if (best <= CLOSE_GAP) pair_close++;
+    $display("pair at 0x%010h: code block %0d data from cycle %0d to %0d, the next from %0d, gap %0d cycles%s", out, order[0], first[order[0]],
+             last[order[0]], first[order[1]], best, best <= CLOSE_GAP ? ", back to back" : "");
+  endfunction
 
   // Order in which the status records of one job were first written
   function automatic void report_record_order(longint status, int count);
@@ -1247,6 +1381,35 @@ module tb_top;
         "util": begin
           need($sscanf(text, "%s %d", command, a), 2, line_no);
           report_utilization(int'(a));
+        end
+        "slices": begin
+          need($sscanf(text, "%s %d", command, a), 2, line_no);
+          report_slices(int'(a), line_no);
+        end
+        "atleast": begin
+          need($sscanf(text, "%s %h %d", command, a, b), 3, line_no);
+          reg_read(int'(a), value);
+          $display("register 0x%04h = %0d (at least %0d)", a, value, b);
+          if (value < b) fail($sformatf("program line %0d: register 0x%04h reads %0d, fewer than %0d", line_no, a, value, b));
+        end
+        "rate": begin
+          string label;
+          need($sscanf(text, "%s %h %d %s", command, a, b, label), 4, line_no);
+          report_rate(64'(a), int'(b), label);
+        end
+        "pair": begin
+          need($sscanf(text, "%s %h %d %d", command, a, b, c), 4, line_no);
+          report_pair(a, int'(b), int'(c), line_no);
+        end
+        "pairs": begin
+          need($sscanf(text, "%s %d", command, a), 2, line_no);
+          $display("code blocks of one job unloaded back to back (gap at most %0d cycles): %0d of %0d jobs", CLOSE_GAP, pair_close, pair_jobs);
+          if (pair_close < a) fail($sformatf("program line %0d: fewer than %0d jobs with code blocks unloaded back to back", line_no, a));
+        end
+        "bound": begin
+          need($sscanf(text, "%s %d %d", command, a, b), 3, line_no);
+          bound_fixed = a;
+          bound_per_latency = b;
         end
         "check":  check_regions();
         "order": begin

@@ -27,9 +27,11 @@ ERR_DEADLINE = 0x20
 ERR_CB_FAIL = 0x30
 ERR_TB_CRC = 0x31
 
+# Contexts are per engine slice; large_one is the large build with one slice
 BUILDS = {
-    "large": {"lanes": 384, "contexts": 4, "ues": 64},
-    "small": {"lanes": 96, "contexts": 2, "ues": 16},
+    "large": {"lanes": 384, "contexts": 4, "engines": 2, "stage_buffers": 3, "ues": 64},
+    "small": {"lanes": 96, "contexts": 2, "engines": 1, "stage_buffers": 2, "ues": 16},
+    "large_one": {"lanes": 384, "contexts": 4, "engines": 1, "stage_buffers": 3, "ues": 64},
 }
 C_MAX = 152
 HARQ_PROCESSES = 16
@@ -60,8 +62,19 @@ COUNTERS = {
     0x60: "mem_errors", 0x64: "cpl_write_errors", 0x68: "engine_busy", 0x6C: "engine_issue",
     0x70: "engine_multi", 0x74: "engine_multi_issue",
 }
+# Issue counters of the second engine slice, present only in a build with two
+SLICE1_COUNTERS = {0x78: "engine1_busy", 0x7C: "engine1_issue", 0x80: "engine1_multi", 0x84: "engine1_multi_issue"}
 # Counters that depend on timing or on how many bursts an injected error hits
-TIMING_COUNTERS = {"evictions", "engine_busy", "engine_issue", "engine_multi", "engine_multi_issue"}
+TIMING_COUNTERS = {"evictions", "engine_busy", "engine_issue", "engine_multi", "engine_multi_issue"} | set(
+    SLICE1_COUNTERS.values())
+
+
+def counters(build):
+    """Counter addresses and names of a build."""
+    found = dict(COUNTERS)
+    if BUILDS[build]["engines"] > 1:
+        found.update(SLICE1_COUNTERS)
+    return found
 
 # Per-UE registers
 UE_BASE = 0x1000
@@ -392,6 +405,7 @@ class Block:
 
     def __init__(self, build="large", memory=None):
         self.build = BUILDS[build]
+        self.counter_map = counters(build)
         self.memory = memory if memory is not None else Memory()
         self.expected = Expected()
         self.ues = [UserEquipment() for _ in range(self.build["ues"])]
@@ -400,7 +414,7 @@ class Block:
         self.irq_status = 0
         self.irq_enable = 0
         self.cpl_err = 0
-        self.counters = {name: 0 for name in COUNTERS.values()}
+        self.counters = {name: 0 for name in self.counter_map.values()}
         self.masked_counters = set(TIMING_COUNTERS)
         self.completions = []
         self.records = {}
@@ -424,8 +438,8 @@ class Block:
                 self.cpl_err = 0
         elif address == REG_IRQ_ENABLE:
             self.irq_enable = value & 0x1F
-        elif address in COUNTERS:
-            name = COUNTERS[address]
+        elif address in self.counter_map:
+            name = self.counter_map[address]
             self.counters[name] = 0
             if name not in TIMING_COUNTERS:
                 self.masked_counters.discard(name)
@@ -453,7 +467,8 @@ class Block:
         if address == REG_ID:
             return ID_VALUE, 0xFFFFFFFF
         if address == REG_BUILD:
-            return self.build["lanes"] | self.build["contexts"] << 16 | self.build["ues"] << 24, 0xFFFFFFFF
+            build = self.build
+            return build["lanes"] | build["contexts"] << 16 | build["engines"] << 20 | build["ues"] << 24, 0xFFFFFFFF
         if address == REG_CTRL:
             return self.ctrl, 0xFFFFFFFF
         if address == REG_STATUS:
@@ -476,8 +491,8 @@ class Block:
                 if ue.regs["enable"] and ue.regs["cpl_idx"] != ue.regs["cpl_read"]:
                     bits |= 1 << (u - first)
             return bits, 0xFFFFFFFF
-        if address in COUNTERS:
-            name = COUNTERS[address]
+        if address in self.counter_map:
+            name = self.counter_map[address]
             return self.counters[name] & 0xFFFFFFFF, 0 if name in self.masked_counters else 0xFFFFFFFF
         if UE_BASE <= address < UE_BASE + UE_STRIDE * len(self.ues):
             ue = self.ues[(address - UE_BASE) // UE_STRIDE]
@@ -697,7 +712,7 @@ class Block:
     def register_expectations(self):
         """Dict register address -> (value, mask) over every defined register."""
         addresses = [REG_ID, REG_BUILD, REG_CTRL, REG_STATUS, REG_HORIZON, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_CPL_ERR,
-                     REG_CPL_PENDING_0, REG_CPL_PENDING_1] + list(COUNTERS)
+                     REG_CPL_PENDING_0, REG_CPL_PENDING_1] + list(self.counter_map)
         for u in range(len(self.ues)):
             addresses += [UE_BASE + UE_STRIDE * u + offset for offset in UE_FIELDS]
         return {address: self.read_reg(address) for address in addresses}
