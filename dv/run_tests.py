@@ -18,6 +18,7 @@ TIMEOUT_S = 1800
 # invocation: check name -> (test, reference test, figure, least ratio)
 RATIOS = {
     "ratio-cap8": ("top-cap8_ratio-large", "top-cap8_ratio-large_one", "cap8_code_blocks", 1.7),
+    "ratio-cap8_wide": ("top-cap8_ratio_wide-large", "top-cap8_ratio_wide-large_one", "cap8_code_blocks", 1.7),
     "ratio-throughput": ("top-throughput-large", "top-throughput-large_one", "throughput_all", 1.0),
 }
 FIGURE = re.compile(r"^figure (\S+) ([0-9.]+)")

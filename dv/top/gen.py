@@ -1765,17 +1765,17 @@ def slices_reset(case):
     reset_in_phase(case, "resident_all")
 
 
-def cap8_ratio(case):
+def cap8_ratio(case, ue_count=4, jobs=CAP8_JOBS):
     """Every code block at the iteration cap of 8, for the code-block rate of one build against another."""
     case.watchdog = 4_000_000
     case.start()
     case.cmd("lat 0 200")
     case.cmd("stall 20 10 20 20 10")
-    ues = [case.add_ue(number, ring=16, cpl=16) for number in range(4)]
+    ues = [case.add_ue(number, ring=16, cpl=16) for number in range(ue_count)]
     mask = sum(1 << ue.number for ue in ues)
-    case.cmd(f"print cap8_ratio ({case.build} build): {len(ues)} UEs, {CAP8_JOBS} jobs of two code blocks each")
+    case.cmd(f"print {case.name} ({case.build} build): {len(ues)} UEs, {jobs} jobs of two code blocks each")
     for ue in ues:
-        full_blocks(case, ue, CAP8_JOBS, CAP8_SNR)
+        full_blocks(case, ue, jobs, CAP8_SNR)
     case.cmd("tput_start")
     for ue in ues:
         case.doorbell(ue)
@@ -1788,7 +1788,13 @@ def cap8_ratio(case):
                   for record in case.model.records[(ue.number, entry.sequence)]]
     if any(count != 8 for count in iterations):
         raise RuntimeError(f"{sum(count != 8 for count in iterations)} code blocks stop before the cap of 8")
-    print(f"cap8_ratio: {len(iterations)} code blocks, each at the cap of 8")
+    print(f"{case.name}: {len(iterations)} code blocks, each at the cap of 8")
+
+
+def cap8_ratio_wide(case):
+    """The same code blocks over eight UEs, one for each context of the large build, so that no UE needs a
+    second context while another waits."""
+    cap8_ratio(case, ue_count=8, jobs=CAP8_JOBS // 2)
 
 
 CASES = {
@@ -1847,6 +1853,7 @@ CASES = {
     "deadline_all_contexts": deadline_all_contexts,
     "slices_reset": slices_reset,
     "cap8_ratio": cap8_ratio,
+    "cap8_ratio_wide": cap8_ratio_wide,
 }
 
 
