@@ -229,8 +229,7 @@ module ly_ldpc
     pick = rr_last;
     for (int step = 1; step <= CONTEXTS; step++) begin
       logic [CTX_W-1:0] candidate;
-      // CONTEXTS is a power of two, so the sum wraps by itself
-      candidate = rr_last + CTX_W'(step);
+      candidate = CTX_W'((32'(rr_last) + 32'(step)) % CONTEXTS);
       if (!pick_valid && eligible[candidate]) begin
         pick_valid = 1'b1;
         pick = candidate;

@@ -205,8 +205,7 @@ module ly_term
     end_head = end_slot[0];
     for (int step = 1; step <= CONTEXTS; step++) begin
       logic [CTX_W-1:0] candidate;
-      // CONTEXTS is a power of two, so the sum wraps by itself
-      candidate = end_last + CTX_W'(step);
+      candidate = CTX_W'((32'(end_last) + 32'(step)) % CONTEXTS);
       if (!end_head_valid && end_waiting[candidate]) begin
         end_head_valid = 1'b1;
         end_head = end_slot[candidate];
