@@ -2,11 +2,20 @@
 package ly_pkg;
 
   // Build
+// LY_REDUCED shrinks the small build to one context and four UEs for a
+// layout of the whole top. The lanes stay at 96, because a layer folds into at
+// most four passes and Zc reaches 384.
 `ifdef LY_SMALL
   localparam int unsigned LANES = 96;
+`ifdef LY_REDUCED
+  localparam int unsigned CONTEXTS = 1;
+  localparam int unsigned UES = 4;
+  localparam int unsigned JOBS = 8;
+`else
   localparam int unsigned CONTEXTS = 2;
   localparam int unsigned UES = 16;
   localparam int unsigned JOBS = 32;
+`endif
   localparam int unsigned FOLD_MAX = 4;
 `else
   localparam int unsigned LANES = 384;

@@ -30,6 +30,7 @@ ERR_TB_CRC = 0x31
 BUILDS = {
     "large": {"lanes": 384, "contexts": 4, "ues": 64},
     "small": {"lanes": 96, "contexts": 2, "ues": 16},
+    "reduced": {"lanes": 96, "contexts": 1, "ues": 4},
 }
 C_MAX = 152
 HARQ_PROCESSES = 16
