@@ -73,14 +73,16 @@ pnr:
 	$(GATE_SIM_CMD) small $(BUILD_DIR)/layout/gate || status=1; \
 	exit $$status
 
-# Layout of the whole small top from the same config and SDC, the report check and
-# the gate-level checks of its routed netlist; outside CI, and a known issue today
+# Layout of the whole small top (PNR_TOP_BUILD=small) or of the reduced top
+# (PNR_TOP_BUILD=reduced: one context, four UEs) from the same config and SDC,
+# the report check and the gate-level checks of its routed netlist; outside CI
+PNR_TOP_BUILD ?= small
 pnr-top:
-	@mkdir -p $(BUILD_DIR)/layout/ly_top; status=0; \
-	$(PNR_TOP_CMD) ly_top rtl/ly_small.f $(BUILD_DIR)/layout/ly_top > $(BUILD_DIR)/layout/ly_top/pnr.log 2>&1; \
-	echo $$? > $(BUILD_DIR)/layout/ly_top/pnr.exit; \
-	$(PYTHON) pnr/check_reports.py $(BUILD_DIR)/layout/ly_top || status=1; \
-	$(GATE_SIM_CMD) small $(BUILD_DIR)/layout/top_gate $(BUILD_DIR)/layout/ly_top/flow/results/asap7/ly_top/base/6_final.v || status=1; \
+	@out=$(BUILD_DIR)/layout/ly_top-$(PNR_TOP_BUILD); mkdir -p $$out; status=0; \
+	LAYOUT_BUILD=$(PNR_TOP_BUILD) $(PNR_TOP_CMD) ly_top rtl/ly_$(PNR_TOP_BUILD).f $$out > $$out/pnr.log 2>&1; \
+	echo $$? > $$out/pnr.exit; \
+	$(PYTHON) pnr/check_reports.py $$out || status=1; \
+	$(GATE_SIM_CMD) $(PNR_TOP_BUILD) $$out-gate $$out/flow/results/asap7/ly_top/base/6_final.v || status=1; \
 	exit $$status
 
 # Proofs of every dv/formal/*/*.sby; an undecided or timed-out proof fails

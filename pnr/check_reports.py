@@ -19,7 +19,7 @@ DRC_LINE = re.compile(r"^(\s+(srcs|bbox|congestion|comment|layer|type)\b.*|\s*)$
 # Units whose misses are listed known issues, with the reason: printed, but not failing the check
 KNOWN_ISSUES = {
     "ly_ctx": "setup and hold on the ports, the clock tree to 426 macros is too deep for the port budgets",
-    "ly_top": "global routing stays over capacity on a die of 740 um",
+    "ly_top-small": "setup misses by about 1 ns after clock-tree synthesis and global routing stays over capacity, on dies of 740 and 1,000 um",
 }
 
 
@@ -150,7 +150,8 @@ def main():
             failed = True
             continue
         if figures:
-            if figures["design"]["name"] != unit:
+            # A top's folder carries its build after the design name (ly_top-reduced)
+            if figures["design"]["name"] != unit.split("-")[0]:
                 print(f"FAIL {unit}: the report is of {figures['design']['name']}")
                 failed = True
                 continue

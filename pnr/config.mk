@@ -31,7 +31,12 @@ LAYOUT_DIE_ly_sched = 200
 LAYOUT_DIE_ly_reg = 170
 LAYOUT_DIE_ly_jobq = 190
 LAYOUT_DIE_ly_mem = 80
-LAYOUT_DIE_ly_top = 740
+# The whole small top, or the reduced top (one context, four UEs) of the file
+# list rtl/ly_reduced.f, as LAYOUT_BUILD says
+LAYOUT_BUILD ?= small
+LAYOUT_DIE_ly_top_small = 1000
+LAYOUT_DIE_ly_top_reduced = 800
+LAYOUT_DIE_ly_top = $(LAYOUT_DIE_ly_top_$(LAYOUT_BUILD))
 LAYOUT_DIE = $(LAYOUT_DIE_$(DESIGN_NAME))
 
 # The context banks are mostly macros (426 register files), which stand in
@@ -59,7 +64,7 @@ endif
 ifeq ($(DESIGN_NAME),ly_top)
 export MACRO_PLACEMENT_TCL = $(LAYOUT_DIR)/ly_top_macros.tcl
 export MACRO_ROWS_HALO_X = 3
-export PLACE_DENSITY = 0.50
+export PLACE_DENSITY = 0.32
 export GPL_TIMING_DRIVEN = 0
 export GPL_ROUTABILITY_DRIVEN = 0
 endif
