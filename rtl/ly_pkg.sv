@@ -4,13 +4,21 @@ package ly_pkg;
   // Build
 // An engine slice is one decoder, its CONTEXTS context banks and its unload.
 // The large build ships with two slices; LY_ONE_ENGINE builds it with one, as
-// the reference of the second slice's throughput.
+// the reference of the second slice's throughput. LY_REDUCED shrinks the small
+// build to one context and four UEs for a layout of the whole top. Its lanes
+// stay at 96, because a layer folds into at most four passes and Zc reaches 384.
 `ifdef LY_SMALL
   localparam int unsigned LANES = 96;
   localparam int unsigned ENGINES = 1;
+`ifdef LY_REDUCED
+  localparam int unsigned CONTEXTS = 1;
+  localparam int unsigned UES = 4;
+  localparam int unsigned JOBS = 8;
+`else
   localparam int unsigned CONTEXTS = 2;
   localparam int unsigned UES = 16;
   localparam int unsigned JOBS = 32;
+`endif
   localparam int unsigned FOLD_MAX = 4;
   localparam int unsigned STAGE_BUFFERS = 2;
 `else

@@ -32,6 +32,7 @@ BUILDS = {
     "large": {"lanes": 384, "contexts": 4, "engines": 2, "stage_buffers": 3, "ues": 64},
     "small": {"lanes": 96, "contexts": 2, "engines": 1, "stage_buffers": 2, "ues": 16},
     "large_one": {"lanes": 384, "contexts": 4, "engines": 1, "stage_buffers": 3, "ues": 64},
+    "reduced": {"lanes": 96, "contexts": 1, "engines": 1, "stage_buffers": 2, "ues": 4},
 }
 C_MAX = 152
 HARQ_PROCESSES = 16
