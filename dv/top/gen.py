@@ -31,7 +31,8 @@ FAR_DEADLINE = 0x1000_0000
 PREFILL_LIMIT = 0x8000
 TARGET_MBPS = {"large": 2300, "small": 450, "large_one": 2300}
 # Deadline bound a + b * T of each build, T the largest memory latency seen
-DEADLINE_BOUND = {"large": (4000, 25), "large_one": (4000, 16), "small": (4000, 11)}
+# The reduced build has fewer contexts than the small build, so the small build's bound covers it
+DEADLINE_BOUND = {"large": (4000, 25), "large_one": (4000, 16), "small": (4000, 11), "reduced": (4000, 11)}
 UTILIZATION_TARGET = 85
 ISOLATION_SHARE = 0.70
 ISOLATION_JOBS = 8
