@@ -313,9 +313,10 @@ covers the case, or says plainly that it does not exist yet.
        of the block ahead are issued, and the large build gets a third staging
        buffer. The loader then takes about 350 cycles a block. The budgets now
        use 711 circulants and 3.1 Gb/s.
-     - top-level case ``cap8_ratio`` in the large build and in the one-engine
-       large build (the ratio of the two), and top-level case ``throughput``
-       measured again
+     - top-level cases ``cap8_ratio`` and ``cap8_ratio_wide`` in the large
+       build and in the one-engine large build (the ratio of the two), and
+       top-level case ``throughput`` measured again. The ratio still misses
+       1.7 (1.42 over four UEs, 1.44 over eight) and is a known issue.
    * - E2-2
      - The last APP column of block X for context 5 (slice 1) sits in the slice's
        input register when ly_harq hands X back. The scheduler makes context 5
@@ -343,4 +344,5 @@ covers the case, or says plainly that it does not exist yet.
        ``4,000 + 16 T`` in the one-engine large build and ``4,000 + 11 T`` in
        the small build.
      - top-level case ``deadline_all_contexts`` (one job on every context of
-       the large build, deadline passed at T = 2,000)
+       the large build, deadline passed at T = 2,000), whose completion came
+       18,394 cycles after the deadline against a bound of 54,075 (``make test``)

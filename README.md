@@ -3,12 +3,13 @@
 Longyan-LDPC is a multi-user 5G NR uplink shared-channel decoder for an O-RAN
 distributed-unit SoC. Software posts one descriptor per transport block in a
 ring per UE. The block reads the demapper's LLRs, undoes rate matching,
-combines them with the HARQ soft buffer, decodes every code block on one
+combines them with the HARQ soft buffer, decodes every code block on a
 layered LDPC engine shared by several resident code blocks, checks the CRCs,
 and writes the decoded data, per-code-block status and a completion per
-transport block back to memory. This is a candidate for release 1.0, which
-still lacks the layout of the context banks and of the whole top (see Known
-issues).
+transport block back to memory. The large build has two engine slices, each an
+engine with its own context banks, behind one scheduler, load path and result
+path. The layout of the context banks and of the whole top still fails, and
+the second slice misses its throughput ratio (see Known issues).
 
 ```
  AXI4-Lite --> ly_reg ---- settings, doorbells, counters, irq ----------------+
@@ -16,17 +17,25 @@ issues).
  memory <--> ly_mem <-+- ly_jobq --> ly_sched --> ly_llrin --> ly_ratercv --> ly_harq
  (AXI4 256)           |  descriptors   |  code blocks          staging        | APP columns
                       |                |  abort, evict, hold                  v
-                      |                +-----------------> ly_ctx <--> ly_ldpc --> ly_term
-                      |                   layer costs      banks       engine      | data, status
-                      +- ly_harq (soft-buffer reads and writes)                    v
-                      +- ly_wr <-------------- ly_tbcrc <--------------------------+
+                      |                +---------------> ly_slice (one or two): register stage,
+                      |                   layer costs    ly_ctx <--> ly_ldpc --> ly_term
+                      |                                  banks       engine      | data, status
+                      +- ly_harq (soft-buffer reads and writes)                  v
+                      +- ly_wr <------- ly_tbcrc <------- ly_result_mux <--------+
                            | job ends to ly_harq
 ```
 
 ## Features
 
-- Two builds from one RTL: 384 lanes, 4 contexts and 64 UEs, or 96 lanes,
-  2 contexts and 16 UEs (`+define+LY_SMALL`), one 333 MHz clock.
+- Two builds from one RTL, one 333 MHz clock: 384 lanes, two engine slices of
+  4 contexts each, three staging buffers and 64 UEs, or 96 lanes, one slice of
+  2 contexts, two staging buffers and 16 UEs (`+define+LY_SMALL`). The large
+  build with one slice (`rtl/ly_large_one.f`) is the reference for the second
+  slice, and a reduced small build of one context and four UEs
+  (`rtl/ly_reduced.f`) serves the layout of the whole top.
+- Code blocks take a context on the slice with fewer contexts in use, and
+  evicted blocks reload on either slice. One arbiter passes the slices'
+  results to the writer a whole code block at a time.
 - Descriptor rings per UE with validation against the standard's base graphs
   and lifting sizes, per-UE soft-buffer and result windows, deadlines, and
   completions in descriptor order with a phase bit.
@@ -59,7 +68,7 @@ The ports, registers and memory formats are specified in
 
 | Folder | Contents |
 |---|---|
-| rtl/ | the design, one module per file; `ly_large.f`, `ly_small.f` and the checker list `ly_chk.f` |
+| rtl/ | the design, one module per file; the file lists `ly_large.f`, `ly_small.f`, `ly_large_one.f`, `ly_reduced.f` and the checker list `ly_chk.f` |
 | dv/ | bit-exact Python model (`dv/model`), unit testbenches (`dv/unit`), top-level testbench (`dv/top`), proofs (`dv/formal`), cover points (`dv/cover`), test faults (`dv/mutants`), macro models (`dv/macros`), gate-level reset test (`dv/gate`), test inputs (`dv/tests`) |
 | doc/ | specification and design documents |
 | syn/ | constraints of the whole design |
@@ -79,7 +88,7 @@ make formal    # the proofs under dv/formal
 make coverage  # line and branch coverage per build and the test plan's cover points
 make synth     # both builds at the ASAP7 slow corner, outside CI
 make pnr       # tests on the macro models, layout of the units, equivalence and gate-level checks, outside CI
-make pnr-top   # layout of the whole small top and gate-level checks of its routed netlist, outside CI
+make pnr-top   # layout of the whole small top (PNR_TOP_BUILD=reduced: the reduced top) and gate-level checks of its routed netlist, outside CI
 make accuracy  # fixed-point against floating-point BLER, outside CI
 ```
 
@@ -156,13 +165,14 @@ unit-core):
 
 Two BG2 code blocks at Zc 96 and rate 1/3 in the small build reach 84.9%.
 
-Proofs run by `make formal`, all in the small build:
+Proofs run by `make formal`, in the small build except the two-slice proof:
 
 | Property | Unit | Result |
 |---|---|---|
-| completions of a UE follow its job order, at the right ring slot | ly_wr_track | unbounded (k-induction) |
+| completions of a UE follow its job order, at the right ring slot, with the result arbiter of two slices in front of the writer | ly_wr_track, ly_result_mux | unbounded (k-induction) |
 | soft-buffer bursts stay inside the window latched at the block's start | ly_harq_rd, ly_harq_wr | unbounded (k-induction) |
 | one owner per context bank, state saved and returned unchanged, reads return the owner's last write | ly_ctx | unbounded (k-induction) |
+| no loader write or end-of-load marker reaches a bank its loader does not own, and each of two slices takes only its own global context indices (large build widths, engine, unload and RAMs as free stand-ins) | ly_slice | unbounded (k-induction) |
 | a UE in credit with a dispatchable code block is dispatched within 32 cycles and before 2 UES dispatches of other UEs, a UE charged nothing is in credit again after two refills, and a refill follows once no UE has credit (2 UEs, 2 contexts, layer costs 1 to 76) | ly_sched | bounded, depth 48 |
 | the scheduler environment reaches dispatch, a long wait, eviction and a refill | ly_sched | covers reached within depth 48 |
 | the TB CRC combine equals a serial CRC over the payloads (degree-5 generator, C up to 3) | ly_tbcrc | bounded, depth 22 |
@@ -177,7 +187,9 @@ later draws added two rows each.
 
 Synthesis of the whole design at the ASAP7 slow corner (RVT cells, 3.0 ns)
 with `make synth`, in the form that is laid out (RAM wrappers built from the
-platform's macros) and with the RAM wrappers as black boxes:
+platform's macros) and with the RAM wrappers as black boxes. These runs are of
+the RTL before the engine slices, and the large build with two slices has not
+been synthesized yet:
 
 | Build | RAM wrappers | Cells | Registers | Area | Worst setup slack |
 |---|---|---|---|---|---|
@@ -186,8 +198,7 @@ platform's macros) and with the RAM wrappers as black boxes:
 | small | macros | 503,854 | 105,663 | 209,701 um2 | **-53.5 ps** |
 | small | black boxes | 482,325 | 99,648 | 67,052 um2 | +166.2 ps |
 
-The area with macros includes them. The small build's macro run and both
-black-box runs are of the RTL as it stands. The large build's macro run
+The area with macros includes them. The large build's macro run
 lacked only the `keep` attributes on the HARQ unit's fill sums, which stop
 synthesis from sharing one adder between them. Keeping held read data and
 deferred writes only where a user needs them took the registers of the macro
@@ -197,8 +208,8 @@ the small build.
 `make pnr` lays out every unit below the top at the small build's sizes from
 one config and SDC, at the slow (WC) and fast (BC) corners, with each routed
 netlist proved equal to its RTL. The engine is laid out as ly_ldpc and its
-context banks (ly_ctx) apart. The figures, and which units were laid out
-again on this release's RTL, are in [pnr/README.rst](pnr/README.rst). Every
+context banks (ly_ctx) apart. The figures, all of the RTL before the engine
+slices, are in [pnr/README.rst](pnr/README.rst). Every
 unit laid out has every net routed, no router DRC violation and positive setup
 and hold slack at both corners, except the context banks, which are a known
 issue, like the whole top (`make pnr-top`).
@@ -220,24 +231,73 @@ failing.
   layout. An earlier run of nearly the same RTL met the clock with black boxes
   in the large build by 97.9 ps, so these paths move by about 100 ps between
   runs. This is the second attempt at these figures.
-- `make pnr` was not run whole on this release's RTL. Its units were laid out
-  again on it by the unit step of `make pnr`, except ly_ldpc, whose row is of
-  earlier RTL of this release, as pnr/README.rst says.
+- The second engine slice misses its ratio. With every code block at the cap
+  of 8, the large build decodes 1.42 times the code blocks a second of the
+  one-slice build over four UEs and 1.44 times over eight UEs, against 1.7
+  (`make test`, ratio-cap8 and ratio-cap8_wide). Over four UEs the waiting rule
+  evicts a context whenever a UE's only context ends while another UE holds
+  two, and each reload holds the second load phase for about 500 cycles. Over
+  eight UEs the second load phase and the write channel set the pace, at about
+  450 cycles a block against the 410 that the port's soft-buffer and result
+  writes need when W stalls 20% of cycles. This is the second attempt at this
+  target.
+- Lane utilization of slice 0 in the top-level utilization case is 81.4%,
+  below 85% (slice 1 reaches 85.6%, `make test`, top-utilization). A slice
+  mostly holds two of the case's contexts, one of them often held by the
+  engine share, and the other then takes its next layer even when that layer
+  waits for its own write-back. A scratch copy that ignores the hold reaches
+  92%.
+- The release throughput workload decodes 5,939.6 Mb/s with two slices and
+  5,874.8 Mb/s with one (`make test`, ratio-throughput, ratio 1.011). The
+  workload is bound by the load path in both builds, so the ratio sits near 1
+  and came out at 0.999 with seed 2.
+- The large build with two slices has not been synthesized, and no slice has
+  been laid out. `make pnr` was not run whole. Its units were laid out on the
+  RTL before the slices, and the units that the slice work changed have not
+  been laid out again.
+- The deadline bound is derived again per build (4,000 + 25 T large, 16 T with
+  one slice, 11 T small, T up to 2,000 cycles). It counts the job's own data
+  and record bursts and those queued at the deadline, but not the completions
+  of other jobs or the data of blocks loaded after the deadline, each of which
+  can add a quarter of a round trip. The small build's bound was 4,000 + 4 T
+  before, from a shorter count, and its measured completion (2,453 cycles)
+  lies well inside both.
+- The top-level cases cannot see which slice decodes a code block. Cases
+  slices_back_to_back and slices_evict_reload infer the slice from the
+  context-choice rule and check that both slices' issue counters move, and
+  slices_same_cycle counts second blocks whose data follows the first within 8
+  cycles, which can also happen with one slice.
+- The two-slice ownership proof runs at the large build's widths with the
+  engine, the unload and the RAMs as free stand-ins, because the small build
+  has one slice. It checks the write ports and indices, not bank contents.
+- The result arbiter closes each stream once its block has finished with it,
+  but the unload never offers the next block's item before that, so no test or
+  proof exercises those gates.
+- A UE takes a second staging buffer only while its first is in phase 2, so
+  only several UEs overlap their first load phases. Two rate-0.9 blocks at
+  most are in phase 1 at once, because the LLR return buffer holds 256 beats.
+- The test-fault table has no rows yet for ly_result_mux, ly_slice,
+  ly_sched_buf and ly_sched_view.
 - Layout of the context banks (ly_ctx) fails after three starts. Its ports run
   straight to 426 macros and their read mux, the clock tree to the macros is 26
   levels deep with 635 to 1,104 ps of latency, and after clock-tree synthesis
   the read data misses setup by 248 ps while the inputs need about 1 ns of hold
   delay each, which hold repair gives up on. The engine itself (ly_ldpc) is
   laid out alone.
-- Layout of the small top (`make pnr-top`) fails in global routing on a die of
-  740 um, with 3.06 million tracks of overflow (about 4.5% of capacity) after
-  placement and clock-tree synthesis had closed setup (+23.5 ps, WC, from
-  placement wires) and hold (+20.0 ps, BC). The netlist after clock-tree
-  synthesis, run from unknown values at gate level, brought all 11 control
-  outputs to known values and passed bg2_single, and its equivalence proof ran
-  out of its 1,200 s budget without an answer. That run synthesized the RTL
-  before this release's RAM wrapper changes (130,683 registers). It is one
-  attempt, and no reduced top has been laid out.
+- Layout of the whole small top (`make pnr-top`) fails after two attempts.
+  On a die of 740 um global routing stayed 3.06 million tracks over capacity.
+  On a die of 1,000 um setup missed by 1,036.6 ps after clock-tree synthesis,
+  on the path from the check-node unit to context bank macros across the die,
+  and the first routes were 10.2 million tracks over. The reduced top
+  (`PNR_TOP_BUILD=reduced`, one context and four UEs, 96 lanes because a layer
+  folds into at most four passes) also failed, with 196,100 tracks over
+  capacity after 30 routing iterations on a die of 800 um and setup 234.1 ps
+  short on the reset port's path to `s_axil_bvalid`. No top has a routed
+  netlist. The netlists after clock-tree synthesis of the first small attempt
+  and of the reduced top, run from unknown values at gate level, brought every
+  control output to a known value and passed bg2_single. The first one's
+  equivalence proof ran out of its 1,200 s budget, and the reduced top's was
+  not run for that reason.
 - The 128-word register file is not used, because the router could not reach
   its pins cleanly, and the fake macros' Liberty files give one set of figures
   for both corners.
