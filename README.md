@@ -177,13 +177,14 @@ Proofs run by `make formal`, in the small build except the two-slice proof:
 | the scheduler environment reaches dispatch, a long wait, eviction and a refill | ly_sched | covers reached within depth 48 |
 | the TB CRC combine equals a serial CRC over the payloads (degree-5 generator, C up to 3) | ly_tbcrc | bounded, depth 22 |
 
-The 30 deliberate test faults of `dv/mutants/mutants.tsv` (`make mutants`):
-27 are killed by their unit test, one is proved equivalent, and two are waived
+The 36 deliberate test faults of `dv/mutants/mutants.tsv` (`make mutants`):
+33 are killed by their unit test, one is proved equivalent, and two are waived
 with their reasons in the table. Four rows of the first draw left the table
 because their lines are gone (the engine's write-back credit check, a
 scheduler line rewritten in the split, and in this release a line of the
-scheduler's context pick and one of the HARQ unit's fill remainder), and two
-later draws added two rows each.
+scheduler's context pick and one of the HARQ unit's fill remainder), two later
+draws added two rows each, and a fourth draw added six rows from the result
+arbiter and the new scheduler modules.
 
 Synthesis of the whole design at the ASAP7 slow corner (RVT cells, 3.0 ns)
 with `make synth`, in the form that is laid out (RAM wrappers built from the
@@ -276,8 +277,9 @@ failing.
 - A UE takes a second staging buffer only while its first is in phase 2, so
   only several UEs overlap their first load phases. Two rate-0.9 blocks at
   most are in phase 1 at once, because the LLR return buffer holds 256 beats.
-- The test-fault table has no rows yet for ly_result_mux, ly_slice,
-  ly_sched_buf and ly_sched_view.
+- The fourth draw of test faults took six rows from ly_result_mux,
+  ly_sched_buf and ly_sched_view and none from ly_slice, whose register stage
+  is covered by assertions and the core unit test only.
 - Layout of the context banks (ly_ctx) fails after three starts. Its ports run
   straight to 426 macros and their read mux, the clock tree to the macros is 26
   levels deep with 635 to 1,104 ps of latency, and after clock-tree synthesis
