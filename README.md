@@ -110,16 +110,20 @@ channel.
 
 | Figure | Large build | Small build | Target | Measured by |
 |---|---|---|---|---|
-| decoded throughput, BG1, Zc 384, rate near 0.9 | 5529.2 Mb/s | 2423.2 Mb/s | 2300 and 450 Mb/s | `make test` (top-throughput) |
-| decoded throughput, a quarter of the jobs retransmissions at RV 1 to 3 with combining | 2247.8 Mb/s | 889.8 Mb/s | none | `make test` (top-throughput_retx) |
-| lane utilization, two or more contexts resident | 91.0% | 98.1% | 85% | `make test` (top-utilization) |
-| lane utilization, target workload, two resident (engine alone) | 90.4% | 100.0% | 85% | `make test` (unit-core) |
-| isolation, three UEs beside one decoding noise at the cap, eight jobs a UE | 84.1% | 75.7% | 70% | `make test` (top-isolation) |
-| isolation, three UEs at rate 1/3 beside noise at rate 0.9 | 74.0% | 75.1% | 70% | `make test` (top-isolation_mixed) |
-| largest deviation of a UE's share from its weight, weights 1, 2, 3 and 2 | 7.7% | 3.8% | 20% | `make test` (top-weights) |
-| the same, eight UEs, one with weight field 0 | 8.2% | | 20% | `make test` (top-weights_many) |
-| completion after a deadline | 2453 cycles | 2453 cycles | 4000 + 4 T cycles | `make test` (top-deadline_abort) |
-| first load phase streaming at 600 ns | 0.998 beats a cycle | | 1 beat a cycle | `make test` (unit-load) |
+| decoded throughput, BG1, Zc 384, rate near 0.9 | 5939.6 Mb/s (one slice: 5874.8 Mb/s) | 2444.4 Mb/s | 2300 and 450 Mb/s, and two slices not below one | `make test` (top-throughput, ratio-throughput) |
+| code blocks a second at the cap of 8, two slices over one, four UEs | 1.42 (586,693 against 413,501) | | 1.7 | `make test` (ratio-cap8) |
+| the same, eight UEs | 1.44 (608,568 against 422,936) | | 1.7 | `make test` (ratio-cap8_wide) |
+| decoded throughput, a quarter of the jobs retransmissions at RV 1 to 3 with combining | 2779.0 Mb/s | 890.3 Mb/s | none | `make test` (top-throughput_retx) |
+| lane utilization per slice, two or more of its contexts resident | **81.4%** and 85.6% (one slice: 95.5%) | 98.2% | 85% | `make test` (top-utilization) |
+| lane utilization, target workload, two resident (engine alone) | 89.7% | 100.0% | 85% | `make test` (unit-core) |
+| isolation, three UEs beside one decoding noise at the cap, eight jobs a UE | 87.9% | 75.2% | 70% | `make test` (top-isolation) |
+| isolation, three UEs at rate 1/3 beside noise at rate 0.9 | 105.6% | 74.8% | 70% | `make test` (top-isolation_mixed) |
+| largest deviation of a UE's share from its weight, weights 1, 2, 3 and 2 | 8.7% | 3.8% | 20% | `make test` (top-weights) |
+| the same, eight UEs, one with weight field 0 | 4.9% | | 20% | `make test` (top-weights_many) |
+| completion after a deadline, one code block stopped | 2453 cycles | 2453 cycles | 4000 + 25 T and 4000 + 11 T cycles | `make test` (top-deadline_abort) |
+| the same, one job on all eight contexts at T = 2,003 cycles | 18,394 cycles | | 4000 + 25 T = 54,075 cycles | `make test` (top-deadline_all_contexts) |
+| first load phase streaming at 600 ns | 1.000 beats a cycle | | 1 beat a cycle | `make test` (unit-load) |
+| loader pace, BG1 Zc 384 rate near 0.9, three staging buffers | 296.3 cycles a block | | about 350 (plan) | `make test` (unit-load) |
 | second load phase, BG1 Zc 384 first transmission | 792 words in 792 cycles | | 32 positions a cycle | `make test` (unit-harq) |
 | RTL lines and branches over every testbench | 98.5% and 98.1% | 99.3% and 98.8% | 90% each | `make coverage` |
 | test plan cover points (dv/cover_points.txt), both builds | 60 of 61 hit | | all | `make coverage` |
