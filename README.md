@@ -318,7 +318,9 @@ failing.
   reference x constants. Arrays indexed past their size are also left in
   ly_ldpc (row, shift and column tables, the pending scoreboard), ly_ldpc_cnu,
   ly_ratercv_bank (word valid bits), ly_harq_col and the macro wrapper's row
-  select.
+  select. The proof of test fault m026 does the same, because ly_llrin's
+  arrays of three staging-buffer entries are indexed by two bits. Without that
+  freedom it was undecided within its 600 s budget.
 - Lane utilization of two BG2 code blocks at rate 2/3 is 84.1% to 84.9%, and
   two BG2 Zc 96 code blocks at rate 1/3 in the small build reach 84.9%
   (`make test`, unit-core), below 85%. Dense rows share most of their columns,
