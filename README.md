@@ -182,8 +182,8 @@ Proofs run by `make formal`, in the small build except the two-slice proof:
 | the TB CRC combine equals a serial CRC over the payloads (degree-5 generator, C up to 3) | ly_tbcrc | bounded, depth 22 |
 
 The 36 deliberate test faults of `dv/mutants/mutants.tsv` (`make mutants`):
-33 are killed by their unit test, one is proved equivalent, and two are waived
-with their reasons in the table. Four rows of the first draw left the table
+34 are killed by their unit test, one is proved equivalent, and one of the two
+waived rows survives, with its reason in the table (the other is now killed). Four rows of the first draw left the table
 because their lines are gone (the engine's write-back credit check, a
 scheduler line rewritten in the split, and in this release a line of the
 scheduler's context pick and one of the HARQ unit's fill remainder), two later
