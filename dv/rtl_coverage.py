@@ -188,7 +188,7 @@ def excluded_points(points, exclusions, failures):
     return excluded, matched_any
 
 
-def report_build(args, build, points, exclusions, failures):
+def report_build(args, build, points, exclusions, failures, unreached):
     """Prints per-file and total figures of one build, and returns whether each exclusion matched."""
     excluded, matched_any = excluded_points(points, exclusions, failures)
     lines = collections.defaultdict(dict)
@@ -233,7 +233,7 @@ def report_build(args, build, points, exclusions, failures):
         if is_module and not any(re.search(rf"^\s*{path.stem}\b", text, re.M) for stem, text in sources.items() if stem != path.stem):
             unused.append(path.name)
         elif re.search(r"^\s*always", sources[path.stem], re.M):
-            failures.append(f"{build} build: rtl/{path.name} has procedural code but no passing run reached it")
+            unreached.setdefault(f"rtl/{path.name}", []).append(build)
     print(f"files without coverage points: {' '.join(p.name for p in unseen if p.name not in unused) or 'none'}")
     print(f"of these, not instantiated in the design: {' '.join(unused) or 'none'}")
     print(f"{'total':34s} {totals[0]:5d}/{totals[1]:<5d}{line_cov:5.1f}% {totals[2]:5d}/{totals[3]:<5d}{branch_cov:5.1f}%")
@@ -404,6 +404,7 @@ def main():
         failures.append(str(error))
         exclusions = []
     matched = [False] * len(exclusions)
+    unreached = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=len(BUILDS)) as pool:
         merges = {build: pool.submit(merge_build, args, build, data[build]) for build in BUILDS}
     for build in BUILDS:
@@ -413,9 +414,16 @@ def main():
                 failures.append(problem)
                 continue
             per_build[build] = points
-            matched = [a or b for a, b in zip(matched, report_build(args, build, points, exclusions, failures))]
+            matched = [a or b for a, b in zip(matched, report_build(args, build, points, exclusions, failures, unreached))]
         except (subprocess.TimeoutExpired, OSError, ValueError, KeyError) as error:
             failures.append(f"{build} build: coverage report: {error}")
+    # A file whose procedural code sits in a generate branch of one build only (the result arbiter has
+    # none with one slice) must be reached in the other build
+    for name, builds in sorted(unreached.items()):
+        if len(builds) == len(BUILDS):
+            failures.append(f"{name} has procedural code but no passing run of any build reached it")
+        else:
+            print(f"note: {name} has no coverage points in the {' and '.join(builds)} build, and is reached in the other")
     if len(per_build) == len(BUILDS):
         for (name, text, _), used in zip(exclusions, matched):
             if not used:
