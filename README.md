@@ -125,7 +125,7 @@ channel.
 | first load phase streaming at 600 ns | 1.000 beats a cycle | | 1 beat a cycle | `make test` (unit-load) |
 | loader pace, BG1 Zc 384 rate near 0.9, three staging buffers | 296.3 cycles a block | | about 350 (plan) | `make test` (unit-load) |
 | second load phase, BG1 Zc 384 first transmission | 792 words in 792 cycles | | 32 positions a cycle | `make test` (unit-harq) |
-| RTL lines and branches over every testbench | 98.5% and 98.1% | 99.3% and 98.8% | 90% each | `make coverage` |
+| RTL lines and branches over every testbench | 98.5% and 98.1% | 99.3% and 98.5% | 90% each | `make coverage` |
 | test plan cover points (dv/cover_points.txt), both builds | 60 of 61 hit | | all | `make coverage` |
 | fixed-point minus floating-point SNR at 10% BLER, BG1 and BG2 at three rates each, Zc 384 | 0.01 to 0.03 dB | | 0.3 dB | `make accuracy` |
 
