@@ -362,7 +362,8 @@ stated alignment read as zero and are ignored on write.
    * - 0x04
      - UE_CFG
      - RW
-     - [2:0] LLR scale shift, [15:8] scheduling weight, 1 to 255 (0 counts as 1)
+     - [2:0] LLR scale shift, [15:8] scheduling weight, 1 to 255 (0 counts as 1),
+       [16] soft-buffer format (0: 8 bits a position, 1: 4 bits a position)
    * - 0x08, 0x0C
      - DESC_BASE_LO, DESC_BASE_HI
      - RW
@@ -497,9 +498,12 @@ A descriptor is 64 bytes at ``DESC_BASE + 64 * slot``.
 Code block ``c`` (0 to C - 1) uses ``E_c = E_first`` when ``c < C_first`` and
 ``E_rest`` otherwise, as in the standard's rate matching. Its LLRs are ``E_c``
 bytes, one LLR a byte, starting at the LLR address plus the sum of ``E`` over
-the earlier code blocks. Its soft buffer is ``Ncb`` bytes at
-``SB_BASE + offset + c * S``, where the stride ``S`` is ``Ncb`` rounded up to a
-multiple of 32. The payload of a code block is ``P = K' - 24`` bits when
+the earlier code blocks. The LLRs must stay in memory until the job's
+completion, because a code block can be read again after an eviction. Its soft
+buffer starts at ``SB_BASE + offset + c * S``. In the 8-bit format it takes
+``Ncb`` bytes and the stride ``S`` is ``Ncb`` rounded up to a multiple of 32. In
+the 4-bit format it takes ``ceil(Ncb / 2)`` bytes and ``S`` is
+``32 * ceil(Ncb / 64)``. The payload of a code block is ``P = K' - 24`` bits when
 ``C > 1`` and ``P = K'`` bits when ``C = 1``, and ``P`` is a multiple of 8. Its
 decoded bytes go to the output address plus ``c * P / 8``, so the output buffer
 holds the transport block followed by its TB CRC, first bit in the MSB of the
@@ -515,7 +519,8 @@ Code-block status record
      - Field
    * - 0
      - [0] pass, [1] CRC24B holds (only when C > 1), [2] combined with a stored
-       soft buffer, [3] a stored buffer of another shape was flushed
+       soft buffer, [3] a stored buffer of another shape or format was flushed,
+       [4] decoded after a reload from its 4-bit soft buffer
    * - 1
      - iterations used
    * - 2, 3
@@ -582,10 +587,57 @@ block passes when its error code is zero.
 Soft buffer
 ~~~~~~~~~~~
 
-A soft buffer holds one signed byte per circular-buffer position. Position
-``p`` carries codeword bit ``p + 2 Zc``, because the first two columns are
-punctured. Positions that hold filler bits are never written with channel data
-and stay zero.
+A soft buffer holds one value per circular-buffer position. Position ``p``
+carries codeword bit ``p + 2 Zc``, because the first two columns are punctured.
+Positions that hold filler bits are never written with channel data and stay
+zero. The format is the job's soft-buffer format, from its UE_CFG snapshot.
+
+In the 8-bit format a position is one signed byte, so byte ``p`` holds position
+``p`` and a 32-byte beat holds 32 positions.
+
+In the 4-bit format a position is a nibble of a sign bit (bit 3, set for a
+negative value) and a magnitude index ``k`` (bits 2:0). Byte ``b`` holds
+position ``2b`` in bits 3:0 and position ``2b + 1`` in bits 7:4, so a beat holds
+64 positions. When ``Ncb`` is odd, the upper nibble of the last byte is written
+as zero. A beat that ends past the buffer's last byte is written with strobes
+on its used bytes only, in both formats.
+
+A combined value ``v`` (-127 to 127) is stored as index ``k``, the number of
+thresholds ``t1`` to ``t7`` that are at most ``|v|``, with the sign of ``v``.
+Index ``k`` reads back as level ``L_k`` with that sign. Zero is stored as index 0
+with sign 0, and every level is stored as its own index, so a buffer read and
+written back unchanged stays unchanged.
+
+.. list-table:: 4-bit soft-buffer quantizer
+   :header-rows: 1
+
+   * - Index ``k``
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+   * - Threshold ``t_k`` (lowest ``|v|`` of the index)
+     - 0
+     - 1
+     - 4
+     - 7
+     - 12
+     - 20
+     - 32
+     - 56
+   * - Level ``L_k``
+     - 0
+     - 2
+     - 5
+     - 9
+     - 15
+     - 24
+     - 40
+     - 72
 
 Error codes
 -----------
@@ -682,7 +734,8 @@ changes.
      - iteration cap at least 1 (at most 31 by its width)
    * - SB_RANGE
      - the offset is a multiple of 32 and ``[SB_BASE + offset, SB_BASE + offset + C * S)``
-       lies inside ``[SB_BASE, SB_LIMIT)``
+       lies inside ``[SB_BASE, SB_LIMIT)``, with the stride ``S`` of the job's
+       soft-buffer format
    * - RESULT_RANGE
      - the status address is a multiple of 8, and both ``[out, out + C * P / 8)`` and
        ``[status, status + 8 C)`` lie inside ``[RES_BASE, RES_LIMIT)``
@@ -764,14 +817,17 @@ HARQ combining
 
 The block keeps, per UE and HARQ process, whether a stored buffer is valid, its
 NDI, its shape (base graph, Zc, C, Ncb, and ``SB_BASE`` plus the soft-buffer
-offset, where the soft buffer starts) and its fill
-length ``L``. A job is new data when its NDI differs from the stored one, when
-no valid buffer is stored, or when the shape differs. A valid buffer with the
-same NDI and another shape is a retransmission that can't be combined, so it
-also sets the flush flag in every status record of the job. New data takes ``L_old = 0``.
+offset, where the soft buffer starts), the format it was written in and its
+fill length ``L``. A job is new data when its NDI differs from the stored one,
+when no valid buffer is stored, or when the shape or the format differs. A
+valid buffer with the same NDI and another shape or format is a retransmission
+that can't be combined, so it also sets the flush flag in every status record
+of the job. New data takes ``L_old = 0``.
 A retransmission takes ``L_old = L`` and its combined value at position ``p``
 is ``sat(soft[p] + staged[p])`` with saturation to -127 to 127, where
-``soft[p]`` reads as zero at and beyond ``L_old``. Every code block of the job
+``soft[p]`` reads as zero at and beyond ``L_old`` and, in the 4-bit format, is
+the level of the stored nibble. The decoder always starts from the 8-bit
+combined values, and only the stored copy is quantized. Every code block of the job
 writes positions 0 to ``L_new - 1`` of its soft buffer with the combined
 values, and the combined flag is set in its record when ``L_old > 0``.
 
@@ -852,8 +908,14 @@ stopped while decoding still has the hard decisions it held at the stop written
 to the output, and its CRC24B bit is computed from them. When a code block has
 both an error of its own (such as DEADLINE) and a soft-buffer write error, its
 record carries its own error. An evicted code block is
-loaded again later and decodes from the start, so its results are those it
-would have had without eviction.
+loaded again later and decodes from the start. In the 8-bit format it is
+reloaded from its soft buffer, and in the 4-bit format a code block of a job
+that was new data is loaded again from its LLRs, with the job's ``L_old`` of 0.
+Both give the results the code block would have had without eviction. A code
+block of a 4-bit retransmission is reloaded from its soft buffer, so it decodes
+from the levels of its stored nibbles (as the initial APP values above, with
+each combined value replaced by the level it was stored as). Its status record
+carries the reload flag, and only such a record does.
 
 CRCs
 ~~~~
@@ -885,6 +947,13 @@ Requests that meet on one address or resource have these outcomes.
    * - UE_CFG or a window changed while jobs of the UE are in flight
      - jobs already fetched keep their snapshot, also for code blocks that start to load
        after the change. The weight takes effect at the next scheduling decision
+   * - soft-buffer format changed while jobs of the UE are in flight
+     - jobs already fetched keep the format of their snapshot, for their loads,
+       reloads and soft-buffer extent
+   * - soft-buffer format changed between two jobs on one HARQ process
+     - the later job's format differs from the stored one, so it is new data; with
+       the same NDI its records carry the flush flag. Its soft buffer is written
+       in its own format
    * - soft-buffer window moved between two jobs on one HARQ process
      - the later job is checked against the new window. It combines when ``SB_BASE``
        plus its offset is still where the stored buffer starts (a moved limit, or a
