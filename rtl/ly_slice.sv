@@ -36,7 +36,10 @@ module ly_slice
     ly_pcrc_if.src pcrc
 );
 
+  // CONTEXTS is a power of two, so the global index holds the slice above the bank
+  localparam int unsigned BANK_BITS = $clog2(CONTEXTS);
   localparam logic [GCTX_W-1:0] FIRST_CTX = GCTX_W'(SLICE * CONTEXTS);
+  localparam logic [GCTX_W-1:0] BANK_MASK = GCTX_W'(CONTEXTS - 1);
 
   ly_load_if bank_load ();
   ly_slice_ctl_if ctl ();
@@ -48,8 +51,12 @@ module ly_slice
   logic load_ours;
   logic [CTX_W-1:0] load_bank;
 
-  assign load_ours = 32'(load.ctx) / CONTEXTS == SLICE;
-  assign load_bank = CTX_W'(32'(load.ctx) % CONTEXTS);
+  if (GCTX_W > BANK_BITS) begin : g_slice_field
+    assign load_ours = load.ctx[GCTX_W-1:BANK_BITS] == (GCTX_W - BANK_BITS)'(SLICE);
+  end else begin : g_one_slice
+    assign load_ours = 1'b1;
+  end
+  assign load_bank = CTX_W'(load.ctx & BANK_MASK);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

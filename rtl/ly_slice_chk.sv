@@ -26,6 +26,11 @@ module ly_slice_chk
   assign ours = int'(load_ctx) >= int'(SLICE * CONTEXTS) && int'(load_ctx) < int'((SLICE + 1) * CONTEXTS);
   assign local_bank = CTX_W'(int'(load_ctx) - int'(SLICE * CONTEXTS));
 
+  // The slice takes its bank from the low bits of the global index
+  initial begin
+    contexts_power_of_two : assert (CONTEXTS == 1 << $clog2(CONTEXTS));
+  end
+
   // Columns and markers past the register stage
   column_into_loading_bank :
   assert property (@(posedge clk) disable iff (!rst_n) bank_we |-> owner[bank] == OWN_LOADER);
