@@ -26,6 +26,7 @@ module ly_llrin
   localparam int unsigned BURST_W = $clog2(BURST_MAX + 1);
   localparam int unsigned ENTRIES = STAGE_BUFFERS;
   localparam int unsigned ENTRY_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1;
+  localparam int unsigned BUFFER_SLOTS = 1 << BUF_W;
   localparam int unsigned RBUF_W = DATA_W + 1;
   localparam int unsigned COUNT_W = $clog2(LLRS_PER_CYCLE + 1);
 
@@ -39,6 +40,18 @@ module ly_llrin
   logic [ENTRY_W-1:0] alloc_index;
   logic [ENTRY_W-1:0] req_index;
   logic [ENTRY_W-1:0] out_index;
+
+  // Entry fields at the three pointers
+  logic alloc_busy;
+  logic [BUF_W-1:0] req_buffer;
+  logic req_aborted;
+  logic [BEATS_W-1:0] req_issued;
+  logic head_valid;
+  cb_t head_cb;
+  logic [BUF_W-1:0] head_buffer;
+  logic [BEATS_W-1:0] head_issued;
+  logic head_req_done;
+  logic [BUFFER_SLOTS-1:0] stage_abort;
 
   // Request side
   logic req_busy;
@@ -99,9 +112,47 @@ module ly_llrin
     return rounded[CH_W-1:0];
   endfunction
 
+  // Entry lookup. In the large build the pointers and buffer numbers take four
+  // values in two bits for three entries, so we read the tables by compare and
+  // never by index. A buffer number past the last staging buffer reads as not
+  // aborted.
+  always_comb begin
+    stage_abort = '0;
+    for (int b = 0; b < STAGE_BUFFERS; b++) stage_abort[b] = ctl.abort_stage[b];
+  end
+
+  always_comb begin
+    alloc_busy = 1'b0;
+    req_buffer = '0;
+    req_aborted = 1'b0;
+    req_issued = '0;
+    head_valid = 1'b0;
+    head_cb = '0;
+    head_buffer = '0;
+    head_issued = '0;
+    head_req_done = 1'b0;
+    head_aborted = 1'b0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (alloc_index == ENTRY_W'(i)) alloc_busy = entry_valid[i];
+      if (req_index == ENTRY_W'(i)) begin
+        req_buffer = entry_buffer[i];
+        req_aborted = entry_aborted[i];
+        req_issued = entry_issued[i];
+      end
+      if (out_index == ENTRY_W'(i)) begin
+        head_valid = entry_valid[i];
+        head_cb = entry_cb[i];
+        head_buffer = entry_buffer[i];
+        head_issued = entry_issued[i];
+        head_req_done = entry_req_done[i];
+        head_aborted = entry_aborted[i];
+      end
+    end
+  end
+
   // Dispatch
   assign accept = dispatch.valid && dispatch.ready;
-  assign dispatch.ready = rst_n && !req_busy && !entry_valid[alloc_index];
+  assign dispatch.ready = rst_n && !req_busy && !alloc_busy;
   assign span = (OFFSET_W + E_W + 1)'(dispatch.cb.llr_addr[OFFSET_W-1:0]) + (OFFSET_W + E_W + 1)'(dispatch.cb.e) - 1'b1;
   assign beats_total = BEATS_W'(span >> OFFSET_W) + 1'b1;
 
@@ -113,7 +164,7 @@ module ly_llrin
     if ((PAGE_W + 1)'(burst_beats) > page_left) burst_beats = BURST_W'(page_left);
   end
 
-  assign req_abort = req_busy && (ctl.abort_stage[entry_buffer[req_index]] || entry_aborted[req_index]);
+  assign req_abort = req_busy && (stage_abort[req_buffer] || req_aborted);
   assign issue = req_busy && !req_abort && !ar_pending && (outstanding < OUTSTANDING_W'(QUOTA_RD_LLR)) && (credit >= CREDIT_W'(burst_beats));
 
   assign rd.ar_valid = rst_n && ar_pending;
@@ -194,10 +245,10 @@ module ly_llrin
       end
     end else begin
       for (int i = 0; i < ENTRIES; i++) begin
-        if (entry_valid[i] && ctl.abort_stage[entry_buffer[i]]) entry_aborted[i] <= 1'b1;
+        if (entry_valid[i] && stage_abort[entry_buffer[i]]) entry_aborted[i] <= 1'b1;
       end
 
-      if (issue) entry_issued[req_index] <= entry_issued[req_index] + BEATS_W'(burst_beats);
+      if (issue) entry_issued[req_index] <= req_issued + BEATS_W'(burst_beats);
       if (req_abort || (issue && req_left == BEATS_W'(burst_beats))) entry_req_done[req_index] <= 1'b1;
 
       if (emit_last) entry_valid[out_index] <= 1'b0;
@@ -208,16 +259,15 @@ module ly_llrin
         entry_buffer[alloc_index] <= dispatch.buffer;
         entry_issued[alloc_index] <= '0;
         entry_req_done[alloc_index] <= 1'b0;
-        entry_aborted[alloc_index] <= ctl.abort_stage[dispatch.buffer];
+        entry_aborted[alloc_index] <= stage_abort[dispatch.buffer];
       end
     end
   end
 
   // Output side: aligned beats of the head entry
-  assign head_aborted = entry_aborted[out_index];
   assign need_next = (offset != '0) && (out_left > E_W'(BEAT_BYTES - offset));
   assign out_free = !out_valid || llr.ready;
-  assign drain_done = entry_req_done[out_index] && (head_received == entry_issued[out_index]);
+  assign drain_done = head_req_done && (head_received == head_issued);
   assign emit = head_started && !head_aborted && have_prev && (!need_next || rbuf_valid) && out_free;
   assign emit_tail = head_started && head_aborted && drain_done && out_free;
   assign emit_count = (out_left > E_W'(LLRS_PER_CYCLE)) ? COUNT_W'(LLRS_PER_CYCLE) : COUNT_W'(out_left);
@@ -226,7 +276,7 @@ module ly_llrin
   always_comb begin
     rbuf_pop = 1'b0;
     if (head_started && rbuf_valid) begin
-      if (head_aborted) rbuf_pop = (head_received != entry_issued[out_index]);
+      if (head_aborted) rbuf_pop = (head_received != head_issued);
       else if (emit) rbuf_pop = need_next || (out_left > E_W'(LLRS_PER_CYCLE));
       else rbuf_pop = !have_prev;
     end
@@ -253,12 +303,12 @@ module ly_llrin
       prev_data <= '0;
     end else begin
       if (!head_started) begin
-        if (entry_valid[out_index]) begin
+        if (head_valid) begin
           head_started <= 1'b1;
           head_received <= '0;
-          out_left <= entry_cb[out_index].e;
-          offset <= entry_cb[out_index].llr_addr[OFFSET_W-1:0];
-          head_scale <= entry_cb[out_index].scale;
+          out_left <= head_cb.e;
+          offset <= head_cb.llr_addr[OFFSET_W-1:0];
+          head_scale <= head_cb.scale;
           first_sent <= 1'b0;
           err_seen <= 1'b0;
           have_prev <= 1'b0;
@@ -308,8 +358,8 @@ module ly_llrin
         out_valid <= 1'b1;
         llr.first <= !first_sent;
         llr.last <= emit_last;
-        llr.cb <= entry_cb[out_index];
-        llr.buffer <= entry_buffer[out_index];
+        llr.cb <= head_cb;
+        llr.buffer <= head_buffer;
         llr.llr <= emit_tail ? '0 : scaled;
         llr.count <= emit_tail ? '0 : emit_count;
         llr.err <= emit_tail || (emit_last && (err_seen || (rbuf_pop && in_err)));
