@@ -43,6 +43,8 @@ module ly_ratercv_bank
   localparam int unsigned QUEUE_DEPTH = 2;
   localparam int unsigned LEVEL_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned STREAM_W = $clog2(STREAMS);
+  localparam int unsigned BUFFER_SLOTS = 1 << BUF_W;
+  localparam int unsigned ROW_SLOTS = 1 << BANK_ROW_W;
 
   logic [STREAMS-1:0] queue_ready;
   logic [STREAMS-1:0] queue_valid;
@@ -61,10 +63,14 @@ module ly_ratercv_bank
   logic [ENTRY_W-1:0] pick_head;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The valid bits and read data are read through views that span every
+  // value of the buffer and row indices. Slots past the last buffer or row
+  // read as unwritten words of zero.
   logic [STAGE_BUFFERS-1:0][ROWS-1:0] word_valid;
+  logic [BUFFER_SLOTS-1:0][ROW_SLOTS-1:0] valid_view;
   logic [STAGE_BUFFERS-1:0] ram_read;
   logic [BANK_ROW_W-1:0] ram_read_row[STAGE_BUFFERS];
-  logic [LLRS_PER_CYCLE*APP_W-1:0] ram_data[STAGE_BUFFERS];
+  logic [LLRS_PER_CYCLE*APP_W-1:0] ram_data[BUFFER_SLOTS];
   logic [STAGE_BUFFERS-1:0] ram_write;
 
   // Read-modify-write stages: issue, add, write, and the word written last cycle
@@ -193,6 +199,10 @@ module ly_ratercv_bank
     );
   end
 
+  for (genvar b = STAGE_BUFFERS; b < BUFFER_SLOTS; b++) begin : g_spare
+    assign ram_data[b] = '0;
+  end
+
   // Old word: forwarded result, RAM data, or zero for an unwritten word. The
   // choice is made in the issue cycle against the stages that will be one
   // further on. A valid bit that the late write sets meanwhile needs no look,
@@ -201,7 +211,7 @@ module ly_ratercv_bank
   always_ff @(posedge clk) begin
     add_from_write <= add_valid && add_buffer == issue_buffer && add_row == issue_row;
     add_from_late <= write_valid && write_buffer == issue_buffer && write_row == issue_row;
-    add_from_ram <= word_valid[issue_buffer][issue_row];
+    add_from_ram <= valid_view[issue_buffer][issue_row];
   end
 
   always_comb begin
@@ -254,6 +264,11 @@ module ly_ratercv_bank
     end
   end
 
+  always_comb begin
+    valid_view = '0;
+    for (int b = 0; b < STAGE_BUFFERS; b++) valid_view[b] = ROW_SLOTS'(word_valid[b]);
+  end
+
   // Stage read: unwritten words read as zero
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -261,7 +276,7 @@ module ly_ratercv_bank
       stage_word_valid <= 1'b0;
     end else if (read_en) begin
       stage_buffer <= read_buffer;
-      stage_word_valid <= (read_row < BANK_ROW_W'(ROWS)) && word_valid[read_buffer][read_row];
+      stage_word_valid <= valid_view[read_buffer][read_row];
     end
   end
   assign read_data = stage_word_valid ? ram_data[stage_buffer] : '0;
