@@ -217,19 +217,28 @@ module ly_harq_col
 
   assign word_pop = ((state == FLUSH || state == ZERO) && word_valid) || (step && (fits || exact || spill_fits || final_col));
 
-  // Pass words, lane i of pass f is position i*F + f of the column
+  // Pass words, lane i of pass f is position i*F + f of the column. Each lane
+  // takes the four positions from i*F on, out of a copy of the column padded
+  // with zeros, and picks the pass among them. The padding also clears the
+  // lanes past Zc.
+  localparam int unsigned GROUP = 1 << FOLD_W;
+  localparam int unsigned POSITIONS = GROUP * LANES;
+
+  logic [POSITIONS-1:0][APP_W-1:0] padded_column;
   logic [LANES-1:0][APP_W-1:0] pass_word;
+
+  assign padded_column = (POSITIONS * APP_W)'(out_column);
 
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      int unsigned position;
+      logic [GROUP-1:0][APP_W-1:0] group;
       case (fold)
-        2'd0: position = lane;
-        2'd1: position = 2 * lane + 32'(out_pass);
-        2'd2: position = 3 * lane + 32'(out_pass);
-        default: position = 4 * lane + 32'(out_pass);
+        2'd0: group = padded_column[lane+:GROUP];
+        2'd1: group = padded_column[2*lane+:GROUP];
+        2'd2: group = padded_column[3*lane+:GROUP];
+        default: group = padded_column[4*lane+:GROUP];
       endcase
-      pass_word[lane] = (position < ZC_MAX) ? out_column[position] : '0;
+      pass_word[lane] = group[(fold == '0) ? '0 : out_pass];
     end
   end
 
