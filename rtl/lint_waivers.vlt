@@ -16,3 +16,8 @@ lint_off -rule VARHIDDEN -file "*/ly_llr_if.sv" -match "*llr*"
 // abort is a common C++ word; the generated model prefixes every name
 lint_off -rule SYMRSVDWORD -file "*/ly_ctl_if.sv" -match "*abort*"
 lint_off -rule SYMRSVDWORD -file "*/ly_slice_ctl_if.sv" -match "*abort*"
+
+// With one slice the result arbiter is wires alone, and its clock and reset
+// stay unread in that build
+lint_off -rule UNUSEDSIGNAL -file "*/ly_result_mux.sv" -match "*'clk'"
+lint_off -rule UNUSEDSIGNAL -file "*/ly_result_mux.sv" -match "*'rst_n'"

@@ -47,11 +47,6 @@ module ly_result_mux
 
   if (SLICES == 1) begin : g_single
 
-    // verilator lint_off UNUSEDSIGNAL
-    logic unused_clock;
-    // verilator lint_on UNUSEDSIGNAL
-    assign unused_clock = clk ^ rst_n;
-
     assign result.valid = res_valid[0];
     assign result.tag = res_tag[0];
     assign result.ue = res_ue[0];
@@ -94,11 +89,12 @@ module ly_result_mux
 
     // Next slice after the previous grant that shows an item
     always_comb begin
+      logic [SELECT_W-1:0] candidate;
       pending = 1'b0;
       pick = previous;
+      candidate = previous;
       for (int step = 1; step <= SLICES; step++) begin
-        logic [SELECT_W-1:0] candidate;
-        candidate = SELECT_W'((32'(previous) + step) % SLICES);
+        candidate = (candidate == SELECT_W'(SLICES - 1)) ? '0 : candidate + 1'b1;
         if (!pending && (res_valid[candidate] || hd_valid[candidate] || pcrc_valid[candidate])) begin
           pending = 1'b1;
           pick = candidate;
