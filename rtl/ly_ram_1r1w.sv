@@ -25,9 +25,13 @@ module ly_ram_1r1w #(
     input logic [WIDTH-1:0] wr_data
 );
 
+  // An array in flip-flops has a word for every address of the port, so that
+  // no read passes its end when DEPTH is not a power of two
+  localparam int unsigned WORDS = 1 << $clog2(DEPTH);
+
 `ifndef LY_RAM_MACROS
 
-  logic [WIDTH-1:0] mem[DEPTH];
+  logic [WIDTH-1:0] mem[WORDS];
 
   always_ff @(posedge clk) begin
     if (wr_en) mem[wr_addr] <= wr_data;
@@ -47,7 +51,7 @@ module ly_ram_1r1w #(
 
   if (WIDTH * DEPTH <= 4096) begin : g_array
 
-    logic [WIDTH-1:0] mem[DEPTH];
+    logic [WIDTH-1:0] mem[WORDS];
 
     always_ff @(posedge clk) begin
       if (wr_en) mem[wr_addr] <= wr_data;
