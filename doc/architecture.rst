@@ -250,6 +250,41 @@ word for min1, min2, the index of min1 and 19 signs), plus the saved decoder
 state of its code block. A bank belongs to exactly one of the loader, the
 engine and the unloader at a time.
 
+The APP RAM is two-port, because the loader, the engine's reads and its
+write-backs meet in the same cycles. The CN RAM sees one read and one write per
+layer pass, so it is one-port and built from the platform's 64-word SRAM
+macros of 256 bits. A read always takes the port. A write that meets a read of its bank, or
+meets the queued write of its bank, waits in a one-record queue in front of the
+CN RAMs and goes in at the bank's next cycle without a read. One record serves
+every bank of a slice, because a bank's reads are at least a pass apart, so a
+queued write always drains in the next cycle. A record is read again only a
+whole iteration of its context after its write (at least 36 cycles after its
+read in BG2, against at most 27 cycles from its read to its write), so a read
+never meets a queued write of its own word. The bank checker asserts both
+facts in every simulation, and the bank proof takes them as the engine's rules.
+
+.. list-table:: RAM macros of the context banks (``LY_RAM_MACROS``)
+   :header-rows: 1
+
+   * - Build
+     - APP RAM per bank
+     - CN RAM per bank
+     - Banks
+     - Macros
+   * - small
+     - 60 ``fakeregfile_64x64`` (5 rows of 12)
+     - 39 ``fakeram7_64x256`` (3 rows of 13)
+     - 2
+     - 198
+   * - large
+     - 96 ``fakeregfile_64x64`` (2 rows of 48)
+     - 51 ``fakeram7_64x256``
+     - 8 (two slices of 4)
+     - 1,176
+
+With two-port register files for the CN RAMs as well, the small build's banks
+held 426 macros and the large build's 2,400.
+
 ly_ldpc issues one circulant (one column of one layer and pass) a cycle. The
 shift for ``Zc = a * 2^j`` is computed from the base graph's value ``V`` as
 ``((V >> j) mod a) << j`` plus the low ``j`` bits of ``V``, using a small table

@@ -1,5 +1,5 @@
-// Context banks: per context an APP RAM and a check-node RAM, the saved code-block
-// fields and the bank's owner. A bank belongs to the loader until load done, then
+// Context banks: per context an APP RAM (two-port) and a check-node RAM (one-port,
+// behind a shared write queue), the saved code-block fields and the bank's owner. A bank belongs to the loader until load done, then
 // to the engine until decoding ends, then to the unloader until it is released.
 // Every RAM port is routed to the current owner only, by the context tag of each access.
 module ly_ctx
@@ -29,6 +29,15 @@ module ly_ctx
   logic [CTX_W-1:0] engine_cn_ctx_q;
   logic [CTX_W-1:0] unload_ctx_q;
 
+  logic [CONTEXTS-1:0] cn_wait;
+  logic [CONTEXTS-1:0] cn_drained;
+  logic cn_queue_load;
+  logic cn_queue_drain;
+  logic cn_queued_q;
+  logic [CTX_W-1:0] cn_queue_ctx_q;
+  logic [CN_ADDR_W-1:0] cn_queue_addr_q;
+  cn_rec_t [LANES-1:0] cn_queue_data_q;
+
   logic release_valid_q;
   logic [CTX_W-1:0] release_ctx_q;
   logic release_evicted_q;
@@ -49,6 +58,13 @@ module ly_ctx
     logic engine_write;
     logic engine_read;
     logic unload_read;
+    logic cn_read;
+    logic cn_write;
+    logic cn_drain;
+    logic cn_en;
+    logic cn_we;
+    logic [CN_ADDR_W-1:0] cn_addr;
+    cn_rec_t [LANES-1:0] cn_wr_data;
 
     assign loader_write = load.we && load_bank == CTX_W'(bank) && owner[bank] == OWN_LOADER;
     assign engine_write = engine.app_wr_en && engine.app_wr_ctx == CTX_W'(bank) && owner[bank] == OWN_ENGINE;
@@ -78,22 +94,58 @@ module ly_ctx
         .wr_data(app_wr_data)
     );
 
-    ly_ram_1r1w #(
+    // The queued write goes in once its bank is free, and a new write meeting a
+    // read or the queued write takes the queue
+    assign cn_read = engine.cn_rd_en && engine.cn_rd_ctx == CTX_W'(bank) && owner[bank] == OWN_ENGINE;
+    assign cn_write = engine.cn_wr_en && engine.cn_wr_ctx == CTX_W'(bank) && owner[bank] == OWN_ENGINE;
+    assign cn_drain = cn_queued_q && cn_queue_ctx_q == CTX_W'(bank) && !cn_read;
+    assign cn_wait[bank] = cn_write && (cn_read || cn_drain);
+    assign cn_drained[bank] = cn_drain;
+
+    assign cn_en = cn_read || cn_drain || cn_write;
+    assign cn_we = !cn_read;
+    assign cn_addr = cn_read ? engine.cn_rd_addr : cn_drain ? cn_queue_addr_q : engine.cn_wr_addr;
+    assign cn_wr_data = cn_drain ? cn_queue_data_q : engine.cn_wr_data;
+
+    ly_ram_1rw #(
         .WIDTH(LANES * CN_REC_W),
         .DEPTH(CN_DEPTH),
-        // A pass's record is read again only a whole iteration after its write
-        .HOLD_READ(1'b0),
-        .READ_OLD(1'b0),
-        .COLLIDE(1'b0)
+        .HOLD_READ(1'b0)
     ) u_cn (
         .clk(clk),
-        .rd_en(engine.cn_rd_en && engine.cn_rd_ctx == CTX_W'(bank) && owner[bank] == OWN_ENGINE),
-        .rd_addr(engine.cn_rd_addr),
-        .rd_data(cn_rd_data[bank]),
-        .wr_en(engine.cn_wr_en && engine.cn_wr_ctx == CTX_W'(bank) && owner[bank] == OWN_ENGINE),
-        .wr_addr(engine.cn_wr_addr),
-        .wr_data(engine.cn_wr_data)
+        .en(cn_en),
+        .we(cn_we),
+        .addr(cn_addr),
+        .wr_data(cn_wr_data),
+        .rd_data(cn_rd_data[bank])
     );
+  end
+
+  // Check-node write queue
+  //
+  // The CN RAMs are one-port and a read always goes first, so a write that meets
+  // a read of its bank waits here for the bank's next free cycle. One record serves
+  // every bank, because a bank's reads are at least a pass apart, and the checker
+  // asserts that it never overflows.
+  assign cn_queue_load = |cn_wait;
+  assign cn_queue_drain = |cn_drained;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cn_queued_q <= 1'b0;
+    end else if (cn_queue_load) begin
+      cn_queued_q <= 1'b1;
+    end else if (cn_queue_drain) begin
+      cn_queued_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cn_queue_load) begin
+      cn_queue_ctx_q  <= engine.cn_wr_ctx;
+      cn_queue_addr_q <= engine.cn_wr_addr;
+      cn_queue_data_q <= engine.cn_wr_data;
+    end
   end
 
   // Read data back to whoever asked, one cycle later

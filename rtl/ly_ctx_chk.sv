@@ -1,4 +1,4 @@
-// Assertions for ly_ctx: every bank has exactly one owner and only the owner reaches it
+// Assertions for ly_ctx: one owner per bank, only the owner reaches it, and the CN write queue holds
 module ly_ctx_chk
   import ly_pkg::*;
   import ly_ldpc_pkg::*;
@@ -22,7 +22,13 @@ module ly_ctx_chk
     input logic unload_rd_en,
     input logic [CTX_W-1:0] unload_rd_ctx,
     input logic release_valid,
-    input logic [CTX_W-1:0] release_ctx
+    input logic [CTX_W-1:0] release_ctx,
+    input logic [CN_ADDR_W-1:0] engine_cn_rd_addr,
+    input logic cn_queue_load,
+    input logic cn_queue_drain,
+    input logic cn_queued,
+    input logic [CTX_W-1:0] cn_queue_ctx,
+    input logic [CN_ADDR_W-1:0] cn_queue_addr
 );
 
   loader_owns_written_bank :
@@ -43,6 +49,13 @@ module ly_ctx_chk
   assert property (@(posedge clk) disable iff (!rst_n) unload_rd_en |-> owner[unload_rd_ctx] == OWN_UNLOADER);
   unloader_releases_own_bank :
   assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> owner[release_ctx] == OWN_UNLOADER);
+
+  // CN write queue
+  cn_queue_never_overflows :
+  assert property (@(posedge clk) disable iff (!rst_n) cn_queue_load && cn_queued |-> cn_queue_drain);
+  cn_read_misses_queued_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      engine_cn_rd_en && cn_queued && engine_cn_rd_ctx == cn_queue_ctx |-> engine_cn_rd_addr != cn_queue_addr);
 
   logic owner_legal;
   always_comb begin
@@ -76,5 +89,11 @@ bind ly_ctx ly_ctx_chk u_ly_ctx_chk (
     .unload_rd_en(unload.rd_en),
     .unload_rd_ctx(unload.rd_ctx),
     .release_valid(unload.release_valid),
-    .release_ctx(unload.release_ctx)
+    .release_ctx(unload.release_ctx),
+    .engine_cn_rd_addr(engine.cn_rd_addr),
+    .cn_queue_load(cn_queue_load),
+    .cn_queue_drain(cn_queue_drain),
+    .cn_queued(cn_queued_q),
+    .cn_queue_ctx(cn_queue_ctx_q),
+    .cn_queue_addr(cn_queue_addr_q)
 );

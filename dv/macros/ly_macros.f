@@ -4,3 +4,4 @@ fakeregfile_32x46.sv
 fakeregfile_64x64.sv
 fakeram_64x22.sv
 fakeram_256x64.sv
+fakeram7_64x256.sv

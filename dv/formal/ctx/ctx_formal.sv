@@ -132,6 +132,16 @@ module ctx_formal
     assume (32'(cn_wr_addr) < CN_DEPTH);
   end
 
+  // The engine's own rules for the CN write queue, which the bound checker asserts
+  // in simulation: the queue never overflows, and no read meets a queued write of
+  // its own word
+  always_comb begin
+    if (rst_n) begin
+      assume (!(dut.cn_queue_load && dut.cn_queued_q && !dut.cn_queue_drain));
+      if (cn_rd_en && dut.cn_queued_q && cn_rd_ctx == dut.cn_queue_ctx_q) assume (cn_rd_addr != dut.cn_queue_addr_q);
+    end
+  end
+
   // One watched bank and address, picked by the solver in reset and held
   logic [CTX_W-1:0] watch;
   logic [APP_ADDR_W-1:0] watch_app;
@@ -193,17 +203,25 @@ module ctx_formal
     end
   end
 
+  // The watched CN word waits in the write queue
+  logic cn_watch_queued;
+
+  assign cn_watch_queued = dut.cn_queued_q && dut.cn_queue_ctx_q == watch && dut.cn_queue_addr_q == watch_cn;
+
   // Cover context
   logic app_by_loader;
   logic switched;
   logic reloaded;
+  logic cn_via_queue;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       app_by_loader <= 1'b0;
       switched <= 1'b0;
       reloaded <= 1'b0;
+      cn_via_queue <= 1'b0;
     end else begin
+      if (cn_watch_queued) cn_via_queue <= 1'b1;
       if (loader_writes) app_by_loader <= 1'b1;
       else if (engine_app_writes) app_by_loader <= 1'b0;
       if (loader_writes || engine_app_writes || engine_cn_writes) switched <= 1'b0;
@@ -263,12 +281,15 @@ module ctx_formal
     release_evicted_due <= release_evicted;
   end
 
-  // Induction invariants: the watched words match what the holder wrote
+  // Induction invariants: the watched words match what the holder wrote, and a
+  // CN word still in the write queue matches there
+
   for (genvar b = 0; b < CONTEXTS; b++) begin : g_word
     always @(posedge clk) begin
       if (rst_n && watch == CTX_W'(b)) begin
         if (app_known) assert (dut.g_bank[b].u_app.word == app_word);
-        if (cn_known) assert (dut.g_bank[b].u_cn.word == cn_word);
+        if (cn_known && cn_watch_queued) assert (dut.cn_queue_data_q == cn_word);
+        else if (cn_known) assert (dut.g_bank[b].u_cn.word == cn_word);
       end
     end
   end
@@ -310,6 +331,7 @@ module ctx_formal
       cover (engine_app_check && app_by_loader && switched);
       cover (unload_check && !app_by_loader);
       cover (engine_cn_check && switched);
+      cover (engine_cn_check && cn_via_queue && !cn_watch_queued);
       cover (engine_app_check && app_by_loader && reloaded);
     end
   end

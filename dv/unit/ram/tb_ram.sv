@@ -24,9 +24,12 @@ module tb_ram;
       {16'd81, 16'd200, 1'b0, 1'b1, 1'b1}
   };
 
-  // Single-port cases: width, depth, HOLD_READ
-  localparam int CASES_1RW = 6;
+  // Single-port cases: width, depth, HOLD_READ. The last two take the 256-bit
+  // macros, in one row and in three rows with the last one not full.
+  localparam int CASES_1RW = 8;
   localparam logic [CASES_1RW-1:0][32:0] SETUP_1RW = '{
+      {16'd520, 16'd46, 1'b0},
+      {16'd300, 16'd184, 1'b0},
       {16'd30, 16'd100, 1'b1},
       {16'd30, 16'd100, 1'b0},
       {16'd70, 16'd64, 1'b1},
