@@ -51,7 +51,7 @@ SYNTH_LIBS = $(addprefix $(SYNTH_PLATFORM)/lib/NLDM/asap7sc7p5t_, \
   SIMPLE_RVT_SS_nldm_211120.lib.gz)
 SYNTH_LEFS = $(SYNTH_PLATFORM)/lef/asap7_tech_1x_201209.lef $(SYNTH_PLATFORM)/lef/asap7sc7p5t_28_R_1x_220121a.lef
 # RAM macros of the wrappers, Liberty last since the first file sets the time unit
-SYNTH_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeram_64x22 fakeram_256x64
+SYNTH_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeram_64x22 fakeram_256x64 fakeram7_64x256
 SYNTH_MACRO_LEFS = $(foreach macro,$(SYNTH_MACROS),$(SYNTH_PLATFORM)/lef/$(macro).lef)
 SYNTH_MACRO_LIBS = $(foreach macro,$(SYNTH_MACROS),$(SYNTH_PLATFORM)/lib/NLDM/$(macro).lib)
 # Words after the script: top, file list, constraints, report folder, form

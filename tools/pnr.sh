@@ -12,7 +12,7 @@ platform=$FLOW_HOME/platforms/asap7
 mkdir -p "$out"
 out=$(cd "$out" && pwd -P)
 
-macros="fakeregfile_32x46 fakeregfile_64x64 fakeram_64x22 fakeram_256x64"
+macros="fakeregfile_32x46 fakeregfile_64x64 fakeram_64x22 fakeram_256x64 fakeram7_64x256"
 lefs="$platform/lef/asap7_tech_1x_201209.lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef"
 libs=""
 for name in AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
