@@ -2,10 +2,10 @@
 // context round-robin and issues that layer, all passes back to back, one circulant
 // per cycle. A scoreboard per context holds back any read of an APP word whose
 // write-back is still in the pipeline, and a context issues nothing while one of
-// its layers in flight could complete its early-termination run. The base-graph
-// table orders each row's edges to shorten those waits, so that columns written
-// by the layer before are read late and columns read by the layer after are
-// written back early.
+// its layers in flight could complete its early-termination run. From the
+// write-back's fixed timing the pick knows whether each context's next layer
+// would stall on that scoreboard, so a held context can take a turn that the
+// others would spend stalled.
 module ly_ldpc
   import ly_pkg::*;
   import ly_ldpc_pkg::*;
@@ -22,7 +22,91 @@ module ly_ldpc
     output logic ev_multi_issue
 );
 
-  localparam int unsigned APP_DEPTH = COLS_MAX * FOLD_MAX;
+  // The scoreboard covers every value of an APP address, so that no lookup
+  // leaves it. Words from COLS_MAX * FOLD_MAX up are never marked.
+  localparam int unsigned SCOREBOARD_DEPTH = 1 << APP_ADDR_W;
+
+  // Row tables indexed by every value of a layer index. Rows past the graph's
+  // last are empty and share no column.
+  localparam int unsigned LAYER_SLOTS = 1 << ROW_W;
+  localparam int unsigned GAP_W = 6;
+  localparam int unsigned BG1_LAYERS = $size(BG1_ROW_START) - 1;
+  localparam int unsigned BG2_LAYERS = $size(BG2_ROW_START) - 1;
+
+  typedef logic [LAYER_SLOTS-1:0][BG_EDGE_W-1:0] row_table_t;
+  typedef logic [LAYER_SLOTS-1:0][GAP_W:0] gap_table_t;
+
+  function automatic int unsigned graph_layers(input bit graph);
+    return graph ? BG2_LAYERS : BG1_LAYERS;
+  endfunction
+
+  function automatic int unsigned row_bound(input bit graph, input int unsigned row);
+    logic [ROW_W-1:0] index;
+    index = ROW_W'((row > graph_layers(graph)) ? graph_layers(graph) : row);
+    return graph ? int'(BG2_ROW_START[index]) : int'(BG1_ROW_START[index]);
+  endfunction
+
+  function automatic int unsigned edge_column(input bit graph, input logic [BG_EDGE_W-1:0] index);
+    return graph ? int'(BG2_COL[$clog2(BG2_EDGES)'(index)]) : int'(BG1_COL[index]);
+  endfunction
+
+  function automatic row_table_t row_table(input bit graph, input int unsigned offset);
+    row_table_t rows;
+    for (int row = 0; row < LAYER_SLOTS; row++) rows[row] = BG_EDGE_W'(row_bound(graph, row + offset));
+    return rows;
+  endfunction
+
+  // Column gap of a row read after an earlier one. The row reads a column as its
+  // edge k, and the earlier row writes it as its edge j of n. The gap is the
+  // least k + (n - 1 - j) over the columns they share, and the top bit tells
+  // whether they share any.
+  function automatic logic [GAP_W:0] row_gap(input bit graph, input int unsigned row, input int unsigned earlier);
+    int row_start_edge;
+    int row_end_edge;
+    int earlier_start;
+    int earlier_end;
+    int least;
+    logic shared;
+    row_start_edge = int'(row_bound(graph, row));
+    row_end_edge = int'(row_bound(graph, row + 1));
+    earlier_start = int'(row_bound(graph, earlier));
+    earlier_end = int'(row_bound(graph, earlier + 1));
+    least = (1 << GAP_W) - 1;
+    shared = 1'b0;
+    for (int k = row_start_edge; k < row_end_edge; k++) begin
+      for (int j = earlier_start; j < earlier_end; j++) begin
+        if (edge_column(graph, BG_EDGE_W'(k)) == edge_column(graph, BG_EDGE_W'(j))) begin
+          shared = 1'b1;
+          if (k - row_start_edge + earlier_end - 1 - j < least) least = k - row_start_edge + earlier_end - 1 - j;
+        end
+      end
+    end
+    return {shared, GAP_W'(least)};
+  endfunction
+
+  // Row r after row r - 1 or r - 2, and rows 0 and 1 after row r
+  function automatic gap_table_t gap_table(input bit graph, input int unsigned kind);
+    gap_table_t gaps;
+    for (int row = 0; row < LAYER_SLOTS; row++) begin
+      gaps[row] = '0;
+      if (row < int'(graph_layers(graph))) begin
+        case (kind)
+          0: if (row >= 1) gaps[row] = row_gap(graph, row, row - 1);
+          1: if (row >= 2) gaps[row] = row_gap(graph, row, row - 2);
+          2: gaps[row] = row_gap(graph, 0, row);
+          default: gaps[row] = row_gap(graph, 1, row);
+        endcase
+      end
+    end
+    return gaps;
+  endfunction
+
+  localparam row_table_t ROW_FIRST[2] = '{row_table(1'b0, 0), row_table(1'b1, 0)};
+  localparam row_table_t ROW_END[2] = '{row_table(1'b0, 1), row_table(1'b1, 1)};
+  localparam gap_table_t GAP_BEFORE[2] = '{gap_table(1'b0, 0), gap_table(1'b1, 0)};
+  localparam gap_table_t GAP_TWO_BEFORE[2] = '{gap_table(1'b0, 1), gap_table(1'b1, 1)};
+  localparam gap_table_t GAP_FIRST[2] = '{gap_table(1'b0, 2), gap_table(1'b1, 2)};
+  localparam gap_table_t GAP_SECOND[2] = '{gap_table(1'b0, 3), gap_table(1'b1, 3)};
 
   // Context state
   logic active[CONTEXTS];
@@ -45,7 +129,9 @@ module ly_ldpc
   logic [BG_EDGE_W-1:0] row_start[CONTEXTS];
   logic [BG_EDGE_W-1:0] row_end[CONTEXTS];
   logic independent[CONTEXTS];
-  logic [APP_DEPTH-1:0] pending[CONTEXTS];
+  logic [GAP_W:0] gap[CONTEXTS];
+  logic [GAP_W:0] gap2[CONTEXTS];
+  logic [SCOREBOARD_DEPTH-1:0] pending[CONTEXTS];
   logic [1:0] settle[CONTEXTS];
 
   // Start of a context. The lifting-size factors follow the start by one cycle
@@ -180,6 +266,17 @@ module ly_ldpc
   logic wb_layer_done;
   logic [CTX_W-1:0] wb_layer_ctx;
 
+  // Layer starts, also read by the stall prediction a cycle later
+  logic layer_started;
+  logic [LAYER_COST_W-1:0] layer_edges;
+  logic [LAYER_COST_W-1:0] layer_cost;
+  logic started_valid;
+  logic [CTX_W-1:0] started_ctx;
+  logic [ROW_W-1:0] started_layer;
+  logic started_readonly;
+  logic [LAYER_COST_W-1:0] started_edges;
+  logic [LAYER_COST_W-1:0] started_cost;
+
   // End of decoding
   logic end_found;
   logic [CTX_W-1:0] end_ctx;
@@ -187,9 +284,9 @@ module ly_ldpc
 
   // Readiness. The run test keeps a context quiet while a layer in flight could
   // complete its run, so the processed layers match the model exactly. A context
-  // whose next layer still waits for a write-back is picked all the same and
-  // stalls in stage D. Passing its turn on would put two dependent layers of one
-  // context back to back, and their gap is the longest of all.
+  // whose next layer would stall is picked all the same, unless a held context
+  // could go without a stall. Passing its turn on would put two dependent layers
+  // of another context back to back, and their gap is the longest of all.
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
       ready[c] = active[c] && settle[c] == '0 && !bank.stop[c] && !issued_all[c] && !early_seen[c]
@@ -198,10 +295,9 @@ module ly_ldpc
     end
   end
 
-  // Held contexts step aside while a context that is not held is ready. A context
-  // whose last layer is still in flight and shares a column with its next one
-  // would only wait in stage D for its own write-back, so it lets a held context
-  // that would not wait fill that gap.
+  // Held contexts step aside while a context that is not held is ready, unless
+  // every such context would stall in stage D and the held one would not. A
+  // context that is not held and would stall lets such a held one go first.
   always_comb begin
     logic free_ready;
     logic free_go;
@@ -210,29 +306,29 @@ module ly_ldpc
     free_go = 1'b0;
     held_go = 1'b0;
     for (int c = 0; c < CONTEXTS; c++) begin
-      waits[c] = inflight_wb[c] != '0 && !independent[c];
       free_ready |= ready[c] && !ctl.hold[c];
       free_go |= ready[c] && !ctl.hold[c] && !waits[c];
       held_go |= ready[c] && ctl.hold[c] && !waits[c];
     end
     for (int c = 0; c < CONTEXTS; c++) begin
-      if (ctl.hold[c]) eligible[c] = ready[c] && !free_go && (!waits[c] || !free_ready);
+      if (ctl.hold[c]) eligible[c] = ready[c] && (free_ready ? !free_go && !waits[c] : !waits[c] || !held_go);
       else eligible[c] = ready[c] && !(waits[c] && held_go);
     end
   end
 
   // Round-robin pick. A context whose next layer shares no column with the layer
   // it just took keeps the engine for that layer too, once, because that layer
-  // can issue at once while the other contexts' next layers may still wait for
-  // their write-backs.
+  // issues at once while the other contexts' next layers may still stall.
   assign pick_again = eligible[rr_last] && independent[rr_last] && !repeated;
 
   always_comb begin
     pick_valid = pick_again;
     pick = rr_last;
     for (int step = 1; step <= CONTEXTS; step++) begin
+      logic [CTX_W:0] sum;
       logic [CTX_W-1:0] candidate;
-      candidate = CTX_W'((32'(rr_last) + 32'(step)) % CONTEXTS);
+      sum = {1'b0, rr_last} + (CTX_W + 1)'(step);
+      candidate = (sum >= (CTX_W + 1)'(CONTEXTS)) ? CTX_W'(sum - (CTX_W + 1)'(CONTEXTS)) : CTX_W'(sum);
       if (!pick_valid && eligible[candidate]) begin
         pick_valid = 1'b1;
         pick = candidate;
@@ -242,6 +338,138 @@ module ly_ldpc
 
   assign gen_emit_last = gen_busy && gen_edge + 1'b1 == gen_row_end && gen_tag.pass == gen_fold;
   assign decide = advance && pick_valid && (!gen_busy || gen_emit_last);
+
+  // Stall prediction. The write-back never stalls, reads its edges in issue
+  // order, one a cycle, and may read a pass once its record is stored four
+  // cycles after the pass's last edge. The cycle in which it reads any issued
+  // edge is therefore known exactly. wb_horizon counts down to the read of the
+  // newest issued pass's last edge, and lag counts down to the read of the last
+  // edge of a context's newest layer (lag2 for the layer before that). Until
+  // that edge issues, lag holds an estimate. The next layer reads its edge k in
+  // stage D READ_DELAY + k cycles after its pick, and an edge read by the
+  // write-back is written WRITE_DELAY cycles later, so the layer would stall if
+  // lag reaches READ_DELAY - WRITE_DELAY plus the column gap of the two rows.
+  localparam int unsigned LAG_W = 8;
+  localparam int unsigned READ_DELAY = 7;
+  localparam int unsigned WRITE_DELAY = 3;
+  localparam int unsigned RECORD_DELAY = 4;
+
+  logic [LAG_W-1:0] wb_horizon;
+  logic [LAG_W-1:0] lag[CONTEXTS];
+  logic [LAG_W-1:0] lag2[CONTEXTS];
+  logic [ROW_W-1:0] lag_layer[CONTEXTS];
+  logic [ROW_W-1:0] lag2_layer[CONTEXTS];
+  logic lag_known[CONTEXTS];
+  logic lag2_known[CONTEXTS];
+  logic pass_end;
+  logic [LAG_W-1:0] pass_read;
+  logic [LAG_W-1:0] layer_read;
+  logic [LAG_W-1:0] horizon_next;
+  logic [LAG_W-1:0] lag_next[CONTEXTS];
+  logic [LAG_W-1:0] lag2_next[CONTEXTS];
+  logic [ROW_W-1:0] lag_layer_next[CONTEXTS];
+  logic [ROW_W-1:0] lag2_layer_next[CONTEXTS];
+  logic lag_known_next[CONTEXTS];
+  logic lag2_known_next[CONTEXTS];
+  logic [CONTEXTS-1:0] waits_next;
+
+  function automatic logic [LAG_W-1:0] count_down(input logic [LAG_W-1:0] value);
+    return (value == '0) ? '0 : value - 1'b1;
+  endfunction
+
+  function automatic logic [LAG_W-1:0] later(input logic [LAG_W-1:0] first, input logic [LAG_W-1:0] second);
+    return (first > second) ? first : second;
+  endfunction
+
+  function automatic logic would_stall(input logic [LAG_W-1:0] lag_value, input logic [GAP_W:0] gap_value);
+    return gap_value[GAP_W] && lag_value >= LAG_W'(READ_DELAY - WRITE_DELAY) + LAG_W'(gap_value[GAP_W-1:0]);
+  endfunction
+
+  assign pass_end = issue && !d_tag.readonly && d_tag.edge_last;
+
+  // Counts as they will be next cycle. A started layer is seen two cycles past
+  // its pick, so its first edge reaches stage D READ_DELAY - 2 cycles later and
+  // the last edge of its last pass after its whole cost. Its estimate leaves out
+  // the passes still ahead of it in the front end, and counts down only while
+  // the front end advances, because a stall in stage D holds that layer back too.
+  always_comb begin
+    pass_read = later(wb_horizon, LAG_W'(RECORD_DELAY)) + LAG_W'(d_tag.pos);
+    layer_read = later(wb_horizon, LAG_W'(READ_DELAY + RECORD_DELAY - 3) + LAG_W'(started_edges)) + LAG_W'(started_cost) - 1'b1;
+    horizon_next = pass_end ? pass_read : count_down(wb_horizon);
+    for (int c = 0; c < CONTEXTS; c++) begin
+      logic [LAG_W-1:0] newest;
+      logic [LAG_W-1:0] older;
+      logic [ROW_W-1:0] newest_layer;
+      logic [ROW_W-1:0] older_layer;
+      logic newest_known;
+      logic older_known;
+      newest = (lag_known[c] || advance) ? count_down(lag[c]) : lag[c];
+      older = (lag2_known[c] || advance) ? count_down(lag2[c]) : lag2[c];
+      newest_layer = lag_layer[c];
+      older_layer = lag2_layer[c];
+      newest_known = lag_known[c];
+      older_known = lag2_known[c];
+      if (pass_end && d_tag.pass_last && d_tag.ctx == CTX_W'(c)) begin
+        if (d_tag.layer == newest_layer) begin
+          newest = pass_read;
+          newest_known = 1'b1;
+        end else if (d_tag.layer == older_layer) begin
+          older = pass_read;
+          older_known = 1'b1;
+        end
+      end
+      if (started_valid && started_ctx == CTX_W'(c)) begin
+        older = newest;
+        older_layer = newest_layer;
+        older_known = newest_known;
+        newest = started_readonly ? '0 : layer_read;
+        newest_layer = started_layer;
+        newest_known = started_readonly;
+      end
+      if (bank.start && bank.start_ctx == CTX_W'(c)) begin
+        newest = '0;
+        older = '0;
+        newest_layer = '1;
+        older_layer = '1;
+        newest_known = 1'b1;
+        older_known = 1'b1;
+      end
+      lag_next[c] = newest;
+      lag2_next[c] = older;
+      lag_layer_next[c] = newest_layer;
+      lag2_layer_next[c] = older_layer;
+      lag_known_next[c] = newest_known;
+      lag2_known_next[c] = older_known;
+      waits_next[c] = would_stall(newest, gap[c]) || would_stall(older, gap2[c]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wb_horizon <= '0;
+      waits <= '0;
+      for (int c = 0; c < CONTEXTS; c++) begin
+        lag[c] <= '0;
+        lag2[c] <= '0;
+      end
+    end else begin
+      wb_horizon <= horizon_next;
+      waits <= waits_next;
+      for (int c = 0; c < CONTEXTS; c++) begin
+        lag[c] <= lag_next[c];
+        lag2[c] <= lag2_next[c];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      lag_layer[c] <= lag_layer_next[c];
+      lag2_layer[c] <= lag2_layer_next[c];
+      lag_known[c] <= lag_known_next[c];
+      lag2_known[c] <= lag2_known_next[c];
+    end
+  end
 
   // Context state updates
   always_ff @(posedge clk) begin
@@ -258,13 +486,13 @@ module ly_ldpc
         pending[c] <= '0;
         settle[c] <= '0;
       end
-      rr_last  <= '0;
+      rr_last <= '0;
       repeated <= 1'b0;
     end else begin
       for (int c = 0; c < CONTEXTS; c++) begin
         logic [INFLIGHT_W-1:0] wb_count;
         logic [INFLIGHT_W-1:0] ro_count;
-        logic [APP_DEPTH-1:0] marks;
+        logic [SCOREBOARD_DEPTH-1:0] marks;
         logic [ITER_W-1:0] current;
 
         wb_count = inflight_wb[c];
@@ -315,7 +543,7 @@ module ly_ldpc
         end
       end
       if (decide) begin
-        rr_last  <= pick;
+        rr_last <= pick;
         repeated <= pick_again;
       end
     end
@@ -343,19 +571,31 @@ module ly_ldpc
     end
   end
 
-  // Row bounds of each context's next layer, one cycle behind the layer index.
-  // A context is never picked twice within three cycles, and a started context
-  // waits a cycle before its first pick.
+  // Row bounds, column gaps and the independent flag of each context's next
+  // layer, one cycle behind the layer index. A context is never picked twice
+  // within three cycles, and a started context waits a cycle before its first
+  // pick. Layer 0 follows the last layer of the iteration before, and layer 1
+  // has that one two back.
   always_ff @(posedge clk) begin
     for (int c = 0; c < CONTEXTS; c++) begin
-      if (bg2[c]) begin
-        row_start[c]   <= BG2_ROW_START[layer[c]];
-        row_end[c]     <= BG2_ROW_START[layer[c]+1];
-        independent[c] <= BG2_INDEPENDENT[layer[c]];
+      logic [ROW_W-1:0] last;
+      logic graph;
+      last  = layers[c] - 1'b1;
+      graph = bg2[c];
+      row_start[c] <= ROW_FIRST[graph][layer[c]];
+      row_end[c]   <= ROW_END[graph][layer[c]];
+      if (layer[c] == '0) begin
+        gap[c]  <= GAP_FIRST[graph][last];
+        gap2[c] <= GAP_FIRST[graph][last-1'b1];
+        independent[c] <= !GAP_FIRST[graph][last][GAP_W];
+      end else if (layer[c] == ROW_W'(1)) begin
+        gap[c]  <= GAP_BEFORE[graph][1];
+        gap2[c] <= GAP_SECOND[graph][last];
+        independent[c] <= !GAP_BEFORE[graph][1][GAP_W];
       end else begin
-        row_start[c]   <= BG1_ROW_START[layer[c]];
-        row_end[c]     <= BG1_ROW_START[layer[c]+1];
-        independent[c] <= BG1_INDEPENDENT[layer[c]];
+        gap[c]  <= GAP_BEFORE[graph][layer[c]];
+        gap2[c] <= GAP_TWO_BEFORE[graph][layer[c]];
+        independent[c] <= !GAP_BEFORE[graph][layer[c]][GAP_W];
       end
     end
   end
@@ -427,22 +667,32 @@ module ly_ldpc
   end
 
   // The lifting-size factors travel with the edge, which keeps the context
-  // select out of stage Q's multiply. V is split at bit j here already.
+  // select out of stage Q's multiply. V is split at bit j here already. Edge
+  // indices are held inside their graph's tables. The generator never leaves
+  // its row, so the limit only matters to the tools.
+  localparam int unsigned BG2_EDGE_W = $clog2(BG2_EDGES);
+
+  logic [BG_EDGE_W-1:0] gen_bg1_edge;
+  logic [BG2_EDGE_W-1:0] gen_bg2_edge;
+  logic [CTX_W-1:0] gen_ctx;
   logic [ZC_W-1:0] gen_shift_value;
   logic [3:0] gen_pow2;
 
   always_comb begin
-    if (gen_bg2) gen_shift_value = BG2_SHIFT[set_index[gen_tag.ctx]][$clog2(BG2_EDGES)'(gen_edge)];
-    else gen_shift_value = BG1_SHIFT[set_index[gen_tag.ctx]][gen_edge];
-    gen_pow2 = pow2[gen_tag.ctx];
+    gen_bg1_edge = (gen_edge < BG_EDGE_W'(BG1_EDGES)) ? gen_edge : '0;
+    gen_bg2_edge = (gen_edge < BG_EDGE_W'(BG2_EDGES)) ? BG2_EDGE_W'(gen_edge) : '0;
+    gen_ctx = ctx_slot(gen_tag.ctx);
+    if (gen_bg2) gen_shift_value = BG2_SHIFT[set_index[gen_ctx]][gen_bg2_edge];
+    else gen_shift_value = BG1_SHIFT[set_index[gen_ctx]][gen_bg1_edge];
+    gen_pow2 = pow2[gen_ctx];
   end
 
   always_ff @(posedge clk) begin
     if (advance) begin
       a_tag  <= gen_out;
       a_pow2 <= gen_pow2;
-      a_odd  <= odd_part[gen_tag.ctx];
-      a_col  <= gen_bg2 ? BG2_COL[$clog2(BG2_EDGES)'(gen_edge)] : BG1_COL[gen_edge];
+      a_odd  <= odd_part[gen_ctx];
+      a_col  <= gen_bg2 ? BG2_COL[gen_bg2_edge] : BG1_COL[gen_bg1_edge];
       a_high <= gen_shift_value >> gen_pow2;
       a_low  <= gen_shift_value & ((ZC_W'(1) << gen_pow2) - 1'b1);
     end
@@ -525,7 +775,7 @@ module ly_ldpc
   always_ff @(posedge clk) begin
     if (advance) begin
       logic [ZC_W-1:0] quotient;
-      unique case (fold[b_tag.ctx])
+      unique case (fold[ctx_slot(b_tag.ctx)])
         2'd0: begin
           p_quotient  <= b_shift;
           p_remainder <= '0;
@@ -565,8 +815,8 @@ module ly_ldpc
       logic [ZC_W-1:0] size;
       logic [FOLD_W:0] passes;
 
-      passes = (FOLD_W + 1)'(fold[p_tag.ctx]) + 1'b1;
-      size   = lanes_used[p_tag.ctx];
+      passes = (FOLD_W + 1)'(fold[ctx_slot(p_tag.ctx)]) + 1'b1;
+      size   = lanes_used[ctx_slot(p_tag.ctx)];
       source = (FOLD_W + 1)'(p_tag.pass) + (FOLD_W + 1)'(p_remainder);
       rotate = p_quotient;
       if (source >= passes) begin
@@ -610,7 +860,7 @@ module ly_ldpc
     for (int c = 0; c < CONTEXTS; c++) d_lookup_hit[c] = pending[c][d_lookup_addr[c]];
   end
 
-  assign d_pending = d_lookup_hit[d_tag.ctx];
+  assign d_pending = d_lookup_hit[ctx_slot(d_tag.ctx)];
   assign advance = !(d_valid && d_pending);
   assign issue = d_valid && advance;
 
@@ -708,10 +958,8 @@ module ly_ldpc
   // Layer starts, for the scheduler's share accounting. The report waits a
   // cycle and takes the layer from the generator's registers, so the cost does
   // not hang off the pick.
-  logic layer_started;
-  logic [LAYER_COST_W-1:0] layer_edges;
-
   assign layer_edges = LAYER_COST_W'(gen_row_end - gen_row_start);
+  assign layer_cost  = layer_edges * (LAYER_COST_W'(gen_fold) + 1'b1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -724,9 +972,19 @@ module ly_ldpc
   end
 
   always_ff @(posedge clk) begin
+    if (!rst_n) started_valid <= 1'b0;
+    else started_valid <= layer_started;
+  end
+
+  always_ff @(posedge clk) begin
     if (layer_started) begin
-      ctl.layer_ctx  <= gen_tag.ctx;
-      ctl.layer_cost <= layer_edges * (LAYER_COST_W'(gen_fold) + 1'b1);
+      ctl.layer_ctx <= gen_tag.ctx;
+      ctl.layer_cost <= layer_cost;
+      started_ctx <= gen_tag.ctx;
+      started_layer <= gen_tag.layer;
+      started_readonly <= gen_tag.readonly;
+      started_edges <= layer_edges;
+      started_cost <= layer_cost;
     end
   end
 

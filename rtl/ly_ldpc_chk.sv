@@ -113,8 +113,9 @@ module ly_ldpc_chk
   end
 
   // A held context takes a turn only when no context that is not held is ready,
-  // or when every such context would wait for its own write-back and the held
-  // one would not. A context that is not held waits only for such a held one.
+  // or when every such context would stall on its own write-back and the held
+  // one would not. A context that is not held stalls only when no held one
+  // would go without a stall.
   logic free_ready;
   logic free_go;
   logic held_go;

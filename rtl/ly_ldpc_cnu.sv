@@ -96,7 +96,7 @@ module ly_ldpc_cnu
   ) u_rotate (
       .clk(clk),
       .in_data(bank.app_rd_data),
-      .lane_mask(lane_mask[t1_tag.ctx]),
+      .lane_mask(lane_mask[ctx_slot(t1_tag.ctx)]),
       .down(t1_down),
       .up(t1_up),
       .out_data(rotated)
@@ -132,6 +132,10 @@ module ly_ldpc_cnu
   // read, and later edges from the registered record. A read-only pass needs
   // none.
   logic [LANES-1:0][APP_W-1:0] t4_message;
+  logic [$clog2(ROW_DEGREE_MAX)-1:0] t3_position;
+
+  // A row has at most ROW_DEGREE_MAX edges, so the sign lookup stays inside the record
+  assign t3_position = (t3_tag.pos < EDGE_W'(ROW_DEGREE_MAX)) ? $clog2(ROW_DEGREE_MAX)'(t3_tag.pos) : '0;
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < LANES; i++) begin
@@ -141,7 +145,7 @@ module ly_ldpc_cnu
         sign = ^bank.cn_rd_data[i].signs ^ bank.cn_rd_data[i].signs[0];
         size = APP_W'((bank.cn_rd_data[i].index == '0) ? decrement(bank.cn_rd_data[i].min2) : decrement(bank.cn_rd_data[i].min1));
       end else begin
-        sign = old_parity[i] ^ old_signs[i][t3_tag.pos];
+        sign = old_parity[i] ^ old_signs[i][t3_position];
         size = APP_W'((t3_tag.pos == old_index[i]) ? old_mag2[i] : old_mag1[i]);
       end
       if (t3_tag.first_iter || t3_tag.readonly) t4_message[i] <= '0;
@@ -280,7 +284,7 @@ module ly_ldpc_cnu
   logic record_unsat;
 
   assign record_push  = t4_valid && t4_tag.edge_last && !t4_tag.readonly;
-  assign record_unsat = |((next_parity | next_zero) & lane_mask[t4_tag.ctx]);
+  assign record_unsat = |((next_parity | next_zero) & lane_mask[ctx_slot(t4_tag.ctx)]);
 
   always_comb begin
     for (int i = 0; i < LANES; i++) begin
@@ -351,7 +355,7 @@ module ly_ldpc_cnu
       synd.pass_readonly <= acc_tag.readonly;
       synd.pass_iter_first <= acc_tag.iter_first;
       synd.pass_iter_last <= acc_tag.iter_last;
-      synd.pass_unsat <= (acc_parity | acc_zero) & lane_mask[acc_tag.ctx];
+      synd.pass_unsat <= (acc_parity | acc_zero) & lane_mask[ctx_slot(acc_tag.ctx)];
       ro_layer_ctx <= acc_tag.ctx;
     end
   end

@@ -22,6 +22,12 @@ package ly_ldpc_pkg;
 
   localparam logic [SYND_W-1:0] WEIGHT_NONE = '1;
 
+  // Context number as an index into a per-context array. With one context the
+  // number is still one bit wide, and only 0 names a context.
+  function automatic logic [CTX_W-1:0] ctx_slot(input logic [CTX_W-1:0] ctx);
+    return (CONTEXTS > 1) ? ctx : '0;
+  endfunction
+
   // Pipeline sizing
   localparam int unsigned V2C_DEPTH = 32;
   localparam int unsigned V2C_PTR_W = $clog2(V2C_DEPTH);

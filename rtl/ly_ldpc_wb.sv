@@ -94,7 +94,7 @@ module ly_ldpc_wb
       sign = record_data[i].sign ^ value[APP_W-1];
       message = sign ? -app_t'(size) : app_t'(size);
       updated[i] = saturate((APP_W + 2)'(value) + (APP_W + 2)'(message));
-      flipped[i] = (updated[i][APP_W-1] != v2c_data[i][APP_W]) && lane_mask[w1_edge.ctx][i];
+      flipped[i] = (updated[i][APP_W-1] != v2c_data[i][APP_W]) && lane_mask[ctx_slot(w1_edge.ctx)][i];
     end
   end
 
@@ -111,7 +111,7 @@ module ly_ldpc_wb
   ) u_restore (
       .clk(clk),
       .in_data(updated),
-      .lane_mask(lane_mask[w1_edge.ctx]),
+      .lane_mask(lane_mask[ctx_slot(w1_edge.ctx)]),
       .down(w1_edge.down),
       .up(w1_edge.up),
       .out_data(restored)

@@ -204,8 +204,10 @@ module ly_term
     end_head_valid = 1'b0;
     end_head = end_slot[0];
     for (int step = 1; step <= CONTEXTS; step++) begin
+      logic [CTX_W:0] sum;
       logic [CTX_W-1:0] candidate;
-      candidate = CTX_W'((32'(end_last) + 32'(step)) % CONTEXTS);
+      sum = {1'b0, end_last} + (CTX_W + 1)'(step);
+      candidate = (sum >= (CTX_W + 1)'(CONTEXTS)) ? CTX_W'(sum - (CTX_W + 1)'(CONTEXTS)) : CTX_W'(sum);
       if (!end_head_valid && end_waiting[candidate]) begin
         end_head_valid = 1'b1;
         end_head = end_slot[candidate];
