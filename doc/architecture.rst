@@ -264,14 +264,48 @@ Two things keep those stalls short when only two contexts share the engine.
 The generated base-graph table orders the edges of each row so that columns
 written by the previous row are read late and columns read by the next row are
 written back early. The order of a row's edges does not change its arithmetic.
-A table flag also marks rows that share no column with the next row. A context
-whose next row is marked keeps the engine for one more layer, because that
-layer can issue at once while the other context may still wait.
+A context whose next row shares no column with the row it just took keeps the
+engine for one more layer, because that layer can issue at once while the other
+context may still wait. The engine also knows whether each context's next
+layer would stall, which the engine share uses (see the held context below).
+
+The prediction rests on the fixed timing of the write-back. It never stalls,
+reads the stored edges in issue order, one a cycle, and may start on a pass
+once the pass's record is stored, four cycles after its last edge issues. So
+as soon as a pass's last edge issues we know the cycle in which the write-back
+will read it. One counter (``wb_horizon``) counts down to the read of the
+newest pass's last edge, and each context keeps the same count (``lag``) for
+its newest layer and for the layer before (``lag2``). A layer that has been
+picked but has not issued its last edge yet holds an estimate that assumes it
+issues without a stall. The estimate counts down only while the front end
+advances, and the exact count replaces it when the last edge issues.
+
+The next layer reads its edge ``k`` in stage D seven cycles after its pick.
+The earlier layer wrote the same column as its edge ``j`` of ``n``, which the
+write-back reads ``n - 1 - j`` cycles before that layer's last edge and writes
+three cycles later. The next layer therefore stalls when ``lag`` reaches
+``4 + k + (n - 1 - j)`` for any column the two rows share. The least
+``k + (n - 1 - j)`` of two rows is their column gap. The engine builds gap
+tables from the base-graph tables at elaboration, for row ``r`` after rows
+``r - 1`` and ``r - 2``, and for rows 0 and 1 after each row that can end an
+iteration. For example, BG1 rows 1 and 2 both start with column 0, which gives
+a gap of 18, so row 2 stalls if the write-back reads the last edge of row 1 22
+or more cycles after row 2 is picked. The comparison is registered, and the
+pick reads one flag per context.
+
+The prediction can be wrong in a few cases. An estimate leaves out the passes
+still ahead of its layer in the front end and comes out early when they back up
+the write-back, a layer three back is not tracked, and with passes (the small build) the earlier layer's last pass is
+taken against the next layer's first, since which word a pass reads depends on
+the shift. A wrong prediction costs cycles, not results, because the
+scoreboard still holds back every read of a pending word.
 
 A held context (see below) gets a turn only when no context that isn't held is
-ready, with one exception. A free context whose next layer shares a column with
-its layer still in flight would only stall for its own write-back, so it lets a
-held context that would not stall take that turn.
+ready, or when every such context's next layer would stall and its own would
+not. Among held contexts one whose layer would not stall goes first. A context
+that isn't held is otherwise picked even when its layer will stall, because
+passing its turn on would put two dependent layers of the other context back to
+back, and their gap is the longest of all.
 
 The write-back path never stalls and drains one edge a cycle, so at most one
 row's edges (19) plus four are outstanding, well inside the 32-entry message
