@@ -411,12 +411,24 @@ a UE starts waiting and no context is free while another UE holds more than
 one, the most recently loaded context of the UE holding the most is evicted at
 its next layer boundary and later reloaded from its soft buffer. A UE out of
 credit that waits counts like any other here, and since a second context is
-only given while nobody waits, credit never lets one UE hold two contexts
-beside a waiting UE.
+only given while no UE without a context has a code block ready, staged or
+evicted, credit never lets one UE hold two contexts beside a waiting UE.
+
+A UE only waits when an eviction could help it. Its code block must have
+finished the first load phase (or sit in the reload pool) with no context free
+to it, or it must lack a staging buffer while every buffer is stuck. A UE whose
+next code block is still in its first phase does not wait, although it keeps
+other UEs from taking a second context. For example, with four UEs on the
+eight contexts of the large build, a UE whose only context just ended usually
+has its next block in the first phase. Counting that as a wait evicted another
+UE's newest context after 400 cycles, threw away its decode and held the
+second load phase for about 500 cycles for the reload, while a context was
+free all along.
 
 The waiting rule can also jam every staging buffer. If each holds a staged
 block of a UE that already has a context, none of these blocks may take a free
-context while someone waits, and a waiting UE without a buffer never gets one.
+context while a UE without a context has a block ready, and such a UE without a
+buffer never gets one, so it waits.
 ly_sched_ctx then moves the staged block of the UE holding the fewest contexts
 into the idle context (a free one, or one reserved for a UE without a buffer) and
 owes the freed buffer to the waiting UEs, which take it ahead of the usual

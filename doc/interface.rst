@@ -1077,26 +1077,41 @@ of 0x0084 to 0x0080 for slice 1. Each ratio is the cycles in which the slice
 issues a circulant while two or more of its contexts are resident, over the
 cycles with two or more of its contexts resident.
 
-Waiting and eviction. A UE is waiting while it has a code block ready for
-dispatch or loaded into a staging buffer and holds no context on any slice. When
-a UE starts waiting, no context is free and another UE holds more than one, the
-block evicts the most recently loaded resident context of the UE that holds the
-most, on whichever slice it is. A wait that has lasted 400 cycles while another
-UE holds more than one context also causes an eviction, even when a context is
-free, because the waiting UE may be held up in its own first load phase. The
-eviction takes place within 1,000 cycles of the start of the wait, plus the rest
-of a second load phase when the context being evicted is still loading. Outside
-that window, a UE holds at most one context while another UE waits, counting the
-contexts of every slice. An evicted code block is loaded again straight from its
-soft buffer, without a staging buffer, into a free context of either slice. It
-takes a context before any new code block of its UE, and the UE is not
-dispatched while it has one. An eviction needs a free entry in the reload pool,
-which has one entry per context of every slice (eight in the large build).
+Waiting and eviction. A UE that holds no context on any slice is waiting
+while it has a code block that could take a context and no context is free to
+it, or while it has a code block ready for dispatch and no staging buffer and
+the staging buffers are stuck (see below). A code block could take a context
+once the first phase of its load has ended, or while it is in the reload pool.
+A context is free to a UE when it is free or reserved for that UE, and a UE out
+of credit has no free context while a UE in credit has a code block in a
+staging buffer or the reload pool and no context. A UE whose code block is
+still in its first load phase does not wait, because an eviction would give it
+nothing that it lacks. When a UE starts waiting, no context is free and another
+UE holds more than one, the block evicts the most recently loaded resident
+context of the UE that holds the most, on whichever slice it is. A wait that
+has lasted 400 cycles while another UE holds more than one context also causes
+an eviction, even when a context is free, because a UE behind stuck staging
+buffers or out of credit cannot use it. The eviction takes place within 1,000
+cycles of the start of the wait, plus the rest of a second load phase when the
+context being evicted is still loading. Outside that window, a UE holds at most
+one context while another UE waits, counting the contexts of every slice.
 
-Stuck staging buffers. The waiting rule can block every staging buffer at
-once. The buffers are stuck when each of them holds a staged code block of a
-UE that already holds a context. None of these blocks may then take a free
-context while a UE waits, and a waiting UE without a staging buffer gets none.
+A UE that holds a context takes another only while no UE without a context has
+a code block ready for dispatch, staged or in the reload pool. For example, a
+UE whose only context has ended, with one code block in its first load phase
+and more of the job still to dispatch, keeps the other UEs from taking another
+context until it holds one again. An evicted code block is loaded again straight
+from its soft buffer, without a staging buffer, into a free context of either
+slice. It takes a context before any new code block of its UE, and the UE is
+not dispatched while it has one. An eviction needs a free entry in the reload
+pool, which has one entry per context of every slice (eight in the large
+build).
+
+Stuck staging buffers. The rule above can block every staging buffer at once.
+The buffers are stuck when each of them holds a staged code block of a UE that
+already holds a context. None of these blocks may then take a free context
+while a UE without a context has a code block ready, so such a UE gets no
+staging buffer, and it waits.
 When the buffers are stuck, a context is free or reserved for a UE without a
 staging buffer, no wait has lasted 128 cycles and the reload pool has a free
 entry, the staged block of the UE holding the fewest contexts (on a tie, the

@@ -32,8 +32,9 @@ module ly_sched
   localparam int unsigned RELOADS = CTX_ALL;
   localparam int unsigned FAIL_DEPTH = 4;
 
-  // A wait this old evicts even with a context free, because the waiting UE
-  // may be held up by a slow first load phase rather than by a context. Two
+  // A wait this old evicts even with a context free, because a UE behind
+  // stuck staging buffers, or out of credit beside a UE in credit that claims
+  // the free context, can't use it. Two
   // more evictions at a layer boundary each must still fit the 1,000-cycle
   // window of the specification.
   localparam int unsigned EVICT_AGE = 400;
@@ -102,7 +103,7 @@ module ly_sched
   logic work_q[UES];
   logic starved_q[UES];
   logic backlogged_q[UES];
-  logic any_waiting_q;
+  logic any_unplaced_q;
   logic any_unserved_q;
   logic any_claim_q;
   logic any_starved_q;
@@ -294,7 +295,7 @@ module ly_sched
       .work_q(work_q),
       .starved_q(starved_q),
       .backlogged_q(backlogged_q),
-      .any_waiting_q(any_waiting_q),
+      .any_unplaced_q(any_unplaced_q),
       .any_unserved_q(any_unserved_q),
       .any_claim_q(any_claim_q),
       .any_starved_q(any_starved_q),
@@ -332,7 +333,7 @@ module ly_sched
       .claim_q(claim_q),
       .work_q(work_q),
       .starved_q(starved_q),
-      .any_waiting_q(any_waiting_q),
+      .any_unplaced_q(any_unplaced_q),
       .any_unserved_q(any_unserved_q),
       .any_claim_q(any_claim_q),
       .any_starved_q(any_starved_q),

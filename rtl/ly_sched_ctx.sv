@@ -40,7 +40,7 @@ module ly_sched_ctx
     input logic claim_q[UES],
     input logic work_q[UES],
     input logic starved_q[UES],
-    input logic any_waiting_q,
+    input logic any_unplaced_q,
     input logic any_unserved_q,
     input logic any_claim_q,
     input logic any_starved_q,
@@ -195,15 +195,16 @@ module ly_sched_ctx
   endfunction
 
   // Whether a rank may take the free context now. A UE out of credit stands
-  // back while a UE in credit has a code block on its way to a context, and a
-  // UE holding one already only takes another while nobody waits.
+  // back while a UE in credit has a code block on its way to a context. A UE
+  // holding one already only takes another while no UE without a context has
+  // a block ready, staged or evicted, even one that does not wait yet.
   logic [(1<<RANK_W)-1:0] rank_allowed;
 
   always_comb begin
     rank_allowed[RANK_RESERVED] = 1'b1;
     rank_allowed[RANK_CREDIT] = any_free_ctx;
     rank_allowed[RANK_DEBT] = any_free_ctx && !any_claim_q;
-    rank_allowed[RANK_HOLDER] = any_free_ctx && !any_waiting_q;
+    rank_allowed[RANK_HOLDER] = any_free_ctx && !any_unplaced_q;
   end
 
   always_comb begin

@@ -1,8 +1,10 @@
 // Scheduler view per UE, registered one cycle behind the state of the staging
 // buffers, contexts and reload pool: what each UE holds, whether it waits,
 // its dispatch key, and the UE holding the most contexts over every slice.
-// Every decision taken from this view checks the current state of what it
-// touches, so the lag costs a cycle at most.
+// A UE waits only when it has a block that could take a context and none is
+// free to it, or has no buffer while every buffer is stuck. Every decision
+// taken from this view checks the current state of what it touches, so the
+// lag costs a cycle at most.
 module ly_sched_view
   import ly_pkg::*;
 #(
@@ -38,7 +40,7 @@ module ly_sched_view
     output logic work_q[UES],
     output logic starved_q[UES],
     output logic backlogged_q[UES],
-    output logic any_waiting_q,
+    output logic any_unplaced_q,
     output logic any_unserved_q,
     output logic any_claim_q,
     output logic any_starved_q,
@@ -70,10 +72,27 @@ module ly_sched_view
   localparam int unsigned TICK_W = 7;
   localparam logic [1:0] YOUNG_TICKS = 2'd2;
 
+  logic any_waiting_q;
   logic any_credit_fresh_q;
   logic any_credit_waiting_q;
   logic [TICK_W-1:0] tick_count;
   logic [1:0] wait_ticks[UES];
+
+  // Every staging buffer holds a staged block of a UE that holds a context
+  logic all_stuck;
+  logic any_free;
+
+  always_comb begin
+    any_free = 1'b0;
+    for (int k = 0; k < CTX_ALL; k++) if (ctx_state_bits[k] == CTX_FREE) any_free = 1'b1;
+    all_stuck = 1'b1;
+    for (int b = 0; b < STAGE_BUFFERS; b++) begin
+      logic held;
+      held = 1'b0;
+      for (int k = 0; k < CTX_ALL; k++) if (ctx_state_bits[k] != CTX_FREE && ctx_ue[k] == buf_ue[b]) held = 1'b1;
+      if (buf_state_bits[b] != BUF_STAGED || buf_expired[b] || !held) all_stuck = 1'b0;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -92,6 +111,7 @@ module ly_sched_view
       end
       tick_count <= '0;
       any_waiting_q <= 1'b0;
+      any_unplaced_q <= 1'b0;
       any_unserved_q <= 1'b0;
       any_claim_q <= 1'b0;
       any_credit_fresh_q <= 1'b0;
@@ -100,6 +120,7 @@ module ly_sched_view
       any_old_wait_q <= 1'b0;
     end else begin
       logic any_waiting;
+      logic any_unplaced;
       logic any_unserved;
       logic any_claim;
       logic any_credit_fresh;
@@ -107,6 +128,7 @@ module ly_sched_view
       logic any_starved;
       logic any_old_wait;
       any_waiting = 1'b0;
+      any_unplaced = 1'b0;
       any_unserved = 1'b0;
       any_claim = 1'b0;
       any_credit_fresh = 1'b0;
@@ -124,6 +146,8 @@ module ly_sched_view
         logic pooled;
         logic staged_here;
         logic fresh;
+        logic free_here;
+        logic unplaced;
         logic waiting;
         logic loading;
         logic starved;
@@ -153,11 +177,16 @@ module ly_sched_view
             if (!pool_expired[r]) reload = 1'b1;
           end
         end
-        fresh   = head_ready[u] && !reload;
-        // A reservation is not a context yet, so its UE still waits
-        waiting = (fresh || reload || staged_here) && (loaded_holds == '0);
+        fresh = head_ready[u] && !reload;
         loading = reload || (buffers != '0 && !phase2_only);
         starved = fresh && (buffers == '0) && (loaded_holds == '0);
+
+        // A block in its first load phase can't use a context yet, so its UE
+        // does not wait, but it still keeps holders from taking a second one.
+        // A reservation is not a context, so a UE without a buffer still waits.
+        free_here = reserved || (any_free && (in_credit[u] || !any_claim_q));
+        unplaced = (fresh || reload || staged_here) && (loaded_holds == '0);
+        waiting = (loaded_holds == '0) && (((reload || staged_here) && !free_here) || (starved && all_stuck));
         key_q[u] <= {!in_credit[u], reserved ? (KEY_W - 1)'(0) : (KEY_W - 1)'(COUNT_W'(1) + holds + buffers)};
         if (owed_q) eligible_q[u] <= starved;
         else eligible_q[u] <= fresh && (buffers == '0 || (buffers == COUNT_W'(1) && phase2_only)) && (in_credit[u] || reserved || !any_credit_fresh_q);
@@ -171,6 +200,7 @@ module ly_sched_view
         starved_q[u] <= starved;
         backlogged_q[u] <= has_job[u] || (loaded_holds != '0) || (buffers != '0) || pooled;
         any_waiting = any_waiting || waiting;
+        any_unplaced = any_unplaced || unplaced;
         any_unserved = any_unserved || (waiting && !reserved);
         any_claim = any_claim || (loading && (holds == '0) && in_credit[u]);
         any_credit_fresh = any_credit_fresh || (fresh && in_credit[u]);
@@ -181,6 +211,7 @@ module ly_sched_view
         else if (tick_count == '1 && wait_ticks[u] != '1) wait_ticks[u] <= wait_ticks[u] + 1'b1;
       end
       any_waiting_q <= any_waiting;
+      any_unplaced_q <= any_unplaced;
       any_unserved_q <= any_unserved;
       any_claim_q <= any_claim;
       any_credit_fresh_q <= any_credit_fresh;

@@ -11,6 +11,7 @@ module tb_top;
   localparam int REG_IRQ_ENABLE = 'h0024;
   localparam int REG_CPL_PENDING_0 = 'h0030;
   localparam int REG_CPL_PENDING_1 = 'h0034;
+  localparam int REG_EVICTIONS = 'h005C;
   localparam int REG_ENGINE_BUSY = 'h0068;
   localparam int REG_ENGINE_ISSUE = 'h006C;
   localparam int REG_ENGINE_MULTI = 'h0070;
@@ -1077,6 +1078,13 @@ module tb_top;
     end
   endtask
 
+  // Evictions from the event counter
+  task automatic report_evictions();
+    logic [31:0] count;
+    reg_read(REG_EVICTIONS, count);
+    $display("figure evictions %0d", count);
+  endtask
+
   // Code blocks decoded per second, from the completions of the UEs in MASK
   // since tput_start, each job carrying blocks code blocks
   function automatic void report_rate(logic [63:0] ue_mask, int blocks, string label);
@@ -1377,6 +1385,7 @@ module tb_top;
             $display("isolation: UEs %0h keep %0.1f%% of their throughput (target at least %0d%%)", a, 100.0 * ratio, b);
             if (100.0 * ratio < b) fail("isolation below its target");
           end
+          report_evictions();
         end
         "util": begin
           need($sscanf(text, "%s %d", command, a), 2, line_no);
@@ -1396,6 +1405,7 @@ module tb_top;
           string label;
           need($sscanf(text, "%s %h %d %s", command, a, b, label), 4, line_no);
           report_rate(64'(a), int'(b), label);
+          report_evictions();
         end
         "pair": begin
           need($sscanf(text, "%s %h %d %d", command, a, b, c), 4, line_no);

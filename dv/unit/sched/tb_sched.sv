@@ -597,10 +597,15 @@ module tb_sched;
     end
   end
 
-  // Waiting monitor, from the ports alone. A UE waits while it has a code
-  // block ready for dispatch, staged or evicted, and holds no context. Once a
-  // wait is older than the eviction window, no other UE may hold two. The
-  // window grows by the rest of one load phase of a UE holding several.
+  // Waiting monitor. A UE that holds no context waits while it has a code
+  // block staged or evicted and no context is free or reserved for it, or
+  // while it has a code block ready for dispatch and no staging buffer and
+  // every buffer holds a staged block of a UE that holds a context. Holdings
+  // come from the ports, and the free, reserved and buffer states from the
+  // scheduler. Once a wait is older than the eviction window, no other UE may
+  // hold two. The window grows by the rest of one load phase of a UE holding
+  // several. A UE out of credit kept from a free context by one in credit is
+  // not counted as waiting here.
   int held[UES];
   bit waiting[UES];
   int wait_start[UES];
@@ -643,6 +648,30 @@ module tb_sched;
     return 0;
   endfunction
 
+  function automatic bit context_free_to(int u);
+    for (int k = 0; k < CTX_ALL; k++) begin
+      if (dut.ctx_state_bits[k] == 2'd0) return 1;
+      if (dut.ctx_state_bits[k] == 2'd1 && int'(dut.ctx_ue[k]) == u) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit has_buffer(int u);
+    for (int b = 0; b < STAGE_BUFFERS; b++) if (dut.buf_state_bits[b] != 3'd0 && int'(dut.buf_ue[b]) == u) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit buffers_stuck();
+    for (int b = 0; b < STAGE_BUFFERS; b++) begin
+      bit owner_holds;
+      if (!buf_staged[b] || job_expired(buf_staged_tag[b])) return 0;
+      owner_holds = 0;
+      for (int k = 0; k < CTX_ALL; k++) if (dut.ctx_state_bits[k] != 2'd0 && int'(dut.ctx_ue[k]) == jobs[buf_staged_tag[b]].ue) owner_holds = 1;
+      if (!owner_holds) return 0;
+    end
+    return 1;
+  endfunction
+
   always @(negedge clk) begin
     if (!rst_n) begin
       for (int u = 0; u < UES; u++) waiting[u] = 0;
@@ -667,7 +696,7 @@ module tb_sched;
       for (int u = 0; u < UES; u++) begin
         bit now_waiting;
         bit other_multi;
-        now_waiting = (held[u] == 0) && (ready_for_dispatch(u) || has_loadable(u));
+        now_waiting = (held[u] == 0) && ((has_loadable(u) && !context_free_to(u)) || (ready_for_dispatch(u) && !has_buffer(u) && buffers_stuck()));
         if (!now_waiting) begin
           waiting[u] = 0;
           continue;
@@ -850,14 +879,16 @@ module tb_sched;
     p2_max = 30;
   endtask
 
-  // Test 2b: slow first load phases. UE 2 waits for most of a phase 1 with a
-  // context free, and UE 1, which already decodes, gets a second code block
-  // staged meanwhile. That block must not take a second context before UE 2
-  // holds one, or UE 1 holds two for longer than the window.
+  // Test 2b: slow first load phases. UE 2 spends most of a window in phase 1
+  // with a context free, which is no wait, and UE 1, which already decodes,
+  // gets a second code block staged meanwhile. That block must not take a
+  // second context before UE 2 holds one, and nothing is evicted.
   task automatic test_slow_load();
     int tag_a;
     int tag_b;
     int posted_at;
+    int most_held;
+    bit staged_seen;
     do_reset();
     p1_min = 2 * EVICT_WINDOW;
     p1_max = 2 * EVICT_WINDOW;
@@ -868,10 +899,24 @@ module tb_sched;
     while (!(phase2_starts[1] >= 1 && dispatches[1] >= 2 && !p2_busy)) @(posedge clk);
     send(2, 3, 1, 400000, 100, tag_b);
     posted_at = cycle_count;
-    while (phase2_starts[2] == 0 && cycle_count - posted_at < 4 * EVICT_WINDOW) @(posedge clk);
-    $display("slow load: UE 2 loading after %0d cycles, longest wait %0d, %0d evictions", cycle_count - posted_at, longest_wait, evictions_seen);
-    if (longest_wait < EVICT_WINDOW) begin
-      $display("FAIL: slow load: UE 2 never waited a whole window, so the case tests nothing");
+    most_held = 0;
+    staged_seen = 0;
+    while (phase2_starts[2] == 0 && cycle_count - posted_at < 4 * EVICT_WINDOW) begin
+      int count;
+      @(negedge clk);
+      count = 0;
+      for (int k = 0; k < CTX_ALL; k++) if (ctx_owner[k] == 1) count++;
+      if (count > most_held) most_held = count;
+      for (int b = 0; b < STAGE_BUFFERS; b++) if (buf_staged[b] && buf_staged_tag[b] == tag_a) staged_seen = 1;
+    end
+    $display("slow load: UE 2 loading after %0d cycles, UE 1 held up to %0d contexts, longest wait %0d, %0d evictions", cycle_count - posted_at,
+             most_held, longest_wait, evictions_seen);
+    if (phase2_starts[2] == 0 || !staged_seen) begin
+      $display("FAIL: slow load: the case did not come about (UE 2 loading %0d, UE 1 staged %0d)", phase2_starts[2], staged_seen);
+      errors++;
+    end
+    if (most_held > 1 || evictions_seen != 0) begin
+      $display("FAIL: slow load: UE 1 took %0d contexts before UE 2 held one, %0d evictions", most_held, evictions_seen);
       errors++;
     end
     jobs[tag_a].decode = 200;
@@ -885,10 +930,11 @@ module tb_sched;
 
   // Test 2c: UE 1 already holds two contexts and has its third code block in
   // a slow phase 1, UE 2 (and UE 4 with a third buffer) have the other
-  // staging buffers, and UE 3 starts a wait for a staging buffer that lasts
-  // longer than the window. With four contexts UE 3 gets the last free one
-  // reserved, so no context is free and no UE is left without one, yet UE 1
-  // must still drop to one context.
+  // staging buffers, also in a slow phase 1, and UE 3 posts a job. UE 3 has
+  // no buffer for longer than the window, but no buffer is stuck and an
+  // eviction would give it nothing, so it does not wait and UE 1 keeps both
+  // contexts. With two contexts UE 1 holds them all, so the staged blocks of
+  // the others wait and evict, and only the monitor judges the case.
   task automatic test_held_before_wait();
     int tag_a;
     int tag_b;
@@ -916,8 +962,13 @@ module tb_sched;
     while (phase2_starts[3] == 0 && cycle_count - posted_at < 8 * EVICT_WINDOW) @(posedge clk);
     $display("held before wait: UE 3 loading after %0d cycles, longest wait %0d, %0d evictions", cycle_count - posted_at, longest_wait,
              evictions_seen);
-    if (longest_wait < EVICT_WINDOW || evictions_seen == 0) begin
-      $display("FAIL: held before wait: the case did not come about (longest wait %0d, %0d evictions)", longest_wait, evictions_seen);
+    if (phase2_starts[3] == 0 || cycle_count - posted_at < EVICT_WINDOW) begin
+      $display("FAIL: held before wait: the case did not come about (UE 3 loading %0d after %0d cycles)", phase2_starts[3],
+               cycle_count - posted_at);
+      errors++;
+    end
+    if (CTX_ALL >= 4 && (longest_wait != 0 || evictions_seen != 0)) begin
+      $display("FAIL: held before wait: UE 3 counted as waiting (longest wait %0d, %0d evictions)", longest_wait, evictions_seen);
       errors++;
     end
     jobs[tag_a].decode = 200;
