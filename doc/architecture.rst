@@ -458,6 +458,18 @@ error or at their deadline. ly_sched_share holds the credit counters and
 drives the hold. ly_sched connects them by name, and each has its own bound
 checker.
 
+Two places keep their arithmetic short for timing. ly_sched_build does not
+multiply the code-block index by E and by the soft-buffer stride behind the
+job-table read. A UE's code blocks leave one job after another in code-block
+order, so the builder keeps the next LLR and soft-buffer offsets of every UE
+and adds the block's E and stride to them as it builds each block, starting
+from zero at code block 0. The stride comes from one function of the job's
+``Ncb``, which is the only place a per-job soft-buffer format has to change.
+ly_sched_share sums the refill and the charges of both slices into a
+registered step per UE, so the counter update is one add and its clamp. A
+charge then reaches the counter three cycles after the slice reports its
+layer.
+
 Budgets
 -------
 

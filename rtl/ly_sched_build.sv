@@ -1,4 +1,9 @@
-// Code-block record for a dispatch: segment offsets and addresses from the job
+// Code-block record for a dispatch: segment offsets and addresses from the
+// job. A UE's code blocks are dispatched one job after another in code-block
+// order, so the LLR and soft-buffer offsets of a code block are those of the
+// UE's previous one plus that block's E and stride, and code block 0 starts
+// at zero. We keep the next offsets per UE rather than multiply the code-block
+// index, which was too slow behind the job-table read.
 module ly_sched_build
   import ly_pkg::*;
 (
@@ -18,6 +23,8 @@ module ly_sched_build
 
   localparam int unsigned LLR_OFF_W = C_W + E_W;
   localparam int unsigned SB_OFF_W = 34;
+  localparam int unsigned STRIDE_W = NCB_W - 2;
+  localparam int unsigned SB_UNITS_W = C_W + STRIDE_W;
 
   typedef struct packed {
     logic [TAG_W-1:0] tag;
@@ -32,13 +39,18 @@ module ly_sched_build
   assign in_job.desc = in_desc;
   assign in_job.snap = in_snap;
 
-  // Stage 1: products
+  // Soft-buffer stride of the job in units of 32 bytes, Ncb rounded up
+  function automatic logic [STRIDE_W-1:0] stride_of(input logic [NCB_W-1:0] ncb);
+    return STRIDE_W'(((NCB_W + 1)'(ncb) + (NCB_W + 1)'(31)) >> 5);
+  endfunction
+
+  // Stage 1: the code block's own E and stride
   logic s1_valid;
   job_rec_t s1_job;
   logic [C_W-1:0] s1_cb;
-  logic [LLR_OFF_W-1:0] s1_first_part;
-  logic [LLR_OFF_W-1:0] s1_rest_part;
-  logic [SB_OFF_W-1:0] s1_sb_step;
+  logic s1_first;
+  logic [E_W-1:0] s1_e;
+  logic [STRIDE_W-1:0] s1_stride;
 
   // Stage 2: offsets
   logic s2_valid;
@@ -47,15 +59,9 @@ module ly_sched_build
   logic [LLR_OFF_W-1:0] s2_llr_offset;
   logic [SB_OFF_W-1:0] s2_sb_offset;
 
-  logic [C_W-1:0] first_count;
-  logic [C_W-1:0] rest_count;
-  logic [NCB_W-3:0] stride_units;
-
-  always_comb begin
-    first_count  = (in_cb < in_job.desc.c_first) ? in_cb : in_job.desc.c_first;
-    rest_count   = (in_cb > in_job.desc.c_first) ? in_cb - in_job.desc.c_first : '0;
-    stride_units = (NCB_W - 2)'(((NCB_W + 1)'(in_job.desc.ncb) + (NCB_W + 1)'(31)) >> 5);
-  end
+  // Next offsets of each UE, in bytes of LLRs and in stride units
+  logic [LLR_OFF_W-1:0] llr_next[UES];
+  logic [SB_UNITS_W-1:0] sb_next[UES];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -72,14 +78,24 @@ module ly_sched_build
   always_ff @(posedge clk) begin
     s1_job <= in_job;
     s1_cb <= in_cb;
-    s1_first_part <= LLR_OFF_W'(first_count) * LLR_OFF_W'(in_job.desc.e_first);
-    s1_rest_part <= LLR_OFF_W'(rest_count) * LLR_OFF_W'(in_job.desc.e_rest);
-    s1_sb_step <= (SB_OFF_W'(in_cb) * SB_OFF_W'(stride_units)) << 5;
+    s1_first <= in_cb == '0;
+    s1_e <= (in_cb < in_job.desc.c_first) ? in_job.desc.e_first : in_job.desc.e_rest;
+    s1_stride <= stride_of(in_job.desc.ncb);
+  end
 
+  always_ff @(posedge clk) begin
+    logic [LLR_OFF_W-1:0] llr_offset;
+    logic [SB_UNITS_W-1:0] sb_units;
+    llr_offset = s1_first ? '0 : llr_next[s1_job.ue];
+    sb_units = s1_first ? '0 : sb_next[s1_job.ue];
+    if (s1_valid) begin
+      llr_next[s1_job.ue] <= llr_offset + LLR_OFF_W'(s1_e);
+      sb_next[s1_job.ue] <= sb_units + SB_UNITS_W'(s1_stride);
+    end
     s2_job <= s1_job;
     s2_cb <= s1_cb;
-    s2_llr_offset <= s1_first_part + s1_rest_part;
-    s2_sb_offset <= SB_OFF_W'(s1_job.desc.sb_offset) + s1_sb_step;
+    s2_llr_offset <= llr_offset;
+    s2_sb_offset <= SB_OFF_W'(s1_job.desc.sb_offset) + (SB_OFF_W'(sb_units) << 5);
   end
 
   // Stage 3: addresses and the record

@@ -39,6 +39,26 @@ module ly_sched_dispatch_chk
   commit_checked :
   assert property (@(posedge clk) disable iff (!rst_n) commit |-> commit_q && head_ready[commit_ue] && any_free_buf);
 
+  // The builder adds each code block's offsets to those of the UE's previous
+  // one, so a UE's code blocks must leave in order with none left out
+  logic [TAG_W-1:0] sent_tag[UES];
+  logic [C_W-1:0] sent_cb[UES];
+  logic sent_any[UES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int u = 0; u < UES; u++) sent_any[u] <= 1'b0;
+    end else if (dispatch_valid && dispatch_ready) begin
+      sent_any[dispatch_cb.ue] <= 1'b1;
+      sent_tag[dispatch_cb.ue] <= dispatch_cb.tag;
+      sent_cb[dispatch_cb.ue] <= dispatch_cb.cb;
+    end
+  end
+
+  offsets_follow :
+  assert property (@(posedge clk) disable iff (!rst_n) dispatch_valid && dispatch_ready && dispatch_cb.cb != '0 |->
+    sent_any[dispatch_cb.ue] && sent_tag[dispatch_cb.ue] == dispatch_cb.tag && sent_cb[dispatch_cb.ue] + 1'b1 == dispatch_cb.cb);
+
   generate
     for (genvar u = 0; u < UES; u++) begin : g_ue
       logic eligible_last;

@@ -35,6 +35,7 @@ module ly_sched_share
   logic [LAYER_COST_W-1:0] charge_cost_q[ENGINES];
   logic charge_hit[ENGINES][UES];
   logic [CREDIT_W-1:0] quantum_q[UES];
+  logic [CREDIT_W-1:0] step_q[UES];
   logic refill_q;
 
   always_comb begin
@@ -50,8 +51,7 @@ module ly_sched_share
     end
   end
 
-  // The owner compare and the quantum are registered beside the charge, so the
-  // counter update starts from registers for every UE.
+  // Owner compare and quantum, registered beside the cost
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int e = 0; e < ENGINES; e++) for (int u = 0; u < UES; u++) charge_hit[e][u] <= 1'b0;
@@ -70,25 +70,43 @@ module ly_sched_share
 
   // Refill once no backlogged UE is in credit. The refill takes a cycle to
   // show in the counters, so two never come back to back.
+  logic refill_next;
+
+  always_comb begin
+    logic any_backlogged;
+    logic any_in_credit;
+    any_backlogged = 1'b0;
+    any_in_credit  = 1'b0;
+    for (int u = 0; u < UES; u++) begin
+      any_backlogged = any_backlogged || backlogged_q[u];
+      any_in_credit  = any_in_credit || (backlogged_q[u] && in_credit[u]);
+    end
+    refill_next = any_backlogged && !any_in_credit && !refill_q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) refill_q <= 1'b0;
+    else refill_q <= refill_next;
+  end
+
+  // The refill and the charges of both slices go into one registered step per
+  // UE, so the counter update below is a single add and its clamp. This puts
+  // a charge into the counter two cycles after its layer report.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      refill_q <= 1'b0;
+      for (int u = 0; u < UES; u++) step_q[u] <= '0;
     end else begin
-      logic any_backlogged;
-      logic any_in_credit;
-      any_backlogged = 1'b0;
-      any_in_credit  = 1'b0;
       for (int u = 0; u < UES; u++) begin
-        any_backlogged = any_backlogged || backlogged_q[u];
-        any_in_credit  = any_in_credit || (backlogged_q[u] && in_credit[u]);
+        logic [CREDIT_W-1:0] step;
+        step = refill_next ? quantum_q[u] : '0;
+        for (int e = 0; e < ENGINES; e++) if (charge_hit[e][u]) step = step - CREDIT_W'(charge_cost_q[e]);
+        step_q[u] <= step;
       end
-      refill_q <= any_backlogged && !any_in_credit && !refill_q;
     end
   end
 
   // Counters, between minus two quanta and one quantum, and never above zero
-  // while the UE has nothing in the block. The charges of both slices land in
-  // one update, also when they are for the same UE.
+  // while the UE has nothing in the block
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       credit <= '0;
@@ -96,13 +114,10 @@ module ly_sched_share
       for (int u = 0; u < UES; u++) begin
         logic signed [CREDIT_W-1:0] quantum;
         logic signed [CREDIT_W-1:0] lowest;
-        logic signed [CREDIT_W-1:0] step;
         logic signed [CREDIT_W-1:0] next;
         quantum = $signed(quantum_q[u]);
         lowest = -(quantum <<< 1);
-        step = refill_q ? quantum : '0;
-        for (int e = 0; e < ENGINES; e++) if (charge_hit[e][u]) step = step - $signed(CREDIT_W'(charge_cost_q[e]));
-        next = $signed(credit[u]) + step;
+        next = $signed(credit[u]) + $signed(step_q[u]);
         if (next > quantum) next = quantum;
         else if (next < lowest) next = lowest;
         if (!backlogged_q[u] && next > $signed(CREDIT_W'(0))) next = '0;

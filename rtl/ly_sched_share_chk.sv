@@ -29,15 +29,21 @@ module ly_sched_share_chk
     return ((w == '0) ? 1 : int'(w)) << QUANTUM_SHIFT;
   endfunction
 
-  // Layer charges of every slice, as the counters see them a cycle after the
-  // reports
+  // Layer charges of every slice, as the counters see them two cycles after
+  // the reports
+  logic report_q[ENGINES];
+  logic [UE_W-1:0] report_ue_q[ENGINES];
   logic charge_q[ENGINES];
   logic [UE_W-1:0] charge_ue_q[ENGINES];
+  logic [LAYER_COST_W-1:0] charge_cost_late_q[ENGINES];
 
   always_ff @(posedge clk) begin
     for (int e = 0; e < ENGINES; e++) begin
-      charge_q[e] <= rst_n && layer_valid[e];
-      charge_ue_q[e] <= ctx_ue[layer_ctx[e]];
+      report_q[e] <= rst_n && layer_valid[e];
+      report_ue_q[e] <= ctx_ue[layer_ctx[e]];
+      charge_q[e] <= rst_n && report_q[e];
+      charge_ue_q[e] <= report_ue_q[e];
+      charge_cost_late_q[e] <= charge_cost_q[e];
     end
   end
 
@@ -87,7 +93,7 @@ module ly_sched_share_chk
         for (int e = 0; e < ENGINES; e++) begin
           if (charge_q[e] && charge_ue_q[e] == UE_W'(u)) begin
             charged = 1'b1;
-            charge_sum += int'(charge_cost_q[e]);
+            charge_sum += int'(charge_cost_late_q[e]);
           end
         end
       end

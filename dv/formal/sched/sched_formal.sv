@@ -425,6 +425,7 @@ module sched_formal
   logic [AGE_W-1:0] credit_age[ACTIVE_UES];
   logic [AGE_W-1:0] credit_passed[ACTIVE_UES];
   logic [1:0] dry_refills[ACTIVE_UES];
+  logic charge_landing[ACTIVE_UES];
   logic spent_last;
   logic any_backlogged;
   logic any_in_credit;
@@ -445,6 +446,7 @@ module sched_formal
         credit_age[u] <= '0;
         credit_passed[u] <= '0;
         dry_refills[u] <= '0;
+        charge_landing[u] <= 1'b0;
       end
     end else begin
       spent_last <= any_backlogged && !any_in_credit && !dut.u_share.refill_q;
@@ -456,7 +458,9 @@ module sched_formal
           if (credit_age[u] != '1) credit_age[u] <= credit_age[u] + 1'b1;
           if (dispatch.valid && dispatch.ready && credit_passed[u] != '1) credit_passed[u] <= credit_passed[u] + 1'b1;
         end
-        if (dut.in_credit[u] || dut.u_share.charge_hit[0][u]) dry_refills[u] <= '0;
+        // A charge reaches the counter through the share's step a cycle after its hit
+        charge_landing[u] <= dut.u_share.charge_hit[0][u];
+        if (dut.in_credit[u] || charge_landing[u]) dry_refills[u] <= '0;
         else if (dut.u_share.refill_q && dry_refills[u] != '1) dry_refills[u] <= dry_refills[u] + 1'b1;
       end
     end

@@ -1421,8 +1421,11 @@ module tb_sched;
       longint credit_before;
       longint credit_after;
       bit both;
+      // Both charges go into the step a cycle before they reach the counter
       @(negedge clk);
-      both = dut.u_share.charge_hit[0][u] && dut.u_share.charge_hit[ENGINES-1][u] && !dut.u_share.refill_q && dut.backlogged_q[u];
+      both = dut.u_share.charge_hit[0][u] && dut.u_share.charge_hit[ENGINES-1][u];
+      @(negedge clk);
+      both = both && !dut.u_share.refill_q && dut.backlogged_q[u];
       credit_before = longint'($signed(dut.u_share.credit[u]));
       @(negedge clk);
       credit_after = longint'($signed(dut.u_share.credit[u]));
