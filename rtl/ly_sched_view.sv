@@ -222,31 +222,36 @@ module ly_sched_view
   end
 
   // UE holding the most contexts on all slices. Only owners of contexts can
-  // hold any, so we count per context rather than search the UEs.
+  // hold any, so we count per context rather than search the UEs, and then
+  // take the largest count in a tree in which the lower context wins a tie.
+  // A compare chain through the contexts was too slow with two slices.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       victim_ue_q <= '0;
       victim_count_q <= '0;
     end else begin
-      logic [UE_W-1:0] best_ue;
-      logic [COUNT_W-1:0] best_count;
-      best_ue = '0;
-      best_count = '0;
+      logic [UE_W-1:0] best_ue[CTX_ALL];
+      logic [COUNT_W-1:0] best_count[CTX_ALL];
       for (int k = 0; k < CTX_ALL; k++) begin
-        logic [COUNT_W-1:0] count;
-        count = '0;
+        best_count[k] = '0;
+        best_ue[k] = '0;
         if (ctx_state_bits[k] == CTX_LOADING || ctx_state_bits[k] == CTX_RESIDENT) begin
+          best_ue[k] = ctx_ue[k];
           for (int j = 0; j < CTX_ALL; j++) begin
-            if ((ctx_state_bits[j] == CTX_LOADING || ctx_state_bits[j] == CTX_RESIDENT) && ctx_ue[j] == ctx_ue[k]) count = count + 1'b1;
+            if ((ctx_state_bits[j] == CTX_LOADING || ctx_state_bits[j] == CTX_RESIDENT) && ctx_ue[j] == ctx_ue[k]) best_count[k] = best_count[k] + 1'b1;
           end
         end
-        if (count > best_count) begin
-          best_count = count;
-          best_ue = ctx_ue[k];
+      end
+      for (int step = 1; step < CTX_ALL; step = step * 2) begin
+        for (int k = 0; k + step < CTX_ALL; k = k + 2 * step) begin
+          if (best_count[k+step] > best_count[k]) begin
+            best_count[k] = best_count[k+step];
+            best_ue[k] = best_ue[k+step];
+          end
         end
       end
-      victim_ue_q <= best_ue;
-      victim_count_q <= best_count;
+      victim_ue_q <= best_ue[0];
+      victim_count_q <= best_count[0];
     end
   end
 
