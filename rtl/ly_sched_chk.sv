@@ -91,9 +91,9 @@ module ly_sched_chk
       evicted_when_asked :
       assert property (@(posedge clk) disable iff (!rst_n) release_valid[e] && release_evicted[e] |-> ctx_evict[release_ctx[e]]);
       release_own_slice :
-      assert property (@(posedge clk) disable iff (!rst_n) release_valid[e] |-> int'(release_ctx[e]) / CONTEXTS == e);
+      assert property (@(posedge clk) disable iff (!rst_n) release_valid[e] |-> int'(release_ctx[e] >> CTX_W) == e);
       layer_own_slice :
-      assert property (@(posedge clk) disable iff (!rst_n) layer_valid[e] |-> int'(layer_ctx[e]) / CONTEXTS == e);
+      assert property (@(posedge clk) disable iff (!rst_n) layer_valid[e] |-> int'(layer_ctx[e] >> CTX_W) == e);
       // The load report can trail the slice's first layer, so a loading context may be charged
       layer_owned :
       assert property (@(posedge clk) disable iff (!rst_n)

@@ -58,8 +58,8 @@ module ly_sched_ctx_chk
     reserve_holds = held(reserve_ue, 1'b0);
     assign_holds = held(assign_ue, 1'b0);
     evict_holds = held(ctx_ue[evict_ctx], 1'b1);
-    free_used = used_on(int'(free_ctx) / CONTEXTS);
-    other_used = (ENGINES > 1) ? used_on(1 - int'(free_ctx) / CONTEXTS) : free_used;
+    free_used = used_on(int'(free_ctx >> CTX_W));
+    other_used = (ENGINES > 1) ? used_on(1 - int'(free_ctx >> CTX_W)) : free_used;
   end
 
   // One decision a cycle, one winner among the candidates, and none while
@@ -79,7 +79,7 @@ module ly_sched_ctx_chk
   assert property (@(posedge clk) disable iff (!rst_n) any_free_ctx |-> free_used <= other_used);
   free_alternates_on_tie :
   assert property (@(posedge clk) disable iff (!rst_n)
-    any_free_ctx && ENGINES > 1 && free_used == other_used |-> int'(free_ctx) / CONTEXTS != int'(last_slice));
+    any_free_ctx && ENGINES > 1 && free_used == other_used |-> int'(free_ctx >> CTX_W) != int'(last_slice));
 
   // A reservation is only made for a UE without any context, so a UE never has two
   reserve_unheld :

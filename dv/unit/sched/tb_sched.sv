@@ -396,8 +396,8 @@ module tb_sched;
         end
         ctx_owner[phase2.ctx]   = int'(phase2.cb.ue);
         ctx_loading[phase2.ctx] = 1;
-        phase2_slices.push_back(int'(phase2.ctx) / CONTEXTS);
-        if (phase2.cb.reload) last_reload_slice = int'(phase2.ctx) / CONTEXTS;
+        phase2_slices.push_back(int'(phase2.ctx >> CTX_W));
+        if (phase2.cb.reload) last_reload_slice = int'(phase2.ctx >> CTX_W);
         ctx_load_id[phase2.ctx]++;
         p2_busy = 1;
         p2_cb = phase2.cb;
