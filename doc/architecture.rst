@@ -480,12 +480,24 @@ a UE starts waiting and no context is free while another UE holds more than
 one, the most recently loaded context of the UE holding the most is evicted at
 its next layer boundary and later reloaded from its soft buffer. A UE out of
 credit that waits counts like any other here, and since a second context is
-only given while nobody waits, credit never lets one UE hold two contexts
-beside a waiting UE.
+only given while no UE without a context has a code block ready, staged or
+evicted, credit never lets one UE hold two contexts beside a waiting UE.
+
+A UE only waits when an eviction could help it. Its code block must have
+finished the first load phase (or sit in the reload pool) with no context free
+to it, or it must lack a staging buffer while every buffer is stuck. A UE whose
+next code block is still in its first phase does not wait, although it keeps
+other UEs from taking a second context. For example, with four UEs on the
+eight contexts of the large build, a UE whose only context just ended usually
+has its next block in the first phase. Counting that as a wait evicted another
+UE's newest context after 400 cycles, threw away its decode and held the
+second load phase for about 500 cycles for the reload, while a context was
+free all along.
 
 The waiting rule can also jam every staging buffer. If each holds a staged
 block of a UE that already has a context, none of these blocks may take a free
-context while someone waits, and a waiting UE without a buffer never gets one.
+context while a UE without a context has a block ready, and such a UE without a
+buffer never gets one, so it waits.
 ly_sched_ctx then moves the staged block of the UE holding the fewest contexts
 into the idle context (a free one, or one reserved for a UE without a buffer) and
 owes the freed buffer to the waiting UEs, which take it ahead of the usual
@@ -514,6 +526,18 @@ the phase-2 start, the choice of slice, reservations and eviction. ly_sched_fail
 error or at their deadline. ly_sched_share holds the credit counters and
 drives the hold. ly_sched connects them by name, and each has its own bound
 checker.
+
+Two places keep their arithmetic short for timing. ly_sched_build does not
+multiply the code-block index by E and by the soft-buffer stride behind the
+job-table read. A UE's code blocks leave one job after another in code-block
+order, so the builder keeps the next LLR and soft-buffer offsets of every UE
+and adds the block's E and stride to them as it builds each block, starting
+from zero at code block 0. The stride comes from one function of the job's
+``Ncb``, which is the only place a per-job soft-buffer format has to change.
+ly_sched_share sums the refill and the charges of both slices into a
+registered step per UE, so the counter update is one add and its clamp. A
+charge then reaches the counter three cycles after the slice reports its
+layer.
 
 Budgets
 -------
