@@ -1,12 +1,13 @@
 # Each cover of the scheduler has a task of its own, and cover_rest keeps every
 # cover that no other task names, so the tasks run side by side and together
-# reach all of them.
+# reach all of them. The eviction cover takes the first load phase and the
+# second at their shortest, which keeps its trace within the depth.
 [tasks]
 prove
-cover_eviction cover
-cover_wait cover
-cover_hold cover
-cover_rest cover
+cover_eviction cover short
+cover_wait cover long
+cover_hold cover long
+cover_rest cover long
 
 [options]
 prove: mode bmc
@@ -21,7 +22,8 @@ cover: smtbmc yices
 
 [script]
 prove: read_slang -DLY_SMALL ly_pkg.sv ly_cfg_if.sv ly_stat_if.sv ly_job_if.sv ly_tag_if.sv ly_cb_if.sv ly_ctl_if.sv ly_result_if.sv ly_fifo.sv ly_ram_1r1w.sv ly_sched_build.sv ly_sched_jobs.sv ly_sched_dispatch.sv ly_sched_buf.sv ly_sched_view.sv ly_sched_ctx.sv ly_sched_fail.sv ly_sched_share.sv ly_sched.sv sched_formal.sv --top sched_formal
-cover: read_slang -DLY_SMALL -DSCHED_COVER ly_pkg.sv ly_cfg_if.sv ly_stat_if.sv ly_job_if.sv ly_tag_if.sv ly_cb_if.sv ly_ctl_if.sv ly_result_if.sv ly_fifo.sv ly_ram_1r1w.sv ly_sched_build.sv ly_sched_jobs.sv ly_sched_dispatch.sv ly_sched_buf.sv ly_sched_view.sv ly_sched_ctx.sv ly_sched_fail.sv ly_sched_share.sv ly_sched.sv sched_formal.sv --top sched_formal
+long: read_slang -DLY_SMALL -DSCHED_COVER ly_pkg.sv ly_cfg_if.sv ly_stat_if.sv ly_job_if.sv ly_tag_if.sv ly_cb_if.sv ly_ctl_if.sv ly_result_if.sv ly_fifo.sv ly_ram_1r1w.sv ly_sched_build.sv ly_sched_jobs.sv ly_sched_dispatch.sv ly_sched_buf.sv ly_sched_view.sv ly_sched_ctx.sv ly_sched_fail.sv ly_sched_share.sv ly_sched.sv sched_formal.sv --top sched_formal
+short: read_slang -DLY_SMALL -DSCHED_COVER -DSCHED_COVER_SHORT ly_pkg.sv ly_cfg_if.sv ly_stat_if.sv ly_job_if.sv ly_tag_if.sv ly_cb_if.sv ly_ctl_if.sv ly_result_if.sv ly_fifo.sv ly_ram_1r1w.sv ly_sched_build.sv ly_sched_jobs.sv ly_sched_dispatch.sv ly_sched_buf.sv ly_sched_view.sv ly_sched_ctx.sv ly_sched_fail.sv ly_sched_share.sv ly_sched.sv sched_formal.sv --top sched_formal
 prep -flatten -top sched_formal
 cover_eviction: select -assert-count 1 */cover_eviction
 cover_eviction: chformal -cover -remove */t:$check */cover_eviction %d

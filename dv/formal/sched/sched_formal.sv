@@ -10,7 +10,14 @@ module sched_formal
     parameter int unsigned ACTIVE_UES = 2,
     parameter int unsigned STAGE_MAX = 3,
     parameter int unsigned LOAD_MAX = 3,
+    // Covers let a decode run up to 32 cycles against the proof's 16, so that
+    // one UE can hold both contexts while the code block of another is
+    // dispatched and staged. Their traces are then not all the proof's.
+`ifdef SCHED_COVER
+    parameter int unsigned DECODE_MAX = 32,
+`else
     parameter int unsigned DECODE_MAX = 16,
+`endif
     parameter int unsigned STOP_MAX = 2,
     parameter int unsigned BOUND = 32
 ) (
@@ -166,7 +173,7 @@ module sched_formal
   logic core_busy[CTX_ALL];
   logic core_done[CTX_ALL];
   logic core_stopped[CTX_ALL];
-  logic [3:0] core_age[CTX_ALL];
+  logic [$clog2(DECODE_MAX)-1:0] core_age[CTX_ALL];
   logic [3:0] stop_age[CTX_ALL];
   logic [TAG_W-1:0] core_tag[CTX_ALL];
   logic [UE_W-1:0] core_ue[CTX_ALL];
@@ -324,7 +331,7 @@ module sched_formal
       for (int k = 0; k < CTX_ALL; k++) begin
         if (core_busy[k] && !core_done[k]) begin
           core_age[k] <= core_age[k] + 1'b1;
-          if (decode_finish[k] || core_age[k] >= 4'(DECODE_MAX - 1)) core_done[k] <= 1'b1;
+          if (decode_finish[k] || core_age[k] >= $bits(core_age[k])'(DECODE_MAX - 1)) core_done[k] <= 1'b1;
         end
         if (core_busy[k] && !core_stopped[k] && (ctl.evict[k] || ctl.abort[k])) begin
           stop_age[k] <= stop_age[k] + 1'b1;
@@ -407,11 +414,16 @@ module sched_formal
       assume (layer_cost != '0 && layer_cost <= LAYER_COST_W'(ROW_DEGREE_MAX * FOLD_MAX));
     end
 `ifdef SCHED_COVER
-    // The covers search a narrower environment, so every trace they find is
-    // also one of the proof's: handshakes always ready, phases and decodes
-    // at their longest
+    // The covers search a narrower environment: handshakes always ready,
+    // decodes at their longest, and load phases at their longest or, for the
+    // eviction, their shortest
     assume (dispatch_ready && phase2_ready && fail_ready && layer_go);
-    assume (stage_finish == '0 && !load_finish && decode_finish == '0 && stop_finish == '1);
+    assume (decode_finish == '0 && stop_finish == '1);
+`ifdef SCHED_COVER_SHORT
+    assume (stage_finish == '1 && load_finish);
+`else
+    assume (stage_finish == '0 && !load_finish);
+`endif
     assume (free_go == '1 && job_two && job_harq == job_ue[0]);
     assume (job_ue == ((open_jobs[0] != '0 || head_slot[0]) ? UE_W'(1) : UE_W'(0)));
 `endif
