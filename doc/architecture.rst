@@ -417,13 +417,13 @@ evicted, credit never lets one UE hold two contexts beside a waiting UE.
 A UE only waits when an eviction could help it. Its code block must have
 finished the first load phase (or sit in the reload pool) with no context free
 to it, or it must lack a staging buffer while every buffer is stuck. A UE whose
-next code block is still in its first phase does not wait, although it keeps
-other UEs from taking a second context. For example, with four UEs on the
-eight contexts of the large build, a UE whose only context just ended usually
-has its next block in the first phase. Counting that as a wait evicted another
-UE's newest context after 400 cycles, threw away its decode and held the
-second load phase for about 500 cycles for the reload, while a context was
-free all along.
+next code block is still in its first phase does not wait, but if it has more
+code blocks ready it still keeps other UEs from taking a second context. For
+example, with four UEs on the eight contexts of the large build, a UE whose
+only context just ended usually has its next block in the first phase.
+Counting that as a wait would evict another UE's newest context after 400
+cycles, throw away its decode and hold the second load phase for about 500
+cycles for the reload, while a context is free all along.
 
 The waiting rule can also jam every staging buffer. If each holds a staged
 block of a UE that already has a context, none of these blocks may take a free
