@@ -41,24 +41,44 @@ module ly_llrin_chk
   localparam int unsigned SLOTS = ENTRIES + 1;
   localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam int unsigned BEATS_W = 12;
+  // Tables span every value of their index, and the spare entries stay unused
+  localparam int unsigned SLOT_RANGE = 1 << SLOT_W;
+  localparam int unsigned ENTRY_RANGE = 1 << ENTRY_W;
+  localparam int unsigned BUFFER_RANGE = 1 << BUF_W;
 
   // Blocks from dispatch to their last LLR beat, in dispatch order. Each
   // slot notes the unit's entry, which takes blocks round robin, to read how
   // many beats the entry issued once an abort cut its reads short.
-  logic [SLOTS-1:0] slot_valid;
-  logic [TAG_W-1:0] slot_tag[SLOTS];
-  logic [C_W-1:0] slot_cb[SLOTS];
-  logic [BUF_W-1:0] slot_buffer[SLOTS];
-  logic [ENTRY_W-1:0] slot_entry[SLOTS];
-  logic [BEATS_W-1:0] slot_total[SLOTS];
-  logic [BEATS_W-1:0] slot_received[SLOTS];
-  logic [SLOTS-1:0] slot_aborted;
-  logic [SLOTS-1:0] slot_err;
+  logic [SLOT_RANGE-1:0] slot_valid;
+  logic [TAG_W-1:0] slot_tag[SLOT_RANGE];
+  logic [C_W-1:0] slot_cb[SLOT_RANGE];
+  logic [BUF_W-1:0] slot_buffer[SLOT_RANGE];
+  logic [ENTRY_W-1:0] slot_entry[SLOT_RANGE];
+  logic [BEATS_W-1:0] slot_total[SLOT_RANGE];
+  logic [BEATS_W-1:0] slot_received[SLOT_RANGE];
+  logic [SLOT_RANGE-1:0] slot_aborted;
+  logic [SLOT_RANGE-1:0] slot_err;
   logic [SLOT_W-1:0] slot_in;
   logic [SLOT_W-1:0] slot_rx;
   logic [SLOT_W:0] rx_left;
   logic [SLOT_W-1:0] slot_out;
   logic [ENTRY_W-1:0] entry_in;
+
+  // The unit's entries and stage aborts, padded to their index range
+  logic [ENTRY_RANGE-1:0] entry_done;
+  logic [BEATS_W-1:0] entry_beats[ENTRY_RANGE];
+  logic [BUFFER_RANGE-1:0] stage_abort;
+
+  always_comb begin
+    entry_done = '0;
+    for (int i = 0; i < ENTRY_RANGE; i++) entry_beats[i] = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      entry_done[i] = entry_req_done[i];
+      entry_beats[i] = entry_issued[i];
+    end
+    stage_abort = '0;
+    for (int b = 0; b < STAGE_BUFFERS; b++) stage_abort[b] = abort_stage[b];
+  end
 
   logic dispatch_clash;
   logic beat_orphan;
@@ -100,7 +120,7 @@ module ly_llrin_chk
       err_misplaced <= 1'b0;
       tail_unaborted <= 1'b0;
       short_unaborted <= 1'b0;
-      for (int i = 0; i < SLOTS; i++) begin
+      for (int i = 0; i < SLOT_RANGE; i++) begin
         slot_tag[i] <= '0;
         slot_cb[i] <= '0;
         slot_buffer[i] <= '0;
@@ -119,7 +139,7 @@ module ly_llrin_chk
 
       // Deadline stops of each block's own buffer
       for (int i = 0; i < SLOTS; i++) begin
-        if (slot_valid[i] && abort_stage[slot_buffer[i]]) slot_aborted[i] <= 1'b1;
+        if (slot_valid[i] && stage_abort[slot_buffer[i]]) slot_aborted[i] <= 1'b1;
       end
 
       // Read data belongs to the oldest block that has not had every beat it
@@ -127,8 +147,8 @@ module ly_llrin_chk
       rx = slot_rx;
       left = rx_left;
       for (int i = 0; i < SLOTS; i++) begin
-        if (left != '0 && entry_req_done[slot_entry[rx]] && slot_received[rx] == entry_issued[slot_entry[rx]]) begin
-          if (!slot_aborted[rx] && entry_issued[slot_entry[rx]] != slot_total[rx]) short_unaborted <= 1'b1;
+        if (left != '0 && entry_done[slot_entry[rx]] && slot_received[rx] == entry_beats[slot_entry[rx]]) begin
+          if (!slot_aborted[rx] && entry_beats[slot_entry[rx]] != slot_total[rx]) short_unaborted <= 1'b1;
           rx = next_slot(rx);
           left = left - 1'b1;
         end
@@ -164,7 +184,7 @@ module ly_llrin_chk
         slot_entry[slot_in] <= entry_in;
         slot_total[slot_in] <= block_beats(dispatch_cb);
         slot_received[slot_in] <= '0;
-        slot_aborted[slot_in] <= abort_stage[dispatch_buffer];
+        slot_aborted[slot_in] <= stage_abort[dispatch_buffer];
         slot_err[slot_in] <= 1'b0;
         slot_in <= next_slot(slot_in);
         entry_in <= (entry_in == ENTRY_W'(ENTRIES - 1)) ? '0 : entry_in + 1'b1;
