@@ -219,8 +219,8 @@ module ly_harq_col
 
   // Pass words, lane i of pass f is position i*F + f of the column. Each lane
   // takes the four positions from i*F on, out of a copy of the column padded
-  // with zeros, and picks the pass among them. The padding also clears the
-  // lanes past Zc.
+  // with zeros, and picks the pass among them. Positions past the column
+  // register read as zero.
   localparam int unsigned GROUP = 1 << FOLD_W;
   localparam int unsigned POSITIONS = GROUP * LANES;
 
