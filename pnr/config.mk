@@ -39,13 +39,21 @@ LAYOUT_DIE_ly_top_reduced = 800
 LAYOUT_DIE_ly_top = $(LAYOUT_DIE_ly_top_$(LAYOUT_BUILD))
 LAYOUT_DIE = $(LAYOUT_DIE_$(DESIGN_NAME))
 
-# The context banks are mostly macros (426 register files), which stand in
-# columns of their own hook. The macro placer took 8 minutes over them and
-# spread them over a die of 660 um.
+# The context banks are mostly macros (198), which stand in columns of their
+# own hook. With 426 macros the macro placer took 8 minutes over them and spread
+# them over a die of 660 um. Their few cells sit between the ports and the fixed
+# columns, and the timing-driven passes of global placement took 25 minutes over
+# them without changing that, so the unit is placed without them. Its ports see
+# the clock latency of a neighbour on the slice's tree (see the SDC).
 LAYOUT_UTILIZATION_ly_ctx = 35
+LAYOUT_PORT_LATENCY_ly_ctx = 685
+export LAYOUT_PORT_LATENCY = $(LAYOUT_PORT_LATENCY_$(DESIGN_NAME))
 LAYOUT_MACRO_COLUMNS = ly_ctx
 ifneq ($(filter $(DESIGN_NAME),$(LAYOUT_MACRO_COLUMNS)),)
 export MACRO_PLACEMENT_TCL = $(LAYOUT_DIR)/macro_columns.tcl
+endif
+ifeq ($(DESIGN_NAME),ly_ctx)
+export GPL_TIMING_DRIVEN = 0
 endif
 
 ifneq ($(LAYOUT_DIE),)

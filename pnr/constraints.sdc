@@ -4,6 +4,23 @@
 set clock_period 3000
 create_clock -name clk -period $clock_period [get_ports clk]
 
+# Port clock
+#
+# The ports are timed against a virtual clock that stands for the neighbours'
+# flip-flops, with the clock-tree latency that they see. That is zero for most
+# units. The context banks' own tree reaches its flip-flops only after about
+# 1.1 ns, and a neighbour on the same tree in the slice would see at least the
+# 685 ps of its earliest sink, so config.mk gives that unit LAYOUT_PORT_LATENCY.
+# Without it the whole tree counts against the hold of every input and the setup
+# of every output. The latency is a source latency, because the flow drops any
+# other latency of a virtual clock once the clock tree is built.
+set port_latency 0
+if {[info exists ::env(LAYOUT_PORT_LATENCY)] && $::env(LAYOUT_PORT_LATENCY) ne ""} {
+  set port_latency $::env(LAYOUT_PORT_LATENCY)
+}
+create_clock -name port_clk -period $clock_period
+set_clock_latency -source $port_latency [get_clocks port_clk]
+
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
 
 # Port budgets
@@ -13,10 +30,10 @@ set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
 # the period on either edge. The minimum input delay is the clock-to-output of a
 # flip-flop at the fast corner with no wire after it, and the minimum output
 # delay lets the far flip-flop hold for 10 ps.
-set_input_delay -clock clk -max 1200 $data_inputs
-set_input_delay -clock clk -min 30 $data_inputs
-set_output_delay -clock clk -max 1200 [all_outputs]
-set_output_delay -clock clk -min -10 [all_outputs]
+set_input_delay -clock port_clk -max 1200 $data_inputs
+set_input_delay -clock port_clk -min 30 $data_inputs
+set_output_delay -clock port_clk -max 1200 [all_outputs]
+set_output_delay -clock port_clk -min -10 [all_outputs]
 
 # Reset
 #
@@ -24,6 +41,6 @@ set_output_delay -clock clk -min -10 [all_outputs]
 # unbuffered net to every control flip-flop, so we cut it there and time data
 # pins only. The clock-tree step of the layout removes the cut (timing_reset.tcl)
 # once the net is buffered, and from then on the reset is timed like data.
-set_input_delay -clock clk -max 1200 [get_ports rst_n]
-set_input_delay -clock clk -min 30 [get_ports rst_n]
+set_input_delay -clock port_clk -max 1200 [get_ports rst_n]
+set_input_delay -clock port_clk -min 30 [get_ports rst_n]
 set_false_path -from [get_ports rst_n]
