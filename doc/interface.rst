@@ -1064,9 +1064,11 @@ with the same credit state. A UE out of credit takes a free context only while
 no UE in credit has a code block in a staging buffer or the reload pool and no
 context, and it is reserved a context only after such UEs. The resident contexts
 of a UE out of credit are held: a slice gives a held context a layer turn only
-when no context of that slice that isn't held is ready, or when every such
-context would only wait for the write-back of its own previous layer and the
-held one would not. A context that is being stopped for its deadline or evicted
+when no context of that slice that isn't held is ready, or when the engine
+predicts that the next layer of every such context would wait for the
+write-back of one of its own two previous layers and that of the held one would
+not. The prediction can be wrong, which costs cycles but never changes a
+result. A context that is being stopped for its deadline or evicted
 is never held.
 
 Resident contexts. A context is resident from the end of its load until its code

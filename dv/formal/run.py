@@ -13,6 +13,9 @@ import time
 HERE = pathlib.Path(__file__).resolve().parent
 ROOT = HERE.parent.parent
 TIMEOUT_S = 900
+# The eviction cover needs three dispatches in its trace, and its solver takes
+# about 1,000 s on a loaded machine, so it gets twice the common limit.
+TASK_TIMEOUT_S = {"sched_cover_eviction": 1800}
 TIMES = "times.txt"
 
 
@@ -61,6 +64,12 @@ def read_sby(path):
             "engine": engines[0] if engines else "?",
         }
     return settings
+
+
+def task_timeout(sby, task, default):
+    """The common limit, or the longer one of a task that needs it."""
+    name = sby.stem + (f"_{task}" if task else "")
+    return max(default, TASK_TIMEOUT_S.get(name, 0))
 
 
 def describe(setting):
@@ -151,7 +160,8 @@ def main():
         return (name not in times, -times.get(name, 0.0), -depth)
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(args.jobs, 1)) as pool:
-        futures = {pool.submit(run_task, sby, task, out, args.timeout): index for index, (sby, task, _) in sorted(
+        futures = {pool.submit(run_task, sby, task, out, task_timeout(sby, task, args.timeout)): index
+                   for index, (sby, task, _) in sorted(
             enumerate(work), key=lambda pair: rank(pair[1]))}
         results = [None] * len(work)
         for future in concurrent.futures.as_completed(futures):
