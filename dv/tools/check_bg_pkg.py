@@ -75,18 +75,8 @@ def graph_from_package(scalars, arrays, graph):
         row_start = arrays[f"{name}_ROW_START"][1]
         col = arrays[f"{name}_COL"][1]
         shift = arrays[f"{name}_SHIFT"][1]
-        independent = arrays[f"{name}_INDEPENDENT"][1]
     except KeyError as missing:
         raise CheckError(f"array {missing} missing") from None
-
-    # A row is independent when it shares no column with the row before it
-    if len(independent) != 1 or len(independent[0]) != shape["rows"]:
-        raise CheckError(f"{name}_INDEPENDENT has the wrong length")
-    starts, columns = row_start[0], col[0]
-    for row in range(shape["rows"]):
-        shared = row > 0 and bool(set(columns[starts[row - 1]:starts[row]]) & set(columns[starts[row]:starts[row + 1]]))
-        if independent[0][row] != int(row > 0 and not shared):
-            raise CheckError(f"{name}_INDEPENDENT wrong at row {row}")
 
     widths = {"ROW_START": scalars.get("BG_EDGE_W", 0), "COL": COL_W, "SHIFT": ZC_W}
     for field, width in widths.items():

@@ -174,16 +174,6 @@ def value_lines(values, indent):
     return lines
 
 
-def independent_rows(row_start, col):
-    """Per row, 1 when it shares no column with the row before it (row 0 never)."""
-    rows = len(row_start) - 1
-    flags = [0]
-    for row in range(1, rows):
-        before = set(col[row_start[row - 1]:row_start[row]])
-        flags.append(int(not before & set(col[row_start[row]:row_start[row + 1]])))
-    return flags
-
-
 def emit_graph(graph, row_start, col, shift):
     rows = len(row_start) - 1
     name = f"BG{graph}"
@@ -191,11 +181,6 @@ def emit_graph(graph, row_start, col, shift):
     out.append(f"  // {name} rows")
     out.append(f"  localparam logic [BG_EDGE_W-1:0] {name}_ROW_START[{rows + 1}] = '{{")
     out += value_lines(row_start, "      ")
-    out.append("  };")
-    out.append("")
-    out.append(f"  // {name} rows that share no column with the row before")
-    out.append(f"  localparam logic [0:0] {name}_INDEPENDENT[{rows}] = '{{")
-    out += value_lines(independent_rows(row_start, col), "      ")
     out.append("  };")
     out.append("")
     out.append(f"  // {name} columns")
