@@ -43,10 +43,11 @@ coverage:
 	  --merge-cmd '$(COV_MERGE)' --annotate-cmd '$(COV_ANNOTATE)' --jobs $(COV_JOBS) --build-jobs $(COV_BUILD_JOBS) \
 	  --seed $(SEED) --out $(BUILD_DIR)/coverage
 
-# Both builds at the slow corner, with the RAM wrappers built from macros and as
+# Every build at the slow corner, with the RAM wrappers built from macros and as
 # black boxes, one run after the other; fails on negative setup slack
+SYNTH_BUILDS := large large_one small
 synth:
-	@mkdir -p $(BUILD_DIR)/synth; status=0; for b in $(BUILDS); do for f in $(SYNTH_FORMS); do \
+	@mkdir -p $(BUILD_DIR)/synth; status=0; for b in $(SYNTH_BUILDS); do for f in $(SYNTH_FORMS); do \
 	  log=$(BUILD_DIR)/synth/$$b-$$f.log; \
 	  $(SYNTH_CMD) ly_top rtl/ly_$$b.f syn/ly_top.sdc $(BUILD_DIR)/synth/$$b-$$f $$f $(SYNTH_TAIL) > $$log 2>&1 || status=1; \
 	  line=$$(sed -n 's/^synth: \(PASS\|FAIL\) /\1 /p' $$log | tail -1); \
