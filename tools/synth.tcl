@@ -123,28 +123,44 @@ foreach line [split [read_report $out/estimate.txt] "\n"] {
   }
 }
 
-# Worst path ending in each instance below the top
+# Worst path ending in each instance below the top. Every endpoint is reported
+# once and sorted by instance here, because a report per instance with -to over
+# its cells took 17 minutes of a 29-minute run of the large build.
 set units {}
 foreach cell [get_cells *] {
   set name [get_full_name $cell]
   if {[regexp {^([^.]+)\.} $name -> unit]} {
-    dict set units $unit 1
+    dict set units $unit none
   }
 }
+report_checks -format end -path_count 10000000 > $out/all_endpoints.txt
+set channel [open $out/all_endpoints.txt]
+while {[gets $channel line] >= 0} {
+  if {[regexp {Endpoint (([^./]+)\.\S+), slack (-?[0-9.]+), from (\S+)} $line -> end unit path_slack start]
+      && [dict exists $units $unit]} {
+    set worst [dict get $units $unit]
+    if {$worst eq "none" || $path_slack < [lindex $worst 0]} {
+      dict set units $unit [list $path_slack $start $end]
+    }
+  }
+}
+close $channel
+file delete $out/all_endpoints.txt
+
+# Full paths of the instances within 100 ps of the clock
 set unit_lines {}
 foreach unit [lsort [dict keys $units]] {
-  report_checks -format end -path_count 1 -to [get_cells $unit.*] > $out/unit_path.txt
-  set text [read_report $out/unit_path.txt]
-  if {[regexp {Endpoint (\S+), slack (-?[0-9.]+), from (\S+)} $text -> end path_slack start]} {
-    lappend unit_lines [format "%-12s %10s ps  %s -> %s" $unit $path_slack $start $end]
-    if {$path_slack < 0} {
-      report_checks -path_count 1 -to [get_cells $unit.*] > $out/path_$unit.txt
-    }
-  } else {
+  set worst [dict get $units $unit]
+  if {$worst eq "none"} {
     lappend unit_lines [format "%-12s %10s" $unit "no timed path"]
+    continue
+  }
+  lassign $worst path_slack start end
+  lappend unit_lines [format "%-12s %10s ps  %s -> %s" $unit $path_slack $start $end]
+  if {$path_slack < 100} {
+    report_checks -path_count 1 -to [get_pins $end] > $out/path_$unit.txt
   }
 }
-file delete $out/unit_path.txt
 set channel [open $out/units.txt w]
 puts $channel [join $unit_lines "\n"]
 close $channel
