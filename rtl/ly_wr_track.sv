@@ -150,7 +150,7 @@ module ly_wr_track
 
   // Completion candidates: ready, at the head of their UE and not yet picked
   logic [TAG_W-1:0] picked;
-  logic [TAG_W-1:0] last_picked;
+  logic [JOBS-1:0] after_picked;
   logic pick_found;
   logic [TAG_W-1:0] pick_index;
   build_e build_state;
@@ -158,8 +158,11 @@ module ly_wr_track
 
   // Round robin from the tag after the last pick. The lowest set tag of each
   // vector is found with a prefix OR of log depth, because the plain priority
-  // loop came out as a chain through every tag.
+  // loop came out as a chain through every tag. The tags above the last pick
+  // are kept as a mask, since comparing every tag with the last pick added a
+  // wide decode to the front of the search.
   logic [JOBS-1:0] pick_onehot;
+  logic [JOBS-1:0] pick_above;
 
   always_comb begin
     logic [JOBS-1:0] ready_vector;
@@ -169,7 +172,7 @@ module ly_wr_track
     logic upper_found;
     for (int t = 0; t < JOBS; t++) begin
       ready_vector[t] = ready_tags[t];
-      upper[t] = ready_tags[t] && (TAG_W'(t) > last_picked);
+      upper[t] = ready_tags[t] && after_picked[t];
     end
 
     // Bit t of each prefix is set when a lower tag is set
@@ -185,6 +188,10 @@ module ly_wr_track
     pick_onehot = upper_found ? (upper & ~upper_below) : (ready_vector & ~ready_below);
     pick_index = '0;
     for (int t = 0; t < JOBS; t++) pick_index = pick_index | (pick_onehot[t] ? TAG_W'(t) : '0);
+
+    // Tags above the pick
+    pick_above = pick_onehot << 1;
+    for (int level = 0; level < TAG_W; level++) pick_above = pick_above | (pick_above << (1 << level));
   end
 
   assign pick = (build_state == B_IDLE) && pick_found;
@@ -314,13 +321,13 @@ module ly_wr_track
       build_state   <= B_IDLE;
       burst_pending <= 1'b0;
       beat_pending  <= 1'b0;
-      last_picked   <= '1;
+      after_picked  <= '0;
     end else begin
       case (build_state)
         B_IDLE: begin
           if (pick) begin
             build_state <= B_FETCH;
-            last_picked <= pick_index;
+            after_picked <= pick_above;
           end
         end
         B_FETCH: build_state <= B_READ;
