@@ -159,10 +159,10 @@ module ly_wr_track
   // Round robin from the tag after the last pick. The lowest set tag of each
   // vector is found with a prefix OR of log depth, because the plain priority
   // loop came out as a chain through every tag. The tags above the last pick
-  // are kept as a mask, since comparing every tag with the last pick added a
-  // wide decode to the front of the search.
+  // are kept as a mask, decoded from the registered pick in the fetch cycle,
+  // since comparing every tag with the last pick added a wide decode to the
+  // front of the search. No pick is taken before the build returns to idle.
   logic [JOBS-1:0] pick_onehot;
-  logic [JOBS-1:0] pick_above;
 
   always_comb begin
     logic [JOBS-1:0] ready_vector;
@@ -188,10 +188,6 @@ module ly_wr_track
     pick_onehot = upper_found ? (upper & ~upper_below) : (ready_vector & ~ready_below);
     pick_index = '0;
     for (int t = 0; t < JOBS; t++) pick_index = pick_index | (pick_onehot[t] ? TAG_W'(t) : '0);
-
-    // Tags above the pick
-    pick_above = pick_onehot << 1;
-    for (int level = 0; level < TAG_W; level++) pick_above = pick_above | (pick_above << (1 << level));
   end
 
   assign pick = (build_state == B_IDLE) && pick_found;
@@ -325,12 +321,12 @@ module ly_wr_track
     end else begin
       case (build_state)
         B_IDLE: begin
-          if (pick) begin
-            build_state <= B_FETCH;
-            after_picked <= pick_above;
-          end
+          if (pick) build_state <= B_FETCH;
         end
-        B_FETCH: build_state <= B_READ;
+        B_FETCH: begin
+          build_state <= B_READ;
+          for (int t = 0; t < JOBS; t++) after_picked[t] <= TAG_W'(t) > picked;
+        end
         B_READ:  build_state <= B_ADDRESS;
         B_ADDRESS: begin
           build_state   <= B_SEND;
