@@ -37,11 +37,12 @@ test-%:
 	$(PYTHON) dv/run_tests.py --sim '$(SIM_CMD)' --jobs $(JOBS) --seed $(SEED) --out $(BUILD_DIR)/test --only $*
 
 # Line and branch coverage of the RTL per build and the cover points of dv/cover_points.txt, over every
-# testbench. Its runs are also the test list's pass under a second simulator.
+# testbench. Its runs are also the test list's pass under a second simulator. A run takes the generated
+# cases of the same test in make test where that passed on the same sources.
 coverage:
 	$(PYTHON) dv/rtl_coverage.py --build-cmd '$(COV_BUILD)' --run-cmd '$(COV_RUN)' --run-notes '$(COV_RUN_NOTES)' \
 	  --merge-cmd '$(COV_MERGE)' --annotate-cmd '$(COV_ANNOTATE)' --jobs $(COV_JOBS) --build-jobs $(COV_BUILD_JOBS) \
-	  --seed $(SEED) --out $(BUILD_DIR)/coverage
+	  --seed $(SEED) --out $(BUILD_DIR)/coverage --cases $(BUILD_DIR)/test
 
 # Every build at the slow corner, with the RAM wrappers built from macros and as
 # black boxes, one run after the other; fails on negative setup slack
@@ -90,10 +91,11 @@ pnr-top:
 formal:
 	$(PYTHON) dv/formal/run.py --out $(BUILD_DIR)/formal --jobs $(JOBS)
 
-# Deliberate one-line faults of dv/mutants/mutants.tsv, each on a scratch copy
+# Deliberate one-line faults of dv/mutants/mutants.tsv, each on a scratch copy. A test that make test
+# passed on the same sources, seed and simulator needs no baseline run, and its cases are used.
 mutants:
 	$(PYTHON) dv/mutants/run.py --sim '$(SIM_CMD)' --elab '$(SIM_ELAB_CMD)' --equiv '$(MUTANT_EQUIV_CMD)' --jobs $(JOBS) --seed $(SEED) \
-	  --scratch $(BUILD_DIR)/mutants
+	  --scratch $(BUILD_DIR)/mutants --tests $(BUILD_DIR)/test
 
 # Fixed-point against floating-point BLER; runs for about an hour on three processes, outside CI
 accuracy:

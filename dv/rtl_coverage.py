@@ -6,13 +6,14 @@ import collections
 import concurrent.futures
 import heapq
 import os
+import pathlib
 import re
 import shlex
 import subprocess
 import sys
 import time
 
-from run_tests import BUILDS, ROOT, TIMEOUT_S, TIMES, longest_first, read_list, read_times, rtl_files
+from run_tests import BUILDS, ROOT, TIMEOUT_S, TIMES, known_times, longest_first, passed_cases, read_list, rtl_files
 
 TARGET = 90.0
 EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
@@ -110,9 +111,14 @@ def run_case(args, run, binary):
     data = work / "coverage.dat"
     log.unlink(missing_ok=True)
     data.unlink(missing_ok=True)
-    if run.gen is not None and not logged([sys.executable, str(run.gen), str(work), run.build] + run.gen_args, log, ROOT):
+    cases = work
+    if run.gen is not None and run.name in args.passed:
+        cases = args.cases / run.name
+        with log.open("a") as log_file:
+            log_file.write(f"cases of {cases}\n")
+    elif run.gen is not None and not logged([sys.executable, str(run.gen), str(work), run.build] + run.gen_args, log, ROOT):
         return False, data, f"{os.path.relpath(log, ROOT)}, case generation failed", time.time() - start
-    plusargs = " ".join([f"+cases={work}"] + run.plusargs)
+    plusargs = " ".join([f"+cases={cases}"] + run.plusargs)
     command = args.run_cmd.format(binary=binary, seed=args.seed, data=data, plusargs=plusargs)
     status = logged(shlex.split(command), log, work)
     notes = re.compile(args.run_notes)
@@ -301,7 +307,7 @@ def schedule(args, found, known):
     longest runs of a build go first."""
     failures, data, results = [], collections.defaultdict(list), {}
     ready, order, free = [], 0, args.jobs
-    times = read_times(args.out / TIMES)
+    times = known_times(args.out)
     for bench in found:
         heapq.heappush(ready, (1, order, bench))
         order += 1
@@ -381,8 +387,15 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--only", default="")
+    parser.add_argument("--cases", type=pathlib.Path, help="output folder of a test run whose generated cases are used "
+                        "where that run passed on the same sources")
     args = parser.parse_args()
     args.out = (ROOT / args.out).resolve()
+    args.passed = set()
+    if args.cases is not None:
+        args.cases = (ROOT / args.cases).resolve()
+        args.passed = passed_cases(args.cases, ROOT)
+        print(f"{len(args.passed)} passing runs of {os.path.relpath(args.cases, ROOT)} lend their generated cases")
     args.out.mkdir(parents=True, exist_ok=True)
     start = time.time()
 

@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import hashlib
 import pathlib
 import re
 import shlex
@@ -23,12 +24,20 @@ RATIOS = {
 }
 FIGURE = re.compile(r"^figure (\S+) ([0-9.]+)")
 
-# Tests that run longest go first, so that none of them starts near the end. A
-# run's own times, kept in its output folder, take over from this list.
+# Tests that run longest go first, so that none of them starts near the end.
+# The times of dv/test_times.txt order a fresh clone, a run's own times, kept
+# in its output folder, take over from them, and this list places a test that
+# neither holds.
 LONG_TESTS = ("bgpkg", "top-isolation", "unit-core-", "top-cap8_ratio-", "top-throughput", "top-utilization-", "top-weights", "model",
               "top-slices_", "top-deadline_all_contexts-", "top-random_mix-", "top-sweep-", "unit-tbcrc-", "top-eviction-", "unit-sched-",
               "top-multi_cb-")
 TIMES = "times.txt"
+KNOWN_TIMES = ROOT / "dv" / "test_times.txt"
+
+# Each run leaves the verdict of every test and a digest of what it ran on, so
+# that coverage and the test faults can take its generated cases and its
+# verdicts for the same sources, seed and simulator instead of making them again
+RESULTS = "results.txt"
 
 
 def read_list(path):
@@ -147,6 +156,59 @@ def read_times(path):
     return times
 
 
+def known_times(out):
+    """Times of the committed table, updated by those of an earlier run in the output folder."""
+    times = read_times(KNOWN_TIMES)
+    times.update(read_times(out / TIMES))
+    return times
+
+
+def source_digest(root):
+    """Digest of every file under rtl/ and dv/ of a tree, which the generated cases and the verdicts rest on."""
+    digest = hashlib.sha256()
+    for folder in ("rtl", "dv"):
+        for path in sorted((root / folder).rglob("*")):
+            if path.is_file() and "__pycache__" not in path.parts and path.name != "results.tsv":
+                digest.update(str(path.relative_to(root)).encode() + b"\0" + path.read_bytes() + b"\0")
+    return digest.hexdigest()
+
+
+def run_header(root, sim, seed):
+    return {"digest": source_digest(root), "seed": str(seed), "sim": sim}
+
+
+def read_results(out):
+    """Header and verdicts of the runs kept in an output folder."""
+    header, results = {}, {}
+    for line in read_list(out / RESULTS):
+        name, _, value = line.partition(" ")
+        if name in ("digest", "seed", "sim"):
+            header[name] = value
+        else:
+            results[name] = value == "pass"
+    return header, results
+
+
+def write_results(out, header, results, rerun=()):
+    """Keeps the verdicts of earlier runs under the same header and adds or replaces those of this run.
+    Tests about to run again lose theirs first, since their folders are made anew."""
+    kept, merged = read_results(out)
+    if kept != header:
+        merged = {}
+    merged = {name: passed for name, passed in merged.items() if name not in rerun}
+    merged.update(results)
+    lines = [f"{name} {value}" for name, value in header.items()] + [f"{name} {'pass' if passed else 'fail'}" for name, passed in sorted(merged.items())]
+    (out / RESULTS).write_text("\n".join(lines) + "\n")
+
+
+def passed_cases(out, root):
+    """Names of the tests that passed in an output folder on generated cases of the same sources as root."""
+    header, results = read_results(out)
+    if header.get("digest") != source_digest(root):
+        return set()
+    return {name for name, passed in results.items() if passed}
+
+
 def longest_first(names, times):
     """Known times first, longest ahead; then the listed long tests in their order; then the rest as collected."""
     def rank(item):
@@ -244,7 +306,11 @@ def main():
 
     start = time.time()
     results = {}
-    times = read_times(out / TIMES)
+    header = run_header(ROOT, args.sim, args.seed)
+    times = known_times(out)
+    # A run on the cases of another folder has none of its own to offer
+    if args.cases is None:
+        write_results(out, header, {}, rerun=set(tests) | set(ratios))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(timed, tests[name]): name for name in longest_first(list(tests), times)}
         for future in concurrent.futures.as_completed(futures):
@@ -265,6 +331,9 @@ def main():
         print(f"{state:14s} {name}  ({log.relative_to(ROOT) if log.is_relative_to(ROOT) else log})", flush=True)
         for line in log.read_text().splitlines():
             print(f"               {line}")
+
+    if args.cases is None:
+        write_results(out, header, results)
 
     failed = [name for name, passed in results.items() if not passed and name not in known]
     expected = [name for name, passed in results.items() if not passed and name in known]

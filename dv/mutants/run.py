@@ -154,7 +154,7 @@ def shares_cases(row):
     return row["file"].startswith("rtl/") and not row["file"].endswith("_pkg.sv")
 
 
-def run_row(row, args, scratch):
+def run_row(row, args, scratch, baseline_cases):
     start = time.time()
     copy = scratch / row["id"]
     copy_tree(copy, args.rev)
@@ -171,7 +171,7 @@ def run_row(row, args, scratch):
             elif not built:
                 result.update(outcome="build error", detail=f"{moved}see {row['id']}.log")
             else:
-                cases = scratch / f"cases-{row['test']}" if shares_cases(row) else None
+                cases = baseline_cases if shares_cases(row) else None
                 code, output = run_test(copy, row["test"], args.sim, args.seed, args.timeout, log, cases)
                 failed = [line.split()[1] for line in output.splitlines() if line.startswith("FAIL ")]
                 if code is None:
@@ -192,9 +192,37 @@ def run_row(row, args, scratch):
     return result
 
 
+def earlier_baselines(tests, args, scratch):
+    """The tests that a test run passed in every run they select, on a tree equal to the one the rows are
+    copied from, with the same seed and simulator."""
+    if args.tests is None:
+        return set()
+    copy = scratch / "digest"
+    copy_tree(copy, args.rev)
+    spec = importlib.util.spec_from_file_location("runner_digest", copy / "dv" / "run_tests.py")
+    runner = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(runner)
+    header, results = runner.read_results(args.tests)
+    expected = runner.run_header(copy, args.sim, args.seed)
+    names = runner.collect(argparse.Namespace(sim=args.sim, seed=args.seed, cases=None), copy / "build" / "test")
+    shutil.rmtree(copy, ignore_errors=True)
+    if header != expected:
+        return set()
+    reused = set()
+    for test in tests:
+        selected = {name for name in names if test in name}
+        selected |= {name for name, (first, second, _, _) in runner.RATIOS.items() if test in name or {first, second} & selected}
+        if selected and all(results.get(name) for name in selected):
+            reused.add(test)
+    return reused
+
+
 def baseline(test, args, scratch):
     """The unchanged copy must pass the test first, or no fault can be judged by it. Its generated cases
-    are kept for the rows of the same test."""
+    are kept for the rows of the same test. A test run on the same tree that passed it stands in for the
+    baseline, and its cases are used."""
+    if test in args.reused:
+        return True, args.tests
     copy = scratch / f"baseline-{test}"
     copy_tree(copy, args.rev)
     cases = scratch / f"cases-{test}"
@@ -209,7 +237,19 @@ def baseline(test, args, scratch):
         shutil.move(copy / "build" / "test", cases)
     if not args.keep:
         shutil.rmtree(copy, ignore_errors=True)
-    return passed
+    return passed, cases
+
+
+def test_times(tests, args):
+    """Seconds of every run each test selects, from the committed table and the test run's own times."""
+    seconds = {}
+    for path in [ROOT / "dv" / "test_times.txt"] + ([args.tests / "times.txt"] if args.tests else []):
+        if path.exists():
+            for line in path.read_text().splitlines():
+                name, _, value = line.partition(" ")
+                if not line.startswith("#") and value.strip().replace(".", "", 1).isdigit():
+                    seconds[name] = float(value)
+    return {test: sum(value for name, value in seconds.items() if test in name) for test in tests}
 
 
 def run_all(rows, args, scratch):
@@ -226,14 +266,17 @@ def run_all(rows, args, scratch):
             state["order"] += 1
             work.put((rank, state["order"], job))
 
-    def finish_baseline(test, passed, seconds):
-        clean[test] = passed
-        print(f"baseline {test}: {'pass' if passed else 'FAIL'} ({seconds:.0f} s)", flush=True)
+    def finish_baseline(test, passed, cases, seconds):
+        clean[test] = cases if passed else None
+        source = f"from {os.path.relpath(cases, ROOT)}" if passed and cases == args.tests else f"{seconds:.0f} s"
+        print(f"baseline {test}: {'pass' if passed else 'FAIL'} ({source})", flush=True)
+        # Rows of the tests that took longest go first
+        rank = -times.get(test, seconds)
         for row in rows:
             if row["test"] != test:
                 continue
             if passed:
-                put((1, -seconds), ("row", row))
+                put((1, rank), ("row", row))
             else:
                 results[row["id"]] = {"id": row["id"], "file": row["file"], "line": row["line"], "test": row["test"],
                                       "status": row["status"], "outcome": "baseline fails",
@@ -248,14 +291,14 @@ def run_all(rows, args, scratch):
             if kind == "baseline":
                 start = time.time()
                 try:
-                    passed = baseline(item, args, scratch)
-                except (OSError, subprocess.SubprocessError) as error:
+                    passed, cases = baseline(item, args, scratch)
+                except (OSError, subprocess.SubprocessError, ImportError) as error:
                     print(f"baseline {item}: {type(error).__name__}: {error}", flush=True)
-                    passed = False
-                finish_baseline(item, passed, time.time() - start)
+                    passed, cases = False, None
+                finish_baseline(item, passed, cases, time.time() - start)
             else:
                 try:
-                    result = run_row(item, args, scratch)
+                    result = run_row(item, args, scratch, clean[item["test"]])
                 except (OSError, subprocess.SubprocessError) as error:
                     result = {"id": item["id"], "file": item["file"], "line": item["line"], "test": item["test"],
                               "status": item["status"], "outcome": "runner error",
@@ -270,6 +313,8 @@ def run_all(rows, args, scratch):
 
     # Baselines of the tests with the most rows go first
     tests = sorted({row["test"] for row in rows}, key=lambda test: -sum(row["test"] == test for row in rows))
+    args.reused = earlier_baselines(tests, args, scratch)
+    times = test_times(tests, args)
     for test in tests:
         put((0, 0), ("baseline", test))
     threads = [threading.Thread(target=worker) for _ in range(max(args.jobs, 1))]
@@ -294,7 +339,11 @@ def main():
     parser.add_argument("--keep", action="store_true", help="keep each row's copy")
     parser.add_argument("--scratch", default=str(ROOT / "build" / "mutants"), help="folder for the copies and logs")
     parser.add_argument("--rev", default="", help="take rtl/ and dv/ from this git revision, not the work tree")
+    parser.add_argument("--tests", type=pathlib.Path, help="output folder of a test run whose verdicts and cases stand in "
+                        "for the baselines it passed on the same tree")
     args = parser.parse_args()
+    if args.tests is not None:
+        args.tests = (ROOT / args.tests).resolve()
 
     # The runner's own time-out would look like a failing test
     if args.timeout >= RUNNER_TIMEOUT_S:
