@@ -65,6 +65,11 @@ if {[llength $macros]} {
   set_dont_touch $macros
 }
 
+# Buffer every net that reaches 16 or more data pins of registers and macros
+# here, as layout will. Left unbuffered, one gate drove the read enables of 48
+# register-file macros of a context bank and took 870 to 1,670 ps of the path.
+set_layout_estimate -figures {pin_trees 16}
+
 set_thread_count 4
 synthesize
 
