@@ -227,9 +227,17 @@ module ly_wr_status
     end
   end
 
-  // Lookup
+  // Lookup. The checker asserts that no opening finds its code block open
+  // already, so at most one entry matches. The match is kept one-hot and the
+  // entry read and written through it, because encoding it to an index, then
+  // muxing and decoding that, ran past the clock in the large build.
   logic hit;
-  logic [PENDING_W-1:0] hit_index;
+  logic [PENDING-1:0] hit_entry;
+  logic hit_has_result;
+  logic hit_has_report;
+  logic hit_decoded;
+  cb_result_t hit_result;
+  err_e hit_sb_err;
   logic [PENDING_W-1:0] free_index;
   // Read by the checker only, which asserts that an opening always finds a free entry
   /* verilator lint_off UNUSEDSIGNAL */
@@ -237,14 +245,22 @@ module ly_wr_status
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    hit = 1'b0;
-    hit_index = '0;
-    for (int e = PENDING - 1; e >= 0; e--) begin
-      if (pend_valid[e] && pend_tag[e] == event_tag && pend_cb[e] == event_cb) begin
-        hit = 1'b1;
-        hit_index = PENDING_W'(e);
+    hit_has_result = 1'b0;
+    hit_has_report = 1'b0;
+    hit_decoded = 1'b0;
+    hit_result = '0;
+    hit_sb_err = ERR_NONE;
+    for (int e = 0; e < PENDING; e++) begin
+      hit_entry[e] = pend_valid[e] && pend_tag[e] == event_tag && pend_cb[e] == event_cb;
+      if (hit_entry[e]) begin
+        hit_has_result = hit_has_result | pend_has_result[e];
+        hit_has_report = hit_has_report | pend_has_report[e];
+        hit_decoded = hit_decoded | pend_decoded[e];
+        hit_result = hit_result | pend_result[e];
+        hit_sb_err = err_e'(hit_sb_err | pend_sb_err[e]);
       end
     end
+    hit = |hit_entry;
     free_found = 1'b0;
     free_index = '0;
     for (int e = PENDING - 1; e >= 0; e--) begin
@@ -263,17 +279,17 @@ module ly_wr_status
   err_e match_sb_err;
   record_t formed;
 
-  assign completes = event_is_sb ? (hit && pend_has_result[hit_index]) : (!hit || pend_has_report[hit_index]);
+  assign completes = event_is_sb ? hit_has_result : (!hit || hit_has_report);
 
   always_comb begin
     if (event_is_sb) begin
-      match_result  = pend_result[hit_index];
-      match_decoded = pend_decoded[hit_index];
+      match_result  = hit_result;
+      match_decoded = hit_decoded;
       match_sb_err  = event_sb_err;
     end else begin
       match_result  = event_result;
       match_decoded = event_decoded;
-      match_sb_err  = hit ? pend_sb_err[hit_index] : ERR_NONE;
+      match_sb_err  = hit_sb_err;
     end
   end
 
@@ -320,7 +336,9 @@ module ly_wr_status
       for (int e = 0; e < PENDING; e++) pend_valid[e] <= 1'b0;
     end else begin
       if (opening) pend_valid[free_index] <= 1'b1;
-      if (pair_close) pend_valid[hit_index] <= 1'b0;
+      for (int e = 0; e < PENDING; e++) begin
+        if (pair_close && hit_entry[e]) pend_valid[e] <= 1'b0;
+      end
     end
   end
 
@@ -331,14 +349,16 @@ module ly_wr_status
       pend_has_result[free_index] <= 1'b0;
       pend_has_report[free_index] <= 1'b0;
     end
-    if (match_fire && hit && !completes) begin
-      if (event_is_sb) begin
-        pend_has_report[hit_index] <= 1'b1;
-        pend_sb_err[hit_index] <= event_sb_err;
-      end else begin
-        pend_has_result[hit_index] <= 1'b1;
-        pend_result[hit_index] <= event_result;
-        pend_decoded[hit_index] <= event_decoded;
+    for (int e = 0; e < PENDING; e++) begin
+      if (match_fire && hit_entry[e] && !completes) begin
+        if (event_is_sb) begin
+          pend_has_report[e] <= 1'b1;
+          pend_sb_err[e] <= event_sb_err;
+        end else begin
+          pend_has_result[e] <= 1'b1;
+          pend_result[e] <= event_result;
+          pend_decoded[e] <= event_decoded;
+        end
       end
     end
   end
