@@ -150,7 +150,7 @@ module ly_wr_track
 
   // Completion candidates: ready, at the head of their UE and not yet picked
   logic [TAG_W-1:0] picked;
-  logic [TAG_W-1:0] last_picked;
+  logic [JOBS-1:0] after_picked;
   logic pick_found;
   logic [TAG_W-1:0] pick_index;
   build_e build_state;
@@ -158,7 +158,10 @@ module ly_wr_track
 
   // Round robin from the tag after the last pick. The lowest set tag of each
   // vector is found with a prefix OR of log depth, because the plain priority
-  // loop came out as a chain through every tag.
+  // loop came out as a chain through every tag. The tags above the last pick
+  // are kept as a mask, decoded from the registered pick in the fetch cycle,
+  // since comparing every tag with the last pick added a wide decode to the
+  // front of the search. No pick is taken before the build returns to idle.
   logic [JOBS-1:0] pick_onehot;
 
   always_comb begin
@@ -169,7 +172,7 @@ module ly_wr_track
     logic upper_found;
     for (int t = 0; t < JOBS; t++) begin
       ready_vector[t] = ready_tags[t];
-      upper[t] = ready_tags[t] && (TAG_W'(t) > last_picked);
+      upper[t] = ready_tags[t] && after_picked[t];
     end
 
     // Bit t of each prefix is set when a lower tag is set
@@ -314,16 +317,16 @@ module ly_wr_track
       build_state   <= B_IDLE;
       burst_pending <= 1'b0;
       beat_pending  <= 1'b0;
-      last_picked   <= '1;
+      after_picked  <= '0;
     end else begin
       case (build_state)
         B_IDLE: begin
-          if (pick) begin
-            build_state <= B_FETCH;
-            last_picked <= pick_index;
-          end
+          if (pick) build_state <= B_FETCH;
         end
-        B_FETCH: build_state <= B_READ;
+        B_FETCH: begin
+          build_state <= B_READ;
+          for (int t = 0; t < JOBS; t++) after_picked[t] <= TAG_W'(t) > picked;
+        end
         B_READ:  build_state <= B_ADDRESS;
         B_ADDRESS: begin
           build_state   <= B_SEND;
