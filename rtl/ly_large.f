@@ -34,7 +34,9 @@ ly_harq_wr.sv
 ly_jobq.sv
 ly_jobq_check.sv
 ly_ldpc.sv
+ly_ldpc_addr.sv
 ly_ldpc_cnu.sv
+ly_ldpc_stall.sv
 ly_ldpc_wb.sv
 ly_llrin.sv
 ly_llrin_rbuf.sv

@@ -26,97 +26,15 @@ module ly_ldpc
   // leaves it. Words from COLS_MAX * FOLD_MAX up are never marked.
   localparam int unsigned SCOREBOARD_DEPTH = 1 << APP_ADDR_W;
 
-  // Row tables indexed by every value of a layer index. Rows past the graph's
-  // last are empty and share no column.
-  localparam int unsigned LAYER_SLOTS = 1 << ROW_W;
-  localparam int unsigned GAP_W = 6;
-  localparam int unsigned BG1_LAYERS = $size(BG1_ROW_START) - 1;
-  localparam int unsigned BG2_LAYERS = $size(BG2_ROW_START) - 1;
-
-  typedef logic [LAYER_SLOTS-1:0][BG_EDGE_W-1:0] row_table_t;
-  typedef logic [LAYER_SLOTS-1:0][GAP_W:0] gap_table_t;
-
-  function automatic int unsigned graph_layers(input bit graph);
-    return graph ? BG2_LAYERS : BG1_LAYERS;
-  endfunction
-
-  function automatic int unsigned row_bound(input bit graph, input int unsigned row);
-    logic [ROW_W-1:0] index;
-    index = ROW_W'((row > graph_layers(graph)) ? graph_layers(graph) : row);
-    return graph ? int'(BG2_ROW_START[index]) : int'(BG1_ROW_START[index]);
-  endfunction
-
-  function automatic int unsigned edge_column(input bit graph, input logic [BG_EDGE_W-1:0] index);
-    return graph ? int'(BG2_COL[$clog2(BG2_EDGES)'(index)]) : int'(BG1_COL[index]);
-  endfunction
-
-  function automatic row_table_t row_table(input bit graph, input int unsigned offset);
-    row_table_t rows;
-    for (int row = 0; row < LAYER_SLOTS; row++) rows[row] = BG_EDGE_W'(row_bound(graph, row + offset));
-    return rows;
-  endfunction
-
-  // Column gap of a row read after an earlier one. The row reads a column as its
-  // edge k, and the earlier row writes it as its edge j of n. The gap is the
-  // least k + (n - 1 - j) over the columns they share, and the top bit tells
-  // whether they share any.
-  function automatic logic [GAP_W:0] row_gap(input bit graph, input int unsigned row, input int unsigned earlier);
-    int row_start_edge;
-    int row_end_edge;
-    int earlier_start;
-    int earlier_end;
-    int least;
-    logic shared;
-    row_start_edge = int'(row_bound(graph, row));
-    row_end_edge = int'(row_bound(graph, row + 1));
-    earlier_start = int'(row_bound(graph, earlier));
-    earlier_end = int'(row_bound(graph, earlier + 1));
-    least = (1 << GAP_W) - 1;
-    shared = 1'b0;
-    for (int k = row_start_edge; k < row_end_edge; k++) begin
-      for (int j = earlier_start; j < earlier_end; j++) begin
-        if (edge_column(graph, BG_EDGE_W'(k)) == edge_column(graph, BG_EDGE_W'(j))) begin
-          shared = 1'b1;
-          if (k - row_start_edge + earlier_end - 1 - j < least) least = k - row_start_edge + earlier_end - 1 - j;
-        end
-      end
-    end
-    return {shared, GAP_W'(least)};
-  endfunction
-
-  // Row r after row r - 1 or r - 2, and rows 0 and 1 after row r
-  function automatic gap_table_t gap_table(input bit graph, input int unsigned kind);
-    gap_table_t gaps;
-    for (int row = 0; row < LAYER_SLOTS; row++) begin
-      gaps[row] = '0;
-      if (row < int'(graph_layers(graph))) begin
-        case (kind)
-          0: if (row >= 1) gaps[row] = row_gap(graph, row, row - 1);
-          1: if (row >= 2) gaps[row] = row_gap(graph, row, row - 2);
-          2: gaps[row] = row_gap(graph, 0, row);
-          default: gaps[row] = row_gap(graph, 1, row);
-        endcase
-      end
-    end
-    return gaps;
-  endfunction
-
-  localparam row_table_t ROW_FIRST[2] = '{row_table(1'b0, 0), row_table(1'b1, 0)};
-  localparam row_table_t ROW_END[2] = '{row_table(1'b0, 1), row_table(1'b1, 1)};
-  localparam gap_table_t GAP_BEFORE[2] = '{gap_table(1'b0, 0), gap_table(1'b1, 0)};
-  localparam gap_table_t GAP_TWO_BEFORE[2] = '{gap_table(1'b0, 1), gap_table(1'b1, 1)};
-  localparam gap_table_t GAP_FIRST[2] = '{gap_table(1'b0, 2), gap_table(1'b1, 2)};
-  localparam gap_table_t GAP_SECOND[2] = '{gap_table(1'b0, 3), gap_table(1'b1, 3)};
-
   // Context state
   logic active[CONTEXTS];
   logic bg2[CONTEXTS];
   logic [FOLD_W-1:0] fold[CONTEXTS];
   logic [ZC_W-1:0] lanes_used[CONTEXTS];
   logic [LANES-1:0] lane_mask[CONTEXTS];
-  logic [3:0] pow2[CONTEXTS];
-  logic [3:0] odd_part[CONTEXTS];
-  logic [2:0] set_index[CONTEXTS];
+  logic [POW2_W-1:0] pow2[CONTEXTS];
+  logic [ODD_W-1:0] odd_part[CONTEXTS];
+  logic [SET_W-1:0] set_index[CONTEXTS];
   logic [ROW_W-1:0] layers[CONTEXTS];
   logic [ITER_W-1:0] iter_cap[CONTEXTS];
   logic [ROW_W-1:0] layer[CONTEXTS];
@@ -129,8 +47,6 @@ module ly_ldpc
   logic [BG_EDGE_W-1:0] row_start[CONTEXTS];
   logic [BG_EDGE_W-1:0] row_end[CONTEXTS];
   logic independent[CONTEXTS];
-  logic [GAP_W:0] gap[CONTEXTS];
-  logic [GAP_W:0] gap2[CONTEXTS];
   logic [SCOREBOARD_DEPTH-1:0] pending[CONTEXTS];
   logic [1:0] settle[CONTEXTS];
 
@@ -140,8 +56,8 @@ module ly_ldpc
   logic [CTX_W-1:0] start_ctx;
   logic [ZC_W-1:0] start_zc;
   logic [FOLD_W-1:0] start_fold;
-  logic [3:0] start_pow2;
-  logic [3:0] start_odd;
+  logic [POW2_W-1:0] start_pow2;
+  logic [ODD_W-1:0] start_odd;
   logic [ZC_W-1:0] start_lanes;
   logic mask_valid;
   logic [CTX_W-1:0] mask_ctx;
@@ -170,11 +86,11 @@ module ly_ldpc
   end
 
   always_comb begin
-    start_pow2 = 4'd0;
+    start_pow2 = '0;
     for (int j = 0; j < ZC_W; j++) begin
-      if ((start_zc & ((ZC_W'(1) << j) - 1'b1)) == '0) start_pow2 = 4'(j);
+      if ((start_zc & ((ZC_W'(1) << j) - 1'b1)) == '0) start_pow2 = POW2_W'(j);
     end
-    start_odd = 4'(start_zc >> start_pow2);
+    start_odd = ODD_W'(start_zc >> start_pow2);
     unique case (start_fold)
       2'd0: start_lanes = start_zc;
       2'd1: start_lanes = start_zc >> 1;
@@ -206,30 +122,6 @@ module ly_ldpc
 
   // Front-end stages
   logic advance;
-  logic a_valid;
-  edge_tag_t a_tag;
-  logic [COL_W-1:0] a_col;
-  logic [ZC_W-1:0] a_high;
-  logic [ZC_W-1:0] a_low;
-  logic [3:0] a_pow2;
-  logic [3:0] a_odd;
-  logic q_valid;
-  edge_tag_t q_tag;
-  logic [COL_W-1:0] q_col;
-  logic [ZC_W-1:0] q_high;
-  logic [ZC_W-1:0] q_low;
-  logic [3:0] q_pow2;
-  logic [3:0] q_odd;
-  logic [ZC_W-1:0] q_quotient;
-  logic b_valid;
-  edge_tag_t b_tag;
-  logic [COL_W-1:0] b_col;
-  logic [ZC_W-1:0] b_shift;
-  logic p_valid;
-  edge_tag_t p_tag;
-  logic [COL_W-1:0] p_col;
-  logic [ZC_W-1:0] p_quotient;
-  logic [FOLD_W-1:0] p_remainder;
   logic c_valid;
   edge_tag_t c_tag;
   logic [APP_ADDR_W-1:0] c_addr;
@@ -339,137 +231,29 @@ module ly_ldpc
   assign gen_emit_last = gen_busy && gen_edge + 1'b1 == gen_row_end && gen_tag.pass == gen_fold;
   assign decide = advance && pick_valid && (!gen_busy || gen_emit_last);
 
-  // Stall prediction. The write-back never stalls, reads its edges in issue
-  // order, one a cycle, and may read a pass once its record is stored four
-  // cycles after the pass's last edge. The cycle in which it reads any issued
-  // edge is therefore known exactly. wb_horizon counts down to the read of the
-  // newest issued pass's last edge, and lag counts down to the read of the last
-  // edge of a context's newest layer (lag2 for the layer before that). Until
-  // that edge issues, lag holds an estimate. The next layer reads its edge k in
-  // stage D READ_DELAY + k cycles after its pick, and an edge read by the
-  // write-back is written WRITE_DELAY cycles later, so the layer would stall if
-  // lag reaches READ_DELAY - WRITE_DELAY plus the column gap of the two rows.
-  localparam int unsigned LAG_W = 8;
-  localparam int unsigned READ_DELAY = 7;
-  localparam int unsigned WRITE_DELAY = 3;
-  localparam int unsigned RECORD_DELAY = 4;
-
-  logic [LAG_W-1:0] wb_horizon;
-  logic [LAG_W-1:0] lag[CONTEXTS];
-  logic [LAG_W-1:0] lag2[CONTEXTS];
-  logic [ROW_W-1:0] lag_layer[CONTEXTS];
-  logic [ROW_W-1:0] lag2_layer[CONTEXTS];
-  logic lag_known[CONTEXTS];
-  logic lag2_known[CONTEXTS];
-  logic pass_end;
-  logic [LAG_W-1:0] pass_read;
-  logic [LAG_W-1:0] layer_read;
-  logic [LAG_W-1:0] horizon_next;
-  logic [LAG_W-1:0] lag_next[CONTEXTS];
-  logic [LAG_W-1:0] lag2_next[CONTEXTS];
-  logic [ROW_W-1:0] lag_layer_next[CONTEXTS];
-  logic [ROW_W-1:0] lag2_layer_next[CONTEXTS];
-  logic lag_known_next[CONTEXTS];
-  logic lag2_known_next[CONTEXTS];
-  logic [CONTEXTS-1:0] waits_next;
-
-  function automatic logic [LAG_W-1:0] count_down(input logic [LAG_W-1:0] value);
-    return (value == '0) ? '0 : value - 1'b1;
-  endfunction
-
-  function automatic logic [LAG_W-1:0] later(input logic [LAG_W-1:0] first, input logic [LAG_W-1:0] second);
-    return (first > second) ? first : second;
-  endfunction
-
-  function automatic logic would_stall(input logic [LAG_W-1:0] lag_value, input logic [GAP_W:0] gap_value);
-    return gap_value[GAP_W] && lag_value >= LAG_W'(READ_DELAY - WRITE_DELAY) + LAG_W'(gap_value[GAP_W-1:0]);
-  endfunction
-
-  assign pass_end = issue && !d_tag.readonly && d_tag.edge_last;
-
-  // Counts as they will be next cycle. A started layer is seen two cycles past
-  // its pick, so its first edge reaches stage D READ_DELAY - 2 cycles later and
-  // the last edge of its last pass after its whole cost. Its estimate leaves out
-  // the passes still ahead of it in the front end, and counts down only while
-  // the front end advances, because a stall in stage D holds that layer back too.
-  always_comb begin
-    pass_read = later(wb_horizon, LAG_W'(RECORD_DELAY)) + LAG_W'(d_tag.pos);
-    layer_read = later(wb_horizon, LAG_W'(READ_DELAY + RECORD_DELAY - 3) + LAG_W'(started_edges)) + LAG_W'(started_cost) - 1'b1;
-    horizon_next = pass_end ? pass_read : count_down(wb_horizon);
-    for (int c = 0; c < CONTEXTS; c++) begin
-      logic [LAG_W-1:0] newest;
-      logic [LAG_W-1:0] older;
-      logic [ROW_W-1:0] newest_layer;
-      logic [ROW_W-1:0] older_layer;
-      logic newest_known;
-      logic older_known;
-      newest = (lag_known[c] || advance) ? count_down(lag[c]) : lag[c];
-      older = (lag2_known[c] || advance) ? count_down(lag2[c]) : lag2[c];
-      newest_layer = lag_layer[c];
-      older_layer = lag2_layer[c];
-      newest_known = lag_known[c];
-      older_known = lag2_known[c];
-      if (pass_end && d_tag.pass_last && d_tag.ctx == CTX_W'(c)) begin
-        if (d_tag.layer == newest_layer) begin
-          newest = pass_read;
-          newest_known = 1'b1;
-        end else if (d_tag.layer == older_layer) begin
-          older = pass_read;
-          older_known = 1'b1;
-        end
-      end
-      if (started_valid && started_ctx == CTX_W'(c)) begin
-        older = newest;
-        older_layer = newest_layer;
-        older_known = newest_known;
-        newest = started_readonly ? '0 : layer_read;
-        newest_layer = started_layer;
-        newest_known = started_readonly;
-      end
-      if (bank.start && bank.start_ctx == CTX_W'(c)) begin
-        newest = '0;
-        older = '0;
-        newest_layer = '1;
-        older_layer = '1;
-        newest_known = 1'b1;
-        older_known = 1'b1;
-      end
-      lag_next[c] = newest;
-      lag2_next[c] = older;
-      lag_layer_next[c] = newest_layer;
-      lag2_layer_next[c] = older_layer;
-      lag_known_next[c] = newest_known;
-      lag2_known_next[c] = older_known;
-      waits_next[c] = would_stall(newest, gap[c]) || would_stall(older, gap2[c]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      wb_horizon <= '0;
-      waits <= '0;
-      for (int c = 0; c < CONTEXTS; c++) begin
-        lag[c] <= '0;
-        lag2[c] <= '0;
-      end
-    end else begin
-      wb_horizon <= horizon_next;
-      waits <= waits_next;
-      for (int c = 0; c < CONTEXTS; c++) begin
-        lag[c] <= lag_next[c];
-        lag2[c] <= lag2_next[c];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int c = 0; c < CONTEXTS; c++) begin
-      lag_layer[c] <= lag_layer_next[c];
-      lag2_layer[c] <= lag2_layer_next[c];
-      lag_known[c] <= lag_known_next[c];
-      lag2_known[c] <= lag2_known_next[c];
-    end
-  end
+  // Next-layer rows and stall prediction
+  ly_ldpc_stall u_stall (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(bank.start),
+      .start_ctx(bank.start_ctx),
+      .bg2(bg2),
+      .layers(layers),
+      .layer(layer),
+      .advance(advance),
+      .issue(issue),
+      .d_tag(d_tag),
+      .started_valid(started_valid),
+      .started_ctx(started_ctx),
+      .started_layer(started_layer),
+      .started_readonly(started_readonly),
+      .started_edges(started_edges),
+      .started_cost(started_cost),
+      .row_start(row_start),
+      .row_end(row_end),
+      .independent(independent),
+      .waits(waits)
+  );
 
   // Context state updates
   always_ff @(posedge clk) begin
@@ -563,39 +347,10 @@ module ly_ldpc
         pow2[c] <= start_pow2;
         odd_part[c] <= start_odd;
         // Set index from the odd factor a of Zc = a * 2^j, a = 1 standing for set 0
-        set_index[c] <= 3'((start_odd - 1'b1) >> 1);
+        set_index[c] <= SET_W'((start_odd - 1'b1) >> 1);
       end
       if (mask_valid && mask_ctx == CTX_W'(c)) begin
         for (int i = 0; i < LANES; i++) lane_mask[c][i] <= ZC_W'(i) < mask_lanes;
-      end
-    end
-  end
-
-  // Row bounds, column gaps and the independent flag of each context's next
-  // layer, one cycle behind the layer index. A context is never picked twice
-  // within three cycles, and a started context waits a cycle before its first
-  // pick. Layer 0 follows the last layer of the iteration before, and layer 1
-  // has that one two back.
-  always_ff @(posedge clk) begin
-    for (int c = 0; c < CONTEXTS; c++) begin
-      logic [ROW_W-1:0] last;
-      logic graph;
-      last  = layers[c] - 1'b1;
-      graph = bg2[c];
-      row_start[c] <= ROW_FIRST[graph][layer[c]];
-      row_end[c]   <= ROW_END[graph][layer[c]];
-      if (layer[c] == '0) begin
-        gap[c]  <= GAP_FIRST[graph][last];
-        gap2[c] <= GAP_FIRST[graph][last-1'b1];
-        independent[c] <= !GAP_FIRST[graph][last][GAP_W];
-      end else if (layer[c] == ROW_W'(1)) begin
-        gap[c]  <= GAP_BEFORE[graph][1];
-        gap2[c] <= GAP_SECOND[graph][last];
-        independent[c] <= !GAP_BEFORE[graph][1][GAP_W];
-      end else begin
-        gap[c]  <= GAP_BEFORE[graph][layer[c]];
-        gap2[c] <= GAP_TWO_BEFORE[graph][layer[c]];
-        independent[c] <= !GAP_BEFORE[graph][layer[c]][GAP_W];
       end
     end
   end
@@ -657,180 +412,26 @@ module ly_ldpc
     gen_out.edge_last = gen_edge + 1'b1 == gen_row_end;
   end
 
-  // Stage A: base-graph lookup
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      a_valid <= 1'b0;
-    end else if (advance) begin
-      a_valid <= gen_busy;
-    end
-  end
-
-  // The lifting-size factors travel with the edge, which keeps the context
-  // select out of stage Q's multiply. V is split at bit j here already. Edge
-  // indices are held inside their graph's tables. The generator never leaves
-  // its row, so the limit only matters to the tools.
-  localparam int unsigned BG2_EDGE_W = $clog2(BG2_EDGES);
-
-  logic [BG_EDGE_W-1:0] gen_bg1_edge;
-  logic [BG2_EDGE_W-1:0] gen_bg2_edge;
-  logic [CTX_W-1:0] gen_ctx;
-  logic [ZC_W-1:0] gen_shift_value;
-  logic [3:0] gen_pow2;
-
-  always_comb begin
-    gen_bg1_edge = (gen_edge < BG_EDGE_W'(BG1_EDGES)) ? gen_edge : '0;
-    gen_bg2_edge = (gen_edge < BG_EDGE_W'(BG2_EDGES)) ? BG2_EDGE_W'(gen_edge) : '0;
-    gen_ctx = ctx_slot(gen_tag.ctx);
-    if (gen_bg2) gen_shift_value = BG2_SHIFT[set_index[gen_ctx]][gen_bg2_edge];
-    else gen_shift_value = BG1_SHIFT[set_index[gen_ctx]][gen_bg1_edge];
-    gen_pow2 = pow2[gen_ctx];
-  end
-
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      a_tag  <= gen_out;
-      a_pow2 <= gen_pow2;
-      a_odd  <= odd_part[gen_ctx];
-      a_col  <= gen_bg2 ? BG2_COL[gen_bg2_edge] : BG1_COL[gen_bg1_edge];
-      a_high <= gen_shift_value >> gen_pow2;
-      a_low  <= gen_shift_value & ((ZC_W'(1) << gen_pow2) - 1'b1);
-    end
-  end
-
-  // Stage Q: quotient of V >> j by the odd factor a, through a reciprocal
-  localparam logic [14:0] RECIPROCAL[16] = '{
-      15'd0,
-      15'd16384,
-      15'd0,
-      15'd5462,
-      15'd0,
-      15'd3277,
-      15'd0,
-      15'd2341,
-      15'd0,
-      15'd1821,
-      15'd0,
-      15'd1490,
-      15'd0,
-      15'd1261,
-      15'd0,
-      15'd1093
-  };
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      q_valid <= 1'b0;
-    end else if (advance) begin
-      q_valid <= a_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      q_tag      <= a_tag;
-      q_col      <= a_col;
-      q_high     <= a_high;
-      q_low      <= a_low;
-      q_pow2     <= a_pow2;
-      q_odd      <= a_odd;
-      q_quotient <= ZC_W'((24'(a_high) * 24'(RECIPROCAL[a_odd])) >> 14);
-    end
-  end
-
-  // Stage B: shift for this lifting size, ((V >> j) mod a) << j plus the low j bits of V
-  logic [ZC_W-1:0] q_remainder;
-  logic [ZC_W-1:0] q_shift;
-
-  always_comb begin
-    q_remainder = q_high - ZC_W'(q_quotient * ZC_W'(q_odd));
-    q_shift = (q_remainder << q_pow2) | q_low;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      b_valid <= 1'b0;
-    end else if (advance) begin
-      b_valid <= q_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      b_tag   <= q_tag;
-      b_col   <= q_col;
-      b_shift <= q_shift;
-    end
-  end
-
-  // Stage P: the shift split into lane rotation and pass offset, shift = F * q + r
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      p_valid <= 1'b0;
-    end else if (advance) begin
-      p_valid <= b_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      logic [ZC_W-1:0] quotient;
-      unique case (fold[ctx_slot(b_tag.ctx)])
-        2'd0: begin
-          p_quotient  <= b_shift;
-          p_remainder <= '0;
-        end
-        2'd1: begin
-          p_quotient  <= b_shift >> 1;
-          p_remainder <= FOLD_W'(b_shift[0]);
-        end
-        2'd2: begin
-          quotient = ZC_W'((20'(b_shift) * 20'd683) >> 11);
-          p_quotient  <= quotient;
-          p_remainder <= FOLD_W'(b_shift - ZC_W'(quotient * 2'd3));
-        end
-        default: begin
-          p_quotient  <= b_shift >> 2;
-          p_remainder <= b_shift[1:0];
-        end
-      endcase
-      p_tag <= b_tag;
-      p_col <= b_col;
-    end
-  end
-
-  // Stage C: source pass and lane rotation for this pass
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      c_valid <= 1'b0;
-    end else if (advance) begin
-      c_valid <= p_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      logic [FOLD_W:0] source;
-      logic [ZC_W-1:0] rotate;
-      logic [ZC_W-1:0] size;
-      logic [FOLD_W:0] passes;
-
-      passes = (FOLD_W + 1)'(fold[ctx_slot(p_tag.ctx)]) + 1'b1;
-      size   = lanes_used[ctx_slot(p_tag.ctx)];
-      source = (FOLD_W + 1)'(p_tag.pass) + (FOLD_W + 1)'(p_remainder);
-      rotate = p_quotient;
-      if (source >= passes) begin
-        source = source - passes;
-        rotate = rotate + 1'b1;
-      end
-      if (rotate == size) rotate = '0;
-
-      c_tag  <= p_tag;
-      c_addr <= APP_ADDR_W'(p_col) * APP_ADDR_W'(FOLD_MAX) + APP_ADDR_W'(source);
-      c_down <= rotate;
-      c_up   <= size - rotate;
-    end
-  end
+  // Stages A to C
+  ly_ldpc_addr u_addr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .advance(advance),
+      .gen_busy(gen_busy),
+      .gen_out(gen_out),
+      .gen_edge(gen_edge),
+      .gen_bg2(gen_bg2),
+      .fold(fold),
+      .lanes_used(lanes_used),
+      .pow2(pow2),
+      .odd_part(odd_part),
+      .set_index(set_index),
+      .c_valid(c_valid),
+      .c_tag(c_tag),
+      .c_addr(c_addr),
+      .c_down(c_down),
+      .c_up(c_up)
+  );
 
   // Stage D: hazard check and APP read
   always_ff @(posedge clk) begin

@@ -28,6 +28,11 @@ package ly_ldpc_pkg;
     return (CONTEXTS > 1) ? ctx : '0;
   endfunction
 
+  // Lifting size as Zc = a * 2^j: widths of j, of a and of the set index of a
+  localparam int unsigned POW2_W = 4;
+  localparam int unsigned ODD_W = 4;
+  localparam int unsigned SET_W = 3;
+
   // Pipeline sizing
   localparam int unsigned V2C_DEPTH = 32;
   localparam int unsigned V2C_PTR_W = $clog2(V2C_DEPTH);

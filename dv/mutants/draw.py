@@ -28,7 +28,7 @@ UNITS = {
     "ratercv": (["ly_ratercv", "ly_ratercv_setup", "ly_ratercv_lane", "ly_ratercv_bank"], "unit-load"),
     "harq": (["ly_harq", "ly_harq_table", "ly_harq_rd", "ly_harq_wr", "ly_harq_col"], "unit-harq"),
     "ctx": (["ly_ctx"], "unit-core"),
-    "ldpc": (["ly_ldpc", "ly_ldpc_cnu", "ly_ldpc_wb"], "unit-core"),
+    "ldpc": (["ly_ldpc", "ly_ldpc_addr", "ly_ldpc_cnu", "ly_ldpc_stall", "ly_ldpc_wb"], "unit-core"),
     "shifter": (["ly_shifter"], "unit-core"),
     "term": (["ly_term", "ly_term_unload"], "unit-core"),
     "tbcrc": (["ly_tbcrc"], "unit-tbcrc"),
