@@ -31,6 +31,7 @@ LAYOUT_DIE_ly_sched = 200
 LAYOUT_DIE_ly_reg = 170
 LAYOUT_DIE_ly_jobq = 190
 LAYOUT_DIE_ly_mem = 80
+LAYOUT_DIE_ly_result_mux = 30
 # The whole small top, or the reduced top (one context, four UEs) of the file
 # list rtl/ly_reduced.f, as LAYOUT_BUILD says
 LAYOUT_BUILD ?= small
