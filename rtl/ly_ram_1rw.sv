@@ -56,6 +56,7 @@ module ly_ram_1rw #(
     localparam int unsigned COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
     localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
     localparam int unsigned ROW_W = (ROWS > 1) ? ADDR_W - TILE_ADDR_W : 1;
+    localparam int unsigned ROW_SLOTS = 1 << ROW_W;
     localparam int unsigned WIDE = COLS * TILE_WIDTH;
 
     // Address split
@@ -70,9 +71,10 @@ module ly_ram_1rw #(
       assign row = '0;
     end
 
-    // Tiles
+    // Tiles. The read data has a slot for every value of the row select, and
+    // the slots past the last row read as zero.
     logic [WIDE-1:0] wr_wide;
-    logic [WIDE-1:0] row_data[ROWS];
+    logic [WIDE-1:0] row_data[ROW_SLOTS];
 
     assign wr_wide = WIDE'(wr_data);
 
@@ -111,6 +113,10 @@ module ly_ram_1rw #(
           );
         end
       end
+    end
+
+    for (genvar r = ROWS; r < ROW_SLOTS; r++) begin : g_spare_row
+      assign row_data[r] = WIDE'(0);
     end
 
     // Read side
