@@ -15,6 +15,7 @@ interface ly_cfg_if;
   logic [15:0] cpl_read[UES];
   logic [SCALE_W-1:0] scale[UES];
   logic [WEIGHT_W-1:0] weight[UES];
+  logic sb_format[UES];
   logic [ADDR_W-1:0] sb_base[UES];
   logic [ADDR_W-1:0] sb_limit[UES];
   logic [ADDR_W-1:0] res_base[UES];
@@ -33,6 +34,7 @@ interface ly_cfg_if;
       output cpl_read,
       output scale,
       output weight,
+      output sb_format,
       output sb_base,
       output sb_limit,
       output res_base,
@@ -51,6 +53,7 @@ interface ly_cfg_if;
       input cpl_read,
       input scale,
       input weight,
+      input sb_format,
       input sb_base,
       input sb_limit,
       input res_base,

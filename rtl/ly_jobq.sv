@@ -311,6 +311,7 @@ module ly_jobq
   assign info_in.snap.res_base = cfg.res_base[pick_ue_q];
   assign info_in.snap.res_limit = cfg.res_limit[pick_ue_q];
   assign info_in.snap.scale = cfg.scale[pick_ue_q];
+  assign info_in.snap.sb_format = cfg.sb_format[pick_ue_q];
 
   ly_fifo #(
       .WIDTH($bits(fetch_info_t)),

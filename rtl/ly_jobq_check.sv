@@ -239,7 +239,9 @@ module ly_jobq_check
       s2_iter_bad <= (s1.desc.iter_cap == '0);
       s2_sb_align_bad <= (s1.desc.sb_offset[4:0] != 5'd0);
       s2_status_align_bad <= (s1.desc.status_addr[2:0] != 3'd0);
-      s2_stride_units <= (NCB_W - 3)'(((NCB_W + 1)'(s1.desc.ncb) + (NCB_W + 1)'(31)) >> 5);
+      // Stride in beats, of 32 positions in the 8-bit format and 64 in the 4-bit one
+      if (s1.snap.sb_format == SB_FORMAT_4) s2_stride_units <= (NCB_W - 3)'(((NCB_W + 1)'(s1.desc.ncb) + (NCB_W + 1)'(63)) >> 6);
+      else s2_stride_units <= (NCB_W - 3)'(((NCB_W + 1)'(s1.desc.ncb) + (NCB_W + 1)'(31)) >> 5);
       s2_payload_bytes <= (K_W - 3)'(payload_bits >>> 3);
       s2_sb_start <= {1'b0, s1.snap.sb_base} + WIDE_W'(s1.desc.sb_offset);
 

@@ -122,6 +122,30 @@ package ly_pkg;
   localparam int unsigned WEIGHT_W = 8;
   localparam int unsigned LAYER_COST_W = $clog2(ROW_DEGREE_MAX * (1 << FOLD_W) + 1);
 
+  // Soft-buffer formats
+  localparam logic SB_FORMAT_8 = 1'b0;
+  localparam logic SB_FORMAT_4 = 1'b1;
+
+  // 4-bit soft-buffer quantizer: an index is the number of thresholds at or
+  // below the magnitude, and it reads back as its level
+  localparam int unsigned SB_NIBBLE_W = 4;
+  localparam int unsigned SB_MAG_W = 7;
+  localparam logic [SB_MAG_W-1:0] SB_THRESHOLD_1 = 7'd1;
+  localparam logic [SB_MAG_W-1:0] SB_THRESHOLD_2 = 7'd4;
+  localparam logic [SB_MAG_W-1:0] SB_THRESHOLD_3 = 7'd7;
+  localparam logic [SB_MAG_W-1:0] SB_THRESHOLD_4 = 7'd12;
+  localparam logic [SB_MAG_W-1:0] SB_THRESHOLD_5 = 7'd20;
+  localparam logic [SB_MAG_W-1:0] SB_THRESHOLD_6 = 7'd32;
+  localparam logic [SB_MAG_W-1:0] SB_THRESHOLD_7 = 7'd56;
+  localparam logic [SB_MAG_W-1:0] SB_LEVEL_0 = 7'd0;
+  localparam logic [SB_MAG_W-1:0] SB_LEVEL_1 = 7'd2;
+  localparam logic [SB_MAG_W-1:0] SB_LEVEL_2 = 7'd5;
+  localparam logic [SB_MAG_W-1:0] SB_LEVEL_3 = 7'd9;
+  localparam logic [SB_MAG_W-1:0] SB_LEVEL_4 = 7'd15;
+  localparam logic [SB_MAG_W-1:0] SB_LEVEL_5 = 7'd24;
+  localparam logic [SB_MAG_W-1:0] SB_LEVEL_6 = 7'd40;
+  localparam logic [SB_MAG_W-1:0] SB_LEVEL_7 = 7'd72;
+
   // Compressed check-node record
   typedef struct packed {
     logic [ROW_DEGREE_MAX-1:0] signs;
@@ -186,6 +210,7 @@ package ly_pkg;
     logic [ADDR_W-1:0]  res_base;
     logic [ADDR_W-1:0]  res_limit;
     logic [SCALE_W-1:0] scale;
+    logic sb_format;
   } ue_snap_t;
 
   // Accepted job, handed from the job queue to the scheduler and writer
@@ -258,6 +283,7 @@ package ly_pkg;
   localparam int unsigned REC_CRC24B_OK = 1;
   localparam int unsigned REC_COMBINED = 2;
   localparam int unsigned REC_FLUSH_WARN = 3;
+  localparam int unsigned REC_RELOADED = 4;
   localparam int unsigned REC_BYTES = 8;
   localparam int unsigned CPL_BYTES = 32;
   localparam int unsigned DESC_BYTES = 64;
@@ -267,6 +293,33 @@ package ly_pkg;
   localparam int unsigned CPL_TB_PASS = 1;
   localparam int unsigned CPL_TB_CRC_OK = 2;
   localparam int unsigned CPL_REJECTED = 3;
+
+  // 4-bit soft-buffer nibble of a combined value; zero keeps sign 0
+  function automatic logic [SB_NIBBLE_W-1:0] sb_quantize(input logic [APP_W-1:0] value);
+    logic [SB_MAG_W-1:0] magnitude;
+    logic [2:0] index;
+    magnitude = value[APP_W-1] ? SB_MAG_W'(-value) : value[SB_MAG_W-1:0];
+    index = 3'(magnitude >= SB_THRESHOLD_1) + 3'(magnitude >= SB_THRESHOLD_2) + 3'(magnitude >= SB_THRESHOLD_3)
+        + 3'(magnitude >= SB_THRESHOLD_4) + 3'(magnitude >= SB_THRESHOLD_5) + 3'(magnitude >= SB_THRESHOLD_6)
+        + 3'(magnitude >= SB_THRESHOLD_7);
+    return {value[APP_W-1] && index != '0, index};
+  endfunction
+
+  // Level of a 4-bit soft-buffer nibble, as a combined value
+  function automatic logic [APP_W-1:0] sb_dequantize(input logic [SB_NIBBLE_W-1:0] nibble);
+    logic [SB_MAG_W-1:0] level;
+    case (nibble[2:0])
+      3'd0: level = SB_LEVEL_0;
+      3'd1: level = SB_LEVEL_1;
+      3'd2: level = SB_LEVEL_2;
+      3'd3: level = SB_LEVEL_3;
+      3'd4: level = SB_LEVEL_4;
+      3'd5: level = SB_LEVEL_5;
+      3'd6: level = SB_LEVEL_6;
+      default: level = SB_LEVEL_7;
+    endcase
+    return nibble[3] ? -APP_W'(level) : APP_W'(level);
+  endfunction
 
   // Lifting size a * 2^j split; zero when Zc is not a legal size
   function automatic logic [2:0] zc_set(input logic [ZC_W-1:0] zc);

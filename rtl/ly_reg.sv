@@ -132,6 +132,7 @@ module ly_reg
   logic [15:0] cpl_read[UES];
   logic [SCALE_W-1:0] scale[UES];
   logic [WEIGHT_W-1:0] weight[UES];
+  logic sb_format[UES];
   logic [ADDR_W-1:0] sb_base[UES];
   logic [ADDR_W-1:0] sb_limit[UES];
   logic [ADDR_W-1:0] res_base[UES];
@@ -150,6 +151,7 @@ module ly_reg
   assign cfg.cpl_read = cpl_read;
   assign cfg.scale = scale;
   assign cfg.weight = weight;
+  assign cfg.sb_format = sb_format;
   assign cfg.sb_base = sb_base;
   assign cfg.sb_limit = sb_limit;
   assign cfg.res_base = res_base;
@@ -303,6 +305,7 @@ module ly_reg
         UE_CFG: begin
           value[SCALE_W-1:0] = scale[ue];
           value[8+:WEIGHT_W] = weight[ue];
+          value[16] = sb_format[ue];
         end
         DESC_BASE_LO: value = {desc_base[ue][31:6], 6'b0};
         DESC_BASE_HI: value[ADDR_W-33:0] = desc_base[ue][ADDR_W-1:32];
@@ -531,6 +534,7 @@ module ly_reg
         cpl_read[u] <= '0;
         scale[u] <= '0;
         weight[u] <= '0;
+        sb_format[u] <= 1'b0;
         sb_base[u] <= '0;
         sb_limit[u] <= '0;
         res_base[u] <= '0;
@@ -542,6 +546,7 @@ module ly_reg
         UE_CFG: begin
           scale[wr_ue]  <= write_ue_value[SCALE_W-1:0];
           weight[wr_ue] <= write_ue_value[8+:WEIGHT_W];
+          sb_format[wr_ue] <= write_ue_value[16];
         end
         DESC_BASE_LO: if (!ring_locked) desc_base[wr_ue][31:0] <= {write_ue_value[31:6], 6'b0};
         DESC_BASE_HI: if (!ring_locked) desc_base[wr_ue][ADDR_W-1:32] <= write_ue_value[ADDR_W-33:0];

@@ -85,6 +85,7 @@
 #define LY_UE_CTRL_ENABLE       (1u << 0)
 #define LY_UE_CFG_SCALE(s)      ((uint32_t)(s) & 0x7u)
 #define LY_UE_CFG_WEIGHT(w)     (((uint32_t)(w) & 0xFFu) << 8)
+#define LY_UE_CFG_SB_4BIT       (1u << 16)
 #define LY_UE_STATUS_TAGS(v)    ((v) & 0x7u)
 #define LY_UE_STATUS_BUSY       (1u << 8)
 
@@ -136,7 +137,7 @@ struct ly_desc {
 
 /* Code-block status record, 8 bytes */
 struct ly_cb_status {
-  uint8_t flags;        /* [0] pass, [1] CRC24B holds, [2] combined, [3] flushed */
+  uint8_t flags;        /* [0] pass, [1] CRC24B holds, [2] combined, [3] flushed, [4] reloaded */
   uint8_t iterations;
   uint16_t syndrome;
   uint8_t error;
@@ -148,6 +149,7 @@ struct ly_cb_status {
 #define LY_CB_CRC24B_OK         (1u << 1)
 #define LY_CB_COMBINED          (1u << 2)
 #define LY_CB_FLUSHED           (1u << 3)
+#define LY_CB_RELOADED          (1u << 4)
 
 /* Completion entry, 32 bytes */
 struct ly_completion {

@@ -48,6 +48,7 @@ module tb_jobq;
   int cpl_size[UES];
   int cpl_read[UES];
   int scale[UES];
+  bit sb_format[UES];
   longint sb_base[UES];
   longint sb_limit[UES];
   longint res_base[UES];
@@ -69,6 +70,7 @@ module tb_jobq;
       cfg.cpl_read[u] = 16'(cpl_read[u]);
       cfg.scale[u] = SCALE_W'(scale[u]);
       cfg.weight[u] = 8'd1;
+      cfg.sb_format[u] = sb_format[u];
       cfg.sb_base[u] = ADDR_W'(sb_base[u]);
       cfg.sb_limit[u] = ADDR_W'(sb_limit[u]);
       cfg.res_base[u] = ADDR_W'(res_base[u]);
@@ -194,7 +196,8 @@ module tb_jobq;
     if (d.c_first > 0 && !e_ok(d.e_first, d.layers, d.qm)) return ERR_RATE;
     if (d.c_first < d.c && !e_ok(d.e_rest, d.layers, d.qm)) return ERR_RATE;
     if (d.iter_cap == 0) return ERR_ITER;
-    stride = ((d.ncb + 31) / 32) * 32;
+    // A beat holds 32 positions in the 8-bit format and 64 in the 4-bit one
+    stride = sb_format[ue] ? ((d.ncb + 63) / 64) * 32 : ((d.ncb + 31) / 32) * 32;
     start  = sb_base[ue] + longint'(d.sb_offset);
     if (d.sb_offset % 32 != 0 || start < sb_base[ue] || start + d.c * stride > sb_limit[ue]) return ERR_SB_RANGE;
     if (d.status_addr % 8 != 0 || d.out_addr < res_base[ue] || d.out_addr + d.c * (p / 8) > res_limit[ue] || d.status_addr < res_base[ue] ||
@@ -381,7 +384,7 @@ module tb_jobq;
       errors++;
     end
     if (j.snap.sb_base != ADDR_W'(sb_base[u]) || j.snap.sb_limit != ADDR_W'(sb_limit[u]) || j.snap.res_base != ADDR_W'(res_base[u]) ||
-        j.snap.res_limit != ADDR_W'(res_limit[u]) || j.snap.scale != SCALE_W'(scale[u])) begin
+        j.snap.res_limit != ADDR_W'(res_limit[u]) || j.snap.scale != SCALE_W'(scale[u]) || j.snap.sb_format != sb_format[u]) begin
       $display("FAIL: UE %0d slot %0d snapshot differs", u, j.slot);
       errors++;
     end
@@ -396,6 +399,7 @@ module tb_jobq;
     cpl_size[u] = cpl;
     cpl_read[u] = 0;
     scale[u] = u % 8;
+    sb_format[u] = 0;
     sb_base[u] = WINDOW_BASE + 64'h100_0000 * u;
     sb_limit[u] = sb_base[u] + 64'h10_0000;
     res_base[u] = WINDOW_BASE + 64'h80_0000_0000 + 64'h100_0000 * u;
@@ -416,6 +420,7 @@ module tb_jobq;
       cpl_size[u] = 64;
       cpl_read[u] = 0;
       scale[u] = 0;
+      sb_format[u] = 0;
       sb_base[u] = 0;
       sb_limit[u] = 0;
       res_base[u] = 0;
@@ -952,6 +957,64 @@ module tb_jobq;
     $display("rules: %0d jobs, %0d accepted, %0d rejected", fetched[5], accepted_count, rejected_count);
   endtask
 
+  // Soft-buffer extent in the 4-bit format: a stride of 32 * ceil(Ncb / 64) bytes, 12,672
+  // for Ncb 25,344, then the same descriptors after the UE went back to 8 bits
+  task automatic test_sb_format();
+    tdesc_t b;
+    tdesc_t d;
+    tdesc_t list[$];
+    do_reset();
+    freeze_cycle = 1;
+    setup_ue(9, 64, 128);
+    b = base_desc(9, 0);
+    d = b;
+    d.sb_offset = 32'h10_0000 - 3 * 12672;
+    list.push_back(d);
+    d.sb_offset = 32'h10_0000 - 3 * 12672 + 32;
+    list.push_back(d);
+    d.sb_offset = 32'h10_0000 - 3 * 25344;
+    list.push_back(d);
+    d.ncb = 25343;
+    d.sb_offset = 32'h10_0000 - 3 * 12672;
+    list.push_back(d);
+    d.ncb = 25281;
+    d.sb_offset = 32'h10_0000 - 3 * 12672 + 32;
+    list.push_back(d);
+    d.ncb = 25280;
+    d.sb_offset = 32'h10_0000 - 3 * 12672 + 96;
+    list.push_back(d);
+    d.ncb = 25280;
+    d.sb_offset = 32'h10_0000 - 3 * 12672 + 128;
+    list.push_back(d);
+    d = b;
+    d.zc = 3;
+    d.kp = 64;
+    d.filler = 2;
+    d.ncb = 197;
+    d.c = 152;
+    d.c_first = 0;
+    d.e_rest = 32;
+    d.sb_offset = 32'h10_0000 - 152 * 128;
+    list.push_back(d);
+    d.sb_offset = 32'h10_0000 - 152 * 128 + 32;
+    list.push_back(d);
+    sb_format[9] = 1;
+    foreach (list[i]) begin
+      list[i].sw_tag = i;
+      post(9, list[i]);
+    end
+    wait_quiet();
+    sb_format[9] = 0;
+    foreach (list[i]) begin
+      list[i].sw_tag = 100 + i;
+      post(9, list[i]);
+    end
+    wait_quiet();
+    expect_all_fetched("soft-buffer format");
+    freeze_cycle = 0;
+    $display("soft-buffer format: %0d jobs, %0d accepted, %0d rejected", fetched[9], accepted_count, rejected_count);
+  endtask
+
   // Test 3: reserved tags. Half the UEs flood the table and never complete;
   // every other UE must still get its reserved tag.
   task automatic test_reservation();
@@ -1093,6 +1156,7 @@ module tb_jobq;
       u = $urandom_range(UES - 1);
       if (ue_enable[u]) continue;
       setup_ue(u, 2 + $urandom_range(14), 4 + $urandom_range(20));
+      sb_format[u] = 1'($urandom_range(1));
       active.push_back(u);
     end
     wr_ready_pct = 50;
@@ -1147,6 +1211,7 @@ module tb_jobq;
   initial begin
     test_ring();
     test_rules();
+    test_sb_format();
     test_reservation();
     test_ring_room();
     test_doorbell();

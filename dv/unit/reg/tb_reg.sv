@@ -116,6 +116,7 @@ module tb_reg;
   logic m_ue_enable[UES];
   logic [2:0] m_scale[UES];
   logic [7:0] m_weight[UES];
+  logic m_sb_format[UES];
   logic [39:0] m_desc_base[UES];
   logic [15:0] m_desc_size[UES];
   logic [15:0] m_desc_prod[UES];
@@ -137,6 +138,7 @@ module tb_reg;
       m_ue_enable[u] = 0;
       m_scale[u] = 0;
       m_weight[u] = 0;
+      m_sb_format[u] = 0;
       m_desc_base[u] = 0;
       m_desc_size[u] = 0;
       m_desc_prod[u] = 0;
@@ -168,7 +170,7 @@ module tb_reg;
       logic [6:0] offset = 7'(word - UE_BASE);
       case (offset)
         7'h00: return 32'(m_ue_enable[u]);
-        7'h04: return {16'b0, m_weight[u], 5'b0, m_scale[u]};
+        7'h04: return {15'b0, m_sb_format[u], m_weight[u], 5'b0, m_scale[u]};
         7'h08: return {m_desc_base[u][31:6], 6'b0};
         7'h0C: return {24'b0, m_desc_base[u][39:32]};
         7'h10: return {16'b0, m_desc_size[u]};
@@ -222,6 +224,7 @@ module tb_reg;
         7'h04: begin
           m_scale[u]  = merged[2:0];
           m_weight[u] = merged[15:8];
+          m_sb_format[u] = merged[16];
         end
         7'h08: if (!locked) m_desc_base[u][31:0] = {merged[31:6], 6'b0};
         7'h0C: if (!locked) m_desc_base[u][39:32] = merged[7:0];
@@ -266,6 +269,7 @@ module tb_reg;
     for (int u = 0; u < UES; u++) begin
       check(cfg_bus.ue_enable[u] == m_ue_enable[u], $sformatf("cfg.ue_enable[%0d]", u));
       check(cfg_bus.scale[u] == m_scale[u] && cfg_bus.weight[u] == m_weight[u], $sformatf("cfg.scale/weight[%0d]", u));
+      check(cfg_bus.sb_format[u] == m_sb_format[u], $sformatf("cfg.sb_format[%0d]", u));
       check(cfg_bus.desc_base[u] == m_desc_base[u] && cfg_bus.desc_size[u] == m_desc_size[u], $sformatf("cfg desc ring[%0d]", u));
       check(cfg_bus.desc_prod[u] == m_desc_prod[u], $sformatf("cfg.desc_prod[%0d]", u));
       check(cfg_bus.cpl_base[u] == m_cpl_base[u] && cfg_bus.cpl_size[u] == m_cpl_size[u], $sformatf("cfg cpl ring[%0d]", u));
@@ -538,6 +542,26 @@ module tb_reg;
     axi_read(ue_addr(u, 7'h10), value);
     check(value == 32, "DESC_SIZE writable when idle and disabled");
     axi_write(ue_addr(u, 7'h00), 1, 4'hF, 0);
+    check_cfg();
+  endtask
+
+  // Soft-buffer format of UE_CFG, alone and under strobes, with scale and weight unchanged
+  task automatic case_sb_format();
+    int u = $urandom_range(0, UES - 1);
+    logic [31:0] value;
+    axi_write(ue_addr(u, 7'h04), 32'h0001_2A05, 4'hF, 0);
+    axi_read(ue_addr(u, 7'h04), value);
+    check(value == 32'h0001_2A05, "UE_CFG with the 4-bit format");
+    check(cfg_bus.sb_format[u] == 1'b1, "cfg.sb_format set");
+    axi_write(ue_addr(u, 7'h04), 32'hFFFE_FFFF, 4'h4, 1);
+    axi_read(ue_addr(u, 7'h04), value);
+    check(value == 32'h0000_2A05, "UE_CFG format cleared by its byte alone");
+    check(cfg_bus.sb_format[u] == 1'b0, "cfg.sb_format cleared");
+    axi_write(ue_addr(u, 7'h04), 32'hFFFF_FFFF, 4'hB, 2);
+    axi_read(ue_addr(u, 7'h04), value);
+    check(value == 32'h0000_FF07, "UE_CFG byte 2 not strobed keeps the 8-bit format");
+    axi_write(ue_addr(u, 7'h04), 32'h0001_0000, 4'h4, 0);
+    read_check(ue_addr(u, 7'h04), "UE_CFG format set by its byte alone");
     check_cfg();
   endtask
 
@@ -905,6 +929,8 @@ module tb_reg;
     case_concurrent();
     $display("case ring protection");
     case_ring_protection();
+    $display("case soft-buffer format");
+    case_sb_format();
     $display("case random access");
     case_random_access(1500);
     $display("case counters");
