@@ -250,6 +250,41 @@ word for min1, min2, the index of min1 and 19 signs), plus the saved decoder
 state of its code block. A bank belongs to exactly one of the loader, the
 engine and the unloader at a time.
 
+The APP RAM is two-port, because the loader, the engine's reads and its
+write-backs meet in the same cycles. The CN RAM sees one read and one write per
+layer pass, so it is one-port and built from the platform's 64-word SRAM
+macros of 256 bits. A read always takes the port. A write that meets a read of its bank, or
+meets the queued write of its bank, waits in a one-record queue in front of the
+CN RAMs and goes in at the bank's next cycle without a read. One record serves
+every bank of a slice, because a bank's reads are at least a pass apart, so a
+queued write always drains in the next cycle. A record is read again only a
+whole iteration of its context after its write (at least 36 cycles after its
+read in BG2, against at most 27 cycles from its read to its write), so a read
+never meets a queued write of its own word. The bank checker asserts both
+facts in every simulation, and the bank proof takes them as the engine's rules.
+
+.. list-table:: RAM macros of the context banks (``LY_RAM_MACROS``)
+   :header-rows: 1
+
+   * - Build
+     - APP RAM per bank
+     - CN RAM per bank
+     - Banks
+     - Macros
+   * - small
+     - 60 ``fakeregfile_64x64`` (5 rows of 12)
+     - 39 ``fakeram7_64x256`` (3 rows of 13)
+     - 2
+     - 198
+   * - large
+     - 96 ``fakeregfile_64x64`` (2 rows of 48)
+     - 51 ``fakeram7_64x256``
+     - 8 (two slices of 4)
+     - 1,176
+
+With two-port register files for the CN RAMs as well, the small build's banks
+held 426 macros and the large build's 2,400.
+
 ly_ldpc issues one circulant (one column of one layer and pass) a cycle. The
 shift for ``Zc = a * 2^j`` is computed from the base graph's value ``V`` as
 ``((V >> j) mod a) << j`` plus the low ``j`` bits of ``V``, using a small table
@@ -264,14 +299,48 @@ Two things keep those stalls short when only two contexts share the engine.
 The generated base-graph table orders the edges of each row so that columns
 written by the previous row are read late and columns read by the next row are
 written back early. The order of a row's edges does not change its arithmetic.
-A table flag also marks rows that share no column with the next row. A context
-whose next row is marked keeps the engine for one more layer, because that
-layer can issue at once while the other context may still wait.
+A context whose next row shares no column with the row it just took keeps the
+engine for one more layer, because that layer can issue at once while the other
+context may still wait. The engine also knows whether each context's next
+layer would stall, which the engine share uses (see the held context below).
+
+The prediction rests on the fixed timing of the write-back. It never stalls,
+reads the stored edges in issue order, one a cycle, and may start on a pass
+once the pass's record is stored, four cycles after its last edge issues. So
+as soon as a pass's last edge issues we know the cycle in which the write-back
+will read it. One counter (``wb_horizon``) counts down to the read of the
+newest pass's last edge, and each context keeps the same count (``lag``) for
+its newest layer and for the layer before (``lag2``). A layer that has been
+picked but has not issued its last edge yet holds an estimate that assumes it
+issues without a stall. The estimate counts down only while the front end
+advances, and the exact count replaces it when the last edge issues.
+
+The next layer reads its edge ``k`` in stage D seven cycles after its pick.
+The earlier layer wrote the same column as its edge ``j`` of ``n``, which the
+write-back reads ``n - 1 - j`` cycles before that layer's last edge and writes
+three cycles later. The next layer therefore stalls when ``lag`` reaches
+``4 + k + (n - 1 - j)`` for any column the two rows share. The least
+``k + (n - 1 - j)`` of two rows is their column gap. The engine builds gap
+tables from the base-graph tables at elaboration, for row ``r`` after rows
+``r - 1`` and ``r - 2``, and for rows 0 and 1 after each row that can end an
+iteration. For example, BG1 rows 1 and 2 both start with column 0, which gives
+a gap of 18, so row 2 stalls if the write-back reads the last edge of row 1 22
+or more cycles after row 2 is picked. The comparison is registered, and the
+pick reads one flag per context.
+
+The prediction can be wrong in a few cases. An estimate leaves out the passes
+still ahead of its layer in the front end and comes out early when they back up
+the write-back, a layer three back is not tracked, and with passes (the small build) the earlier layer's last pass is
+taken against the next layer's first, since which word a pass reads depends on
+the shift. A wrong prediction costs cycles, not results, because the
+scoreboard still holds back every read of a pending word.
 
 A held context (see below) gets a turn only when no context that isn't held is
-ready, with one exception. A free context whose next layer shares a column with
-its layer still in flight would only stall for its own write-back, so it lets a
-held context that would not stall take that turn.
+ready, or when every such context's next layer would stall and its own would
+not. Among held contexts one whose layer would not stall goes first. A context
+that isn't held is otherwise picked even when its layer will stall, because
+passing its turn on would put two dependent layers of the other context back to
+back, and their gap is the longest of all.
 
 The write-back path never stalls and drains one edge a cycle, so at most one
 row's edges (19) plus four are outstanding, well inside the 32-entry message
@@ -411,12 +480,24 @@ a UE starts waiting and no context is free while another UE holds more than
 one, the most recently loaded context of the UE holding the most is evicted at
 its next layer boundary and later reloaded from its soft buffer. A UE out of
 credit that waits counts like any other here, and since a second context is
-only given while nobody waits, credit never lets one UE hold two contexts
-beside a waiting UE.
+only given while no UE without a context has a code block ready, staged or
+evicted, credit never lets one UE hold two contexts beside a waiting UE.
+
+A UE only waits when an eviction could help it. Its code block must have
+finished the first load phase (or sit in the reload pool) with no context free
+to it, or it must lack a staging buffer while every buffer is stuck. A UE whose
+next code block is still in its first phase does not wait, but if it has more
+code blocks ready it still keeps other UEs from taking a second context. For
+example, with four UEs on the eight contexts of the large build, a UE whose
+only context just ended usually has its next block in the first phase.
+Counting that as a wait would evict another UE's newest context after 400
+cycles, throw away its decode and hold the second load phase for about 500
+cycles for the reload, while a context is free all along.
 
 The waiting rule can also jam every staging buffer. If each holds a staged
 block of a UE that already has a context, none of these blocks may take a free
-context while someone waits, and a waiting UE without a buffer never gets one.
+context while a UE without a context has a block ready, and such a UE without a
+buffer never gets one, so it waits.
 ly_sched_ctx then moves the staged block of the UE holding the fewest contexts
 into the idle context (a free one, or one reserved for a UE without a buffer) and
 owes the freed buffer to the waiting UEs, which take it ahead of the usual
@@ -445,6 +526,18 @@ the phase-2 start, the choice of slice, reservations and eviction. ly_sched_fail
 error or at their deadline. ly_sched_share holds the credit counters and
 drives the hold. ly_sched connects them by name, and each has its own bound
 checker.
+
+Two places keep their arithmetic short for timing. ly_sched_build does not
+multiply the code-block index by E and by the soft-buffer stride behind the
+job-table read. A UE's code blocks leave one job after another in code-block
+order, so the builder keeps the next LLR and soft-buffer offsets of every UE
+and adds the block's E and stride to them as it builds each block, starting
+from zero at code block 0. The stride comes from one function of the job's
+``Ncb``, which is the only place a per-job soft-buffer format has to change.
+ly_sched_share sums the refill and the charges of both slices into a
+registered step per UE, so the counter update is one add and its clamp. A
+charge then reaches the counter three cycles after the slice reports its
+layer.
 
 Budgets
 -------

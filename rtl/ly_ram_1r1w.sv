@@ -25,9 +25,13 @@ module ly_ram_1r1w #(
     input logic [WIDTH-1:0] wr_data
 );
 
+  // An array in flip-flops has a word for every address of the port, so that
+  // no read passes its end when DEPTH is not a power of two
+  localparam int unsigned WORDS = 1 << $clog2(DEPTH);
+
 `ifndef LY_RAM_MACROS
 
-  logic [WIDTH-1:0] mem[DEPTH];
+  logic [WIDTH-1:0] mem[WORDS];
 
   always_ff @(posedge clk) begin
     if (wr_en) mem[wr_addr] <= wr_data;
@@ -47,7 +51,7 @@ module ly_ram_1r1w #(
 
   if (WIDTH * DEPTH <= 4096) begin : g_array
 
-    logic [WIDTH-1:0] mem[DEPTH];
+    logic [WIDTH-1:0] mem[WORDS];
 
     always_ff @(posedge clk) begin
       if (wr_en) mem[wr_addr] <= wr_data;
@@ -72,6 +76,7 @@ module ly_ram_1r1w #(
     localparam int unsigned COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
     localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
     localparam int unsigned ROW_W = (ROWS > 1) ? ADDR_W - TILE_ADDR_W : 1;
+    localparam int unsigned ROW_SLOTS = 1 << ROW_W;
     localparam int unsigned WIDE = COLS * TILE_WIDTH;
 
     // Write port, deferred under READ_OLD
@@ -128,9 +133,10 @@ module ly_ram_1r1w #(
       assign wr_row = '0;
     end
 
-    // Tiles
+    // Tiles. The read data has a slot for every value of the row select, and
+    // the slots past the last row read as zero.
     logic [WIDE-1:0] wr_wide;
-    logic [WIDE-1:0] row_data[ROWS];
+    logic [WIDE-1:0] row_data[ROW_SLOTS];
 
     assign wr_wide = WIDE'(port_wr_data);
 
@@ -168,6 +174,10 @@ module ly_ram_1r1w #(
           );
         end
       end
+    end
+
+    for (genvar r = ROWS; r < ROW_SLOTS; r++) begin : g_spare_row
+      assign row_data[r] = WIDE'(0);
     end
 
     // Read side
