@@ -172,6 +172,40 @@ after decoding, so every failed code block already has its soft buffer in
 memory and no copy of the channel LLRs outlives the load. The same soft buffer
 is the source when an evicted code block is loaded again.
 
+4-bit soft buffers
+~~~~~~~~~~~~~~~~~~
+
+A UE in the 4-bit format keeps a sign and a 3-bit magnitude index per
+position, two positions a byte, so a beat carries 64 positions and every soft
+buffer takes half the beats. Only the stored copy is compressed. Combining
+stays 8-bit and saturating, and the decoder gets the full 8-bit combined
+values. The stream still moves 32 positions a cycle, so in the 4-bit format
+ly_harq pops a return beat for every even word and keeps its upper half for the
+odd word. The levels of the stored nibbles are looked up in the stage after
+the return buffer, ahead of the adder. On the way out the combined word gets a
+stage of its own, where 32 magnitudes are compared with the seven thresholds,
+and two such words are packed into one beat. A fill that ends inside a beat
+ends the write with a half beat and strobes, and the nibble beside the last
+position of an odd fill is written as zero.
+
+For example, a BG1 Zc 384 retransmission with ``L_old`` of 9,408 and
+``L_new`` of 25,344 reads 147 beats and writes 396 in the 4-bit format, against
+294 and 792. At 200 cycles of memory latency its phase 2 reaches load done
+after 1,029 cycles in the small build and 1,020 in the large one, against
+1,142 in the 8-bit format (``make test-unit-harq``).
+
+The reader and writer count beats and know nothing of the format. ly_harq
+gives them ``ceil(L / 64)`` beats in the 4-bit format, so the per-burst window
+check and its proof cover either format unchanged.
+
+The pointer table stores the format with the shape. A job in the other format
+on the same process and NDI is treated like a shape change. It is new data, it
+sets the flush flag and writes its buffer in its own format.
+
+A reload in the 4-bit format starts from the levels of its soft buffer, and
+ly_harq sets the reload flag in its record. A reload owns no staging buffer, so
+ly_harq ignores the deadline stop of the buffer it names.
+
 HARQ table and job ends
 ~~~~~~~~~~~~~~~~~~~~~~~
 

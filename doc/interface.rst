@@ -598,9 +598,12 @@ In the 8-bit format a position is one signed byte, so byte ``p`` holds position
 In the 4-bit format a position is a nibble of a sign bit (bit 3, set for a
 negative value) and a magnitude index ``k`` (bits 2:0). Byte ``b`` holds
 position ``2b`` in bits 3:0 and position ``2b + 1`` in bits 7:4, so a beat holds
-64 positions. When ``Ncb`` is odd, the upper nibble of the last byte is written
-as zero. A beat that ends past the buffer's last byte is written with strobes
-on its used bytes only, in both formats.
+64 positions. A write-through of positions 0 to ``L_new - 1`` writes the bytes
+up to the one that holds position ``L_new - 1``. When ``L_new`` is odd (always
+the case for a full buffer of an odd ``Ncb``), the upper nibble of that byte is
+written as zero. A beat that ends past the last byte written is written with
+strobes on its used bytes only, in both formats, so the bytes after it keep
+their contents.
 
 A combined value ``v`` (-127 to 127) is stored as index ``k``, the number of
 thresholds ``t1`` to ``t7`` that are at most ``|v|``, with the sign of ``v``.

@@ -1,10 +1,12 @@
 // HARQ soft combining and phase 2 of the load path. The first code block of a
 // job looks up its process in the pointer table, then every block streams its
 // positions 32 a cycle: staged values are added to the stored soft buffer,
-// written back, and cut into context columns. A reloaded block streams from
-// its soft buffer alone. The table takes the new fill length once the job's
-// last block and every soft-buffer write of the job came back clean, and the
-// writer's end of the job empties the entry when any record of it has an error.
+// written back, and cut into context columns. In the 4-bit format a beat holds
+// two stream words, expanded to levels on the way in and quantized and packed
+// on the way out. A reloaded block streams from its soft buffer alone. The
+// table takes the new fill length once the job's last block and every
+// soft-buffer write of the job came back clean, and the writer's end of the
+// job empties the entry when any record of it has an error.
 module ly_harq
   import ly_pkg::*;
 (
@@ -39,6 +41,7 @@ module ly_harq
     logic [C_W-1:0] c;
     logic [NCB_W-1:0] ncb;
     logic [ADDR_W-6:0] sb_start;
+    logic sb_format;
     logic [NCB_W-1:0] fill;
   } entry_t;
 
@@ -106,9 +109,21 @@ module ly_harq
   logic [NCB_W-1:0] filler_lo;
   logic [NCB_W-1:0] filler_hi;
   logic [WORDS_W-1:0] words_read;
+  logic [WORDS_W-1:0] words_stage;
   logic [WORDS_W-1:0] words_write;
   logic [WORDS_W-1:0] words_app;
+  logic [WORDS_W-1:0] beats_read;
+  logic [WORDS_W-1:0] beats_write;
   logic [WORDS_W-1:0] issue_word;
+
+  logic nibbles;
+
+  assign nibbles = (cb.sb_format == SB_FORMAT_4);
+
+  // A reload owns no staging buffer, so the deadline stop of the buffer it names is another block's
+  logic stage_abort;
+
+  assign stage_abort = ctl.abort_stage[buffer] && !cb.reload;
 
   logic [COL_W-1:0] info_cols;
   logic [ROW_W-1:0] graph_rows;
@@ -167,6 +182,7 @@ module ly_harq
 
   // New data or retransmission
   logic same_shape;
+  logic same_format;
   logic retransmission;
   logic shape_flush;
   logic [NCB_W-1:0] lookup_old;
@@ -184,8 +200,9 @@ module ly_harq
 
   assign same_shape = (stored_entry.bg2 == cb.bg2) && (stored_entry.zc == cb.zc) && (stored_entry.c == cb.c) && (stored_entry.ncb == cb.ncb)
       && (stored_entry.sb_start == sb_start);
-  assign retransmission = stored_valid && (stored_entry.ndi == cb.ndi) && same_shape;
-  assign shape_flush = stored_valid && (stored_entry.ndi == cb.ndi) && !same_shape;
+  assign same_format = (stored_entry.sb_format == cb.sb_format);
+  assign retransmission = stored_valid && (stored_entry.ndi == cb.ndi) && same_shape && same_format;
+  assign shape_flush = stored_valid && (stored_entry.ndi == cb.ndi) && !(same_shape && same_format);
   assign lookup_old = retransmission ? stored_entry.fill : '0;
 
   logic [NCB_W-1:0] lookup_new;
@@ -240,14 +257,14 @@ module ly_harq
   assign window_lo = cb.sb_base[ADDR_W-1:5];
   assign window_hi = cb.sb_limit[ADDR_W-1:5];
   assign stop = (err != ERR_NONE);
-  assign engines_start = (state == START) && !ctl.abort_stage[buffer] && rd_idle && wr_idle && !col_busy;
+  assign engines_start = (state == START) && !stage_abort && rd_idle && wr_idle && !col_busy;
 
   ly_harq_rd u_rd (
       .clk(clk),
       .rst_n(rst_n),
       .start(engines_start),
       .base(cb.sb_addr[ADDR_W-1:5]),
-      .words(words_read),
+      .words(beats_read),
       .window_lo(window_lo),
       .window_hi(window_hi),
       .stop(stop),
@@ -270,7 +287,7 @@ module ly_harq
       .rst_n(rst_n),
       .start(engines_start),
       .base(cb.sb_addr[ADDR_W-1:5]),
-      .words(words_write),
+      .words(beats_write),
       .window_lo(window_lo),
       .window_hi(window_hi),
       .stop(stop),
@@ -346,23 +363,34 @@ module ly_harq
   // Stream issue
   logic issue;
   logic need_sb;
+  logic need_beat;
   logic need_stage;
+  logic need_write;
   logic [1:0] in_flight;
+  logic [1:0] write_in_flight;
   logic valid1;
   logic valid2;
+  logic valid3;
   logic [WORDS_W-1:0] word1;
+  logic [WORDS_W-1:0] word2;
   logic sb1;
   logic sb2;
   logic stage2;
   logic stage1;
+  logic write1;
+  logic write2;
   logic [DATA_W-1:0] sb_data2;
 
+  // A 4-bit beat is popped for the even word of its pair and serves both
   assign need_sb = (issue_word < words_read);
-  assign need_stage = (issue_word < words_write);
+  assign need_beat = need_sb && (!nibbles || !issue_word[0]);
+  assign need_stage = (issue_word < words_stage);
+  assign need_write = (issue_word < words_write);
   assign in_flight = 2'(valid1) + 2'(valid2);
-  assign issue = (state == STREAM) && !stop && (issue_word < words_app) && (!need_sb || ready_beats != '0)
-      && ((COL_QUEUE - 32'(col_level)) > 32'(in_flight)) && (32'(wr_free) > 32'(in_flight));
-  assign sb_pop = issue && need_sb;
+  assign write_in_flight = 2'(valid1) + 2'(valid2) + 2'(valid3);
+  assign issue = (state == STREAM) && !stop && (issue_word < words_app) && (!need_beat || ready_beats != '0)
+      && ((COL_QUEUE - 32'(col_level)) > 32'(in_flight)) && (32'(wr_free) > 32'(write_in_flight));
+  assign sb_pop = issue && need_beat;
   assign stream_end = (state == DRAIN) && !valid1 && !valid2;
 
   assign stage.rd_en = issue && need_stage;
@@ -383,9 +411,30 @@ module ly_harq
     word1 <= issue_word;
     sb1 <= need_sb;
     stage1 <= need_stage;
+    write1 <= need_write;
+    word2 <= word1;
     sb2 <= sb1;
     stage2 <= stage1;
-    sb_data2 <= sb_data;
+    write2 <= write1;
+  end
+
+  // Soft-buffer words into the combiner. The upper half of a 4-bit beat is
+  // kept for the odd word, which may come some cycles later.
+  localparam int unsigned HALF_W = DATA_W / 2;
+
+  logic [HALF_W-1:0] sb_upper;
+  logic [HALF_W-1:0] sb_half;
+  logic [WORD-1:0][APP_W-1:0] sb_levels;
+
+  assign sb_half = word1[0] ? sb_upper : sb_data[HALF_W-1:0];
+
+  always_comb begin
+    for (int unsigned k = 0; k < WORD; k++) sb_levels[k] = sb_dequantize(sb_half[SB_NIBBLE_W*k+:SB_NIBBLE_W]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid1 && sb1 && !word1[0]) sb_upper <= sb_data[DATA_W-1:HALF_W];
+    sb_data2 <= nibbles ? DATA_W'(sb_levels) : sb_data;
   end
 
   // Combining and the special positions
@@ -429,22 +478,71 @@ module ly_harq
 
   assign col_push = valid2;
   assign col_push_data = app_word;
-  assign wr_push = valid2 && stage2;
-  assign wr_push_data = DATA_W'(combined);
-  assign wr_push_strb = new_mask;
+
+  // Write-through, a stage behind the combiner so that the quantizer has a
+  // stage of its own. Positions past the new fill are quantized as zero, so
+  // the nibble beside the last position of an odd fill is written as zero.
+  logic [WORD-1:0][APP_W-1:0] combined3;
+  logic [WORD-1:0] mask3;
+  logic odd3;
+  logic last3;
+  logic [WORD-1:0][SB_NIBBLE_W-1:0] nibbles3;
+  logic [WORD/2-1:0] nibble_strb3;
+  logic [HALF_W-1:0] pack_low;
+  logic [STRB_W/2-1:0] pack_low_strb;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) valid3 <= 1'b0;
+    else valid3 <= valid2 && write2;
+  end
+
+  always_ff @(posedge clk) begin
+    combined3 <= combined;
+    mask3 <= new_mask;
+    odd3 <= word2[0];
+    last3 <= (word2 == words_write - 1'b1);
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < WORD; k++) nibbles3[k] = sb_quantize(mask3[k] ? combined3[k] : '0);
+    for (int unsigned j = 0; j < WORD / 2; j++) nibble_strb3[j] = mask3[2*j];
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid3 && !odd3) begin
+      pack_low <= HALF_W'(nibbles3);
+      pack_low_strb <= nibble_strb3;
+    end
+  end
+
+  always_comb begin
+    if (!nibbles) begin
+      wr_push = valid3;
+      wr_push_data = DATA_W'(combined3);
+      wr_push_strb = mask3;
+    end else if (odd3) begin
+      wr_push = valid3;
+      wr_push_data = {HALF_W'(nibbles3), pack_low};
+      wr_push_strb = {nibble_strb3, pack_low_strb};
+    end else begin
+      wr_push = valid3 && last3;
+      wr_push_data = {HALF_W'(0), HALF_W'(nibbles3)};
+      wr_push_strb = {(STRB_W / 2)'(0), nibble_strb3};
+    end
+  end
 
   // Block control
   err_e abort_err;
 
   always_comb begin
     abort_err = ERR_NONE;
-    if (ctl.abort_stage[buffer]) abort_err = ERR_DEADLINE;
+    if (stage_abort) abort_err = ERR_DEADLINE;
     else if (rd_err_read) abort_err = ERR_SB_READ;
     else if (rd_err_window || wr_err_window) abort_err = ERR_SB_WINDOW;
   end
 
   logic drained;
-  assign drained = !valid1 && !valid2 && !col_busy && rd_idle && (stop ? wr_idle : wr_decided);
+  assign drained = !valid1 && !valid2 && !valid3 && !col_busy && rd_idle && (stop ? wr_idle : wr_decided);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -495,7 +593,7 @@ module ly_harq
         EXTENT: state <= START;
 
         START: begin
-          if (ctl.abort_stage[buffer]) begin
+          if (stage_abort) begin
             err   <= ERR_DEADLINE;
             state <= DONE;
           end else if (engines_start) begin
@@ -580,6 +678,7 @@ module ly_harq
     cb_out = cb;
     cb_out.combined = combined_flag;
     cb_out.flush_warn = flush_flag;
+    cb_out.reloaded = cb.reload && nibbles;
   end
 
   // Sizes: fill lengths, then ceil(L_new / Zc) by restoring division. The
@@ -639,7 +738,10 @@ module ly_harq
       filler_hi <= NCB_W'((32'(info_cols) - 2) * 32'(cb.zc));
       // A reload reads its whole new fill and writes nothing
       words_read <= WORDS_W'((32'(cb.reload ? fill_new : fill_old) + WORD - 1) >> 5);
+      words_stage <= cb.reload ? '0 : WORDS_W'((32'(fill_new) + WORD - 1) >> 5);
       words_write <= cb.reload ? '0 : WORDS_W'((32'(fill_new) + WORD - 1) >> 5);
+      beats_read <= WORDS_W'((32'(cb.reload ? fill_new : fill_old) + (nibbles ? 63 : 31)) >> (nibbles ? 6 : 5));
+      beats_write <= cb.reload ? '0 : WORDS_W'((32'(fill_new) + (nibbles ? 63 : 31)) >> (nibbles ? 6 : 5));
     end
     if (state == START) words_app <= WORDS_W'((32'(app_positions) + WORD - 1) >> 5);
     if (engines_start) issue_word <= '0;
@@ -666,7 +768,7 @@ module ly_harq
           tag: cb.tag,
           cb: cb.cb,
           index: cb_index,
-          entry: '{ndi: cb.ndi, bg2: cb.bg2, zc: cb.zc, c: cb.c, ncb: cb.ncb, sb_start: sb_start, fill: fill_new}
+          entry: '{ndi: cb.ndi, bg2: cb.bg2, zc: cb.zc, c: cb.c, ncb: cb.ncb, sb_start: sb_start, sb_format: cb.sb_format, fill: fill_new}
       };
 
   // Soft-buffer done reports and table updates, in block order, one report for every mark. The

@@ -51,6 +51,9 @@ module ly_harq_chk
     input logic [C_W-1:0] block_cb,
     input logic [ADDR_W-1:0] window_lo,
     input logic [ADDR_W-1:0] window_hi,
+    input logic [ADDR_W-1:0] block_sb_addr,
+    input logic [NCB_W-1:0] block_ncb,
+    input logic block_nibbles,
     input logic engines_start,
     input logic sb_pop,
     input logic col_push,
@@ -99,6 +102,15 @@ module ly_harq_chk
     return (addr >= window_lo) && (burst_end <= (ADDR_W + 1)'(window_hi));
   endfunction
 
+  // The block's own soft buffer, 32 * ceil(Ncb / 32) bytes, or 32 * ceil(Ncb / 64) in the 4-bit format
+  function automatic logic in_extent(input logic [ADDR_W-1:0] addr, input logic [LEN_W-1:0] len);
+    logic [ADDR_W:0] burst_end;
+    logic [ADDR_W:0] extent_end;
+    burst_end  = (ADDR_W + 1)'(addr) + (((ADDR_W + 1)'(len) + 1'b1) << 5);
+    extent_end = (ADDR_W + 1)'(block_sb_addr) + ((((ADDR_W + 1)'(block_ncb) + (block_nibbles ? 63 : 31)) >> (block_nibbles ? 6 : 5)) << 5);
+    return (addr >= block_sb_addr) && (burst_end <= extent_end);
+  endfunction
+
   // Reset: nothing offered or accepted
   reset_quiet :
   assert property (@(posedge clk)
@@ -139,6 +151,10 @@ module ly_harq_chk
   assert property (@(posedge clk) disable iff (!rst_n) ar_valid |-> in_window(ar_addr, ar_len));
   aw_window :
   assert property (@(posedge clk) disable iff (!rst_n) aw_valid |-> in_window(aw_addr, aw_len));
+  ar_extent :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_valid |-> in_extent(ar_addr, ar_len));
+  aw_extent :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_valid |-> in_extent(aw_addr, aw_len));
 
   // Writes waiting for B, in order, with the block that wrote them
   logic open_valid[OPEN_MAX];
@@ -353,6 +369,9 @@ bind ly_harq ly_harq_chk u_ly_harq_chk (
     .block_cb(cb.cb),
     .window_lo({window_lo, 5'b0}),
     .window_hi({window_hi, 5'b0}),
+    .block_sb_addr(cb.sb_addr),
+    .block_ncb(cb.ncb),
+    .block_nibbles(nibbles),
     .engines_start(engines_start),
     .sb_pop(sb_pop),
     .col_push(col_push),

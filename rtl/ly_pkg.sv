@@ -133,18 +133,18 @@ package ly_pkg;
   localparam logic [SB_MAG_W-1:0] SB_THRESHOLD_1 = 7'd1;
   localparam logic [SB_MAG_W-1:0] SB_THRESHOLD_2 = 7'd4;
   localparam logic [SB_MAG_W-1:0] SB_THRESHOLD_3 = 7'd7;
-  localparam logic [SB_MAG_W-1:0] SB_THRESHOLD_4 = 7'd12;
-  localparam logic [SB_MAG_W-1:0] SB_THRESHOLD_5 = 7'd20;
-  localparam logic [SB_MAG_W-1:0] SB_THRESHOLD_6 = 7'd32;
-  localparam logic [SB_MAG_W-1:0] SB_THRESHOLD_7 = 7'd56;
+  localparam logic [SB_MAG_W-1:0] SB_THRESHOLD_4 = 7'd10;
+  localparam logic [SB_MAG_W-1:0] SB_THRESHOLD_5 = 7'd15;
+  localparam logic [SB_MAG_W-1:0] SB_THRESHOLD_6 = 7'd21;
+  localparam logic [SB_MAG_W-1:0] SB_THRESHOLD_7 = 7'd29;
   localparam logic [SB_MAG_W-1:0] SB_LEVEL_0 = 7'd0;
   localparam logic [SB_MAG_W-1:0] SB_LEVEL_1 = 7'd2;
   localparam logic [SB_MAG_W-1:0] SB_LEVEL_2 = 7'd5;
-  localparam logic [SB_MAG_W-1:0] SB_LEVEL_3 = 7'd9;
-  localparam logic [SB_MAG_W-1:0] SB_LEVEL_4 = 7'd15;
-  localparam logic [SB_MAG_W-1:0] SB_LEVEL_5 = 7'd24;
-  localparam logic [SB_MAG_W-1:0] SB_LEVEL_6 = 7'd40;
-  localparam logic [SB_MAG_W-1:0] SB_LEVEL_7 = 7'd72;
+  localparam logic [SB_MAG_W-1:0] SB_LEVEL_3 = 7'd8;
+  localparam logic [SB_MAG_W-1:0] SB_LEVEL_4 = 7'd12;
+  localparam logic [SB_MAG_W-1:0] SB_LEVEL_5 = 7'd17;
+  localparam logic [SB_MAG_W-1:0] SB_LEVEL_6 = 7'd24;
+  localparam logic [SB_MAG_W-1:0] SB_LEVEL_7 = 7'd34;
 
   // Compressed check-node record
   typedef struct packed {
@@ -247,6 +247,7 @@ package ly_pkg;
     logic [31:0] sb_offset;
     logic [ADDR_W-1:0] sb_base;
     logic [ADDR_W-1:0] sb_limit;
+    logic sb_format;
     logic [HARQ_W-1:0] harq;
     logic ndi;
     logic [ITER_W-1:0] iter_cap;
@@ -256,6 +257,7 @@ package ly_pkg;
     // Filled in by the second load phase
     logic combined;
     logic flush_warn;
+    logic reloaded;
   } cb_t;
 
   // Decoder parameters saved in a context bank
@@ -273,6 +275,7 @@ package ly_pkg;
     logic crc24b_ok;
     logic combined;
     logic flush_warn;
+    logic reloaded;
     logic [ITER_W-1:0] iterations;
     logic [SYND_W-1:0] syndrome;
     err_e error;

@@ -39,8 +39,10 @@ module ly_sched_build
   assign in_job.desc = in_desc;
   assign in_job.snap = in_snap;
 
-  // Soft-buffer stride of the job in units of 32 bytes, Ncb rounded up
-  function automatic logic [STRIDE_W-1:0] stride_of(input logic [NCB_W-1:0] ncb);
+  // Soft-buffer stride of the job in units of 32 bytes, Ncb rounded up to 32
+  // positions, or to 64 in the 4-bit format
+  function automatic logic [STRIDE_W-1:0] stride_of(input logic [NCB_W-1:0] ncb, input logic sb_format);
+    if (sb_format == SB_FORMAT_4) return STRIDE_W'(((NCB_W + 1)'(ncb) + (NCB_W + 1)'(63)) >> 6);
     return STRIDE_W'(((NCB_W + 1)'(ncb) + (NCB_W + 1)'(31)) >> 5);
   endfunction
 
@@ -80,7 +82,7 @@ module ly_sched_build
     s1_cb <= in_cb;
     s1_first <= in_cb == '0;
     s1_e <= (in_cb < in_job.desc.c_first) ? in_job.desc.e_first : in_job.desc.e_rest;
-    s1_stride <= stride_of(in_job.desc.ncb);
+    s1_stride <= stride_of(in_job.desc.ncb, in_job.snap.sb_format);
   end
 
   always_ff @(posedge clk) begin
@@ -128,6 +130,7 @@ module ly_sched_build
     out_cb.sb_offset <= s2_job.desc.sb_offset;
     out_cb.sb_base <= s2_job.snap.sb_base;
     out_cb.sb_limit <= s2_job.snap.sb_limit;
+    out_cb.sb_format <= s2_job.snap.sb_format;
     out_cb.harq <= s2_job.desc.harq;
     out_cb.ndi <= s2_job.desc.ndi;
     out_cb.iter_cap <= s2_job.desc.iter_cap;
@@ -136,6 +139,7 @@ module ly_sched_build
     out_cb.scale <= s2_job.snap.scale;
     out_cb.combined <= 1'b0;
     out_cb.flush_warn <= 1'b0;
+    out_cb.reloaded <= 1'b0;
   end
 
 endmodule

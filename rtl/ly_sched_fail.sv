@@ -153,6 +153,7 @@ module ly_sched_fail
   assign fail.result.crc24b_ok = 1'b0;
   assign fail.result.combined = 1'b0;
   assign fail.result.flush_warn = 1'b0;
+  assign fail.result.reloaded = 1'b0;
   assign fail.result.iterations = '0;
   assign fail.result.syndrome = NO_WEIGHT;
   assign fail.result.error = fail_out.err;

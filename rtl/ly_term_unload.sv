@@ -435,6 +435,7 @@ module ly_term_unload
   assign result.result.crc24b_ok = crc24b_ok;
   assign result.result.combined = cb.combined;
   assign result.result.flush_warn = cb.flush_warn;
+  assign result.result.reloaded = cb.reloaded;
   assign result.result.iterations = iterations;
   assign result.result.syndrome = weight;
   assign result.result.error = (reason == END_ABORT) ? ERR_DEADLINE : ERR_NONE;

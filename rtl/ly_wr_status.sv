@@ -287,6 +287,7 @@ module ly_wr_status
     formed.crc24b_ok = match_result.crc24b_ok;
     formed.combined = match_result.combined;
     formed.flush_warn = match_result.flush_warn;
+    formed.reloaded = match_result.reloaded;
     formed.iterations = match_result.iterations;
     formed.syndrome = match_result.syndrome;
   end

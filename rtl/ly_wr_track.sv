@@ -218,7 +218,7 @@ module ly_wr_track
   // Job state updates; the syndrome and flags of a record only go to memory
   logic unused_record_fields;
 
-  assign unused_record_fields = ^{record.syndrome, record.crc24b_ok, record.combined, record.flush_warn};
+  assign unused_record_fields = ^{record.syndrome, record.crc24b_ok, record.combined, record.flush_warn, record.reloaded};
 
   always_ff @(posedge clk) begin
     if (accept) begin

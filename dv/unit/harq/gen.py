@@ -16,6 +16,27 @@ ERR_DEADLINE = 0x20
 
 CB_FIELDS = ["tag", "ue", "cb", "last", "reload", "bg2", "zc", "fold", "kp", "filler", "ncb", "c", "fill_end",
              "sb_addr", "sb_offset", "sb_base", "sb_limit", "harq", "ndi", "iter_cap", "err_in", "abort"]
+# Written after the knobs of the block line
+CB_FIELDS_LATE = ["sb_format", "combined_in"]
+
+# 4-bit soft-buffer quantizer of the specification's table
+THRESHOLDS = [1, 4, 7, 10, 15, 21, 29]
+LEVELS = [0, 2, 5, 8, 12, 17, 24, 34]
+
+
+def quantize(value):
+    """Nibble of a combined value: sign in bit 3, index of thresholds at most |v| in bits 2:0."""
+    index = sum(1 for t in THRESHOLDS if t <= abs(value))
+    return (8 if value < 0 and index > 0 else 0) | index
+
+
+def dequantize(nibble):
+    level = LEVELS[nibble & 7]
+    return -level if nibble & 8 else level
+
+
+def stride_of(ncb, sb_format):
+    return 32 * -(-ncb // (64 if sb_format else 32))
 
 
 def build_params(build):
@@ -43,6 +64,27 @@ def sat(value):
 
 def shape_of(cb):
     return (cb["bg2"], cb["zc"], cb["c"], cb["ncb"], cb["sb_base"] + cb["sb_offset"])
+
+
+def read_position(memory, base, p, sb_format):
+    if not sb_format:
+        return memory.get(base + p, 0)
+    return dequantize((memory.get(base + p // 2, 0) >> (4 * (p % 2))) & 15)
+
+
+def write_positions(memory, base, values, sb_format):
+    """Bytes written for positions 0 to len(values) - 1; a lone last position leaves its upper nibble zero."""
+    written = {}
+    if not sb_format:
+        for p, v in enumerate(values):
+            written[base + p] = v
+    else:
+        for b in range((len(values) + 1) // 2):
+            low = quantize(values[2 * b])
+            high = quantize(values[2 * b + 1]) if 2 * b + 1 < len(values) else 0
+            written[base + b] = low | (high << 4)
+    memory.update(written)
+    return written
 
 
 class Model:
@@ -86,7 +128,7 @@ class Model:
         """Returns L_old, combined and flush flags of a job's first block."""
         entry = self.table.get((cb["ue"], cb["harq"]))
         if entry and entry["ndi"] == cb["ndi"]:
-            if entry["shape"] == shape_of(cb):
+            if entry["shape"] == shape_of(cb) and entry["format"] == cb["sb_format"]:
                 return entry["fill"], entry["fill"] > 0, False
             return 0, False, True
         return 0, False, False
@@ -112,7 +154,8 @@ class Model:
         result = {"layers": layers, "writes": {}, "app": {}, "combined": job["combined"], "flush": job["flush"]}
         err = cb["err_in"]
         if err == 0:
-            if cb["abort"]:
+            # A reload owns no staging buffer, so a stop of the one it names is not its own
+            if cb["abort"] and not cb["reload"]:
                 err = ERR_DEADLINE
             elif read_fail:
                 err = ERR_SB_READ
@@ -120,8 +163,9 @@ class Model:
                 err = ERR_SB_WINDOW
         combined = []
         base = cb["sb_addr"]
+        sb_format = cb["sb_format"]
         for p in range(fill_new):
-            stored = self.memory.get(base + p, 0)
+            stored = read_position(self.memory, base, p, sb_format)
             if cb["reload"]:
                 combined.append(stored)
             else:
@@ -147,16 +191,21 @@ class Model:
                             word[i] = column[i * fold + f]
                     result["app"][col * fold_max + f] = word
         if not cb["reload"] and err == 0 and not write_fail:
-            for p in range(fill_new):
-                self.memory[base + p] = combined[p]
-                result["writes"][base + p] = combined[p]
+            result["writes"] = write_positions(self.memory, base, combined, sb_format)
         if not cb["reload"]:
             if err != 0 or write_fail:
                 job["ok"] = False
             if cb["last"]:
                 if job["ok"]:
-                    self.table[(cb["ue"], cb["harq"])] = {"ndi": cb["ndi"], "shape": shape_of(cb), "fill": fill_new}
+                    self.table[(cb["ue"], cb["harq"])] = {"ndi": cb["ndi"], "shape": shape_of(cb), "format": sb_format,
+                                                          "fill": fill_new}
         result["err"] = err
+        result["reloaded"] = bool(cb["reload"] and sb_format)
+        # A beat holds 32 positions, or 64 in the 4-bit format
+        unit = 64 if sb_format else 32
+        fill_read = fill_new if cb["reload"] else fill_old
+        result["read_beats"] = -(-fill_read // unit)
+        result["write_beats"] = 0 if cb["reload"] else -(-fill_new // unit)
         # Every first load opens a pairing entry with the writer and reports, whatever its errors
         result["sbdone"] = not cb["reload"]
         result["sbdone_err"] = ERR_SB_WRITE if write_fail else 0
@@ -175,20 +224,21 @@ def random_staged(rng, cb, fill_end):
     return staged
 
 
-def make_cb(rng, params, tag, ue, harq, ndi, bg2, zc, c, index, fill_fraction, sb_base, sb_offset, reload=0, limit=None, iter_cap=8):
+def make_cb(rng, params, tag, ue, harq, ndi, bg2, zc, c, index, fill_fraction, sb_base, sb_offset, reload=0, limit=None, iter_cap=8,
+            sb_format=0, ncb=None):
     kb = BG_INFO[bg2]
     k = kb * zc
     filler = rng.randrange(0, zc) & ~7
     kp = k - filler
-    ncb = BG_NCB[bg2] * zc
-    stride = (ncb + 31) // 32 * 32
+    ncb = ncb if ncb is not None else BG_NCB[bg2] * zc
+    stride = stride_of(ncb, sb_format)
     fill_end = ncb if fill_fraction >= 1 else max(int(ncb * fill_fraction), kp - 2 * zc + filler + 1)
     return {
         "tag": tag, "ue": ue, "cb": index, "last": int(index == c - 1), "reload": reload, "bg2": bg2, "zc": zc,
         "fold": fold_of(zc, params["lanes"]), "kp": kp, "filler": filler, "ncb": ncb, "c": c, "fill_end": fill_end,
         "sb_addr": sb_base + sb_offset + index * stride, "sb_offset": sb_offset, "sb_base": sb_base,
         "sb_limit": limit if limit is not None else sb_base + 0x100000, "harq": harq, "ndi": ndi, "iter_cap": iter_cap,
-        "err_in": 0, "abort": 0,
+        "err_in": 0, "abort": 0, "sb_format": sb_format, "combined_in": 0,
     }
 
 
@@ -248,7 +298,7 @@ class Writer:
             self.open_processes = set()
             self.current = None
             result = {"err": 0, "layers": 0, "app": {}, "sbdone": False, "sbdone_err": 0, "combined": False,
-                      "flush": False, "writes": {}}
+                      "flush": False, "reloaded": False, "read_beats": 0, "write_beats": 0, "writes": {}}
         else:
             result = self.model.phase2(cb, staged, write_fail, window_fail, read_fail)
             job = self.current
@@ -257,16 +307,17 @@ class Writer:
                     job["ue"], job["harq"] = cb["ue"], cb["harq"]
                 if result["err"] != 0 or write_fail:
                     job["clean"] = False
-        self.lines.append("cb " + " ".join("%x" % cb[f] for f in CB_FIELDS) + " %x %x %x" % (measure, reset_at, overlap))
+        self.lines.append("cb " + " ".join("%x" % cb[f] for f in CB_FIELDS) + " %x %x %x " % (measure, reset_at, overlap)
+                          + " ".join("%x" % cb[f] for f in CB_FIELDS_LATE))
         words = {}
         for p, v in staged.items():
             words.setdefault(p // 32, [0] * 32)[p % 32] = v
         self.lines.append("stage %x" % len(words))
         for w in sorted(words):
             self.lines.append("%x %s" % (w, hex_bytes(words[w])))
-        self.lines.append("expect %x %x %x %x %x %x %x" % (
+        self.lines.append("expect %x %x %x %x %x %x %x %x %x %x" % (
             result["err"], result["layers"], int(result["err"] == 0), int(result["sbdone"]), result["sbdone_err"],
-            int(result["combined"]), int(result["flush"])))
+            int(result["combined"]), int(result["flush"]), int(result["reloaded"]), result["read_beats"], result["write_beats"]))
         self.lines.append("app %x" % len(result["app"]))
         for addr in sorted(result["app"]):
             self.lines.append("%x %s" % (addr, hex_bytes(result["app"][addr])))
@@ -275,7 +326,7 @@ class Writer:
     def check_memory(self, addresses):
         beats = {}
         for a in addresses:
-            beats.setdefault(a // 32, {})[a % 32] = self.model.memory[a]
+            beats.setdefault(a // 32, {})[a % 32] = self.model.memory[a] & 0xFF
         self.lines.append("mem %x" % len(beats))
         for b in sorted(beats):
             values = [0] * 32
@@ -344,6 +395,13 @@ def main():
     cb = make_cb(rng, params, tag, 2, 0, 1, 0, big_zc, 1, 0, 1.0, base_ue2, 0)
     out.knob(0, 0, 100, gap_pct=0)
     result = out.cb(cb, random_staged(rng, cb, cb["ncb"]), measure=1)
+    out.drain()
+    tag += 1
+    # and again, now combining with the whole stored buffer
+    out.start_job(tag)
+    cb = make_cb(rng, params, tag, 2, 0, 1, 0, big_zc, 1, 0, 1.0, base_ue2, 0)
+    result = out.cb(cb, random_staged(rng, cb, cb["ncb"]), measure=1)
+    assert result["combined"]
     out.drain()
     out.knob(0, 200, 60)
     out.check_memory(list(result["writes"].keys()))
@@ -508,24 +566,138 @@ def main():
     tag += 1
 
     # Phase 2 of a BG1 Zc 384 first transmission (K' 8448, E 9408 at rate
-    # near 0.9) at 200 cycles of memory latency
-    out.knob(200, 200, 100, gap_pct=0)
+    # near 0.9) at 200 cycles of memory latency, in either format
+    for sb_format in (0, 1):
+        out.knob(200, 200, 100, gap_pct=0)
+        out.start_job(tag)
+        cb = make_cb(rng, params, tag, 8, sb_format, 0, 0, 384, 1, 0, 0.5, base_ue6 + 0x400000 + sb_format * 0x10000, 0,
+                     sb_format=sb_format)
+        cb["kp"] = 22 * 384
+        cb["filler"] = 0
+        cb["fill_end"] = 9408
+        out.cb(cb, random_staged(rng, cb, cb["fill_end"]), measure=2)
+        out.drain()
+        tag += 1
+        # and of a retransmission that wraps, reading and writing the whole buffer
+        out.start_job(tag)
+        cb = make_cb(rng, params, tag, 8, sb_format, 0, 0, 384, 1, 0, 1.0, base_ue6 + 0x400000 + sb_format * 0x10000, 0,
+                     sb_format=sb_format)
+        cb["kp"] = 22 * 384
+        cb["filler"] = 0
+        out.cb(cb, random_staged(rng, cb, cb["fill_end"]), measure=2)
+        out.drain()
+        out.knob(0, 200, 60)
+        tag += 1
+
+    # 4-bit soft buffers. A first transmission of an odd Ncb, so that its last byte
+    # holds one position and its last beat is partial, with every level, zero, both
+    # sides of every threshold and the extremes among its staged values.
+    base_ue15 = 0x16_0000_0000
+    special = [0, 127, -127, 126, -126, 1, -1]
+    special += LEVELS[1:] + [-level for level in LEVELS[1:]]
+    special += [t for t in THRESHOLDS] + [t - 1 for t in THRESHOLDS] + [-t for t in THRESHOLDS] + [1 - t for t in THRESHOLDS]
+
+    def special_staged(cb, fill_end):
+        staged = random_staged(rng, cb, fill_end)
+        for n, p in enumerate(sorted(staged)):
+            if n % 3 != 2:
+                staged[p] = special[(n // 3 * 2 + n % 3) % len(special)]
+        return staged
+
+    odd_ncb = BG_NCB[1] * mid_zc - 1
+    out.knob(0, 200, 60)
     out.start_job(tag)
-    cb = make_cb(rng, params, tag, 8, 0, 0, 0, 384, 1, 0, 0.5, base_ue6 + 0x400000, 0)
-    cb["kp"] = 22 * 384
-    cb["filler"] = 0
-    cb["fill_end"] = 9408
-    out.cb(cb, random_staged(rng, cb, cb["fill_end"]), measure=2)
-    out.drain()
+    cb = make_cb(rng, params, tag, 15, 0, 0, 1, mid_zc, 1, 0, 1.0, base_ue15, 0x800, sb_format=1, ncb=odd_ncb)
+    first = out.cb(cb, special_staged(cb, cb["fill_end"]))
+    assert cb["fill_end"] % 2 == 1 and (cb["fill_end"] + 1) // 2 % 32 != 0
+    out.check_memory(list(first["writes"].keys()))
     tag += 1
-    # and of a retransmission that wraps, reading and writing the whole buffer
+
+    # The retransmission adds nothing, so every stored level is written back as its own
+    # index. It runs with an ideal memory to measure the stream rate, and is then
+    # evicted and reloaded from its 4-bit copy.
     out.start_job(tag)
-    cb = make_cb(rng, params, tag, 8, 0, 0, 0, 384, 1, 0, 1.0, base_ue6 + 0x400000, 0)
-    cb["kp"] = 22 * 384
-    cb["filler"] = 0
-    out.cb(cb, random_staged(rng, cb, cb["fill_end"]), measure=2)
+    cb = make_cb(rng, params, tag, 15, 0, 0, 1, mid_zc, 1, 0, 1.0, base_ue15, 0x800, sb_format=1, ncb=odd_ncb)
+    out.knob(0, 0, 100, gap_pct=0)
+    again = out.cb(cb, {}, measure=1)
     out.drain()
     out.knob(0, 200, 60)
+    assert again["writes"] == first["writes"] and again["combined"]
+    out.check_memory(list(again["writes"].keys()))
+    reload = dict(cb)
+    reload["reload"] = 1
+    reload["combined_in"] = 1
+    assert out.cb(reload, {})["reloaded"]
+    tag += 1
+
+    # A retransmission whose sums saturate, and its reload while its own writes wait for slow responses
+    out.knob(20, 60, 100, 600)
+    out.start_job(tag)
+    cb = make_cb(rng, params, tag, 15, 0, 0, 1, mid_zc, 1, 0, 1.0, base_ue15, 0x800, sb_format=1, ncb=odd_ncb)
+    staged = {p: rng.choice([127, -127, 100, -100, 60, -60]) for p in random_staged(rng, cb, cb["fill_end"])}
+    result = out.cb(cb, staged)
+    reload = dict(cb)
+    reload["reload"] = 1
+    reload["combined_in"] = 1
+    out.cb(reload, {}, overlap=1)
+    out.drain()
+    out.knob(0, 200, 60)
+    out.check_memory(list(result["writes"].keys()))
+    tag += 1
+
+    # New data of a smaller odd fill on the same buffer: the bytes of its last beat past its
+    # last position keep the earlier job's values
+    out.start_job(tag)
+    cb = make_cb(rng, params, tag, 15, 0, 1, 1, mid_zc, 1, 0, 1.0, base_ue15, 0x800, sb_format=1, ncb=odd_ncb)
+    cb["fill_end"] = (cb["kp"] - 2 * mid_zc + cb["filler"]) // 64 * 64 + 64 + 21
+    result = out.cb(cb, special_staged(cb, cb["fill_end"]))
+    last_byte = cb["sb_addr"] + (cb["fill_end"] - 1) // 2
+    out.check_memory(list(result["writes"].keys()) + list(range(last_byte + 1, (last_byte // 32 + 2) * 32)))
+    tag += 1
+
+    # Format changes on one process with the same NDI and shape: each one flushes, and only a
+    # job in the stored format combines. Two blocks, so the second sits a 4-bit stride on.
+    base_ue12 = 0x17_0000_0000
+    for sb_format, fraction in ((0, 0.6), (1, 0.7), (1, 0.9), (0, 0.8)):
+        out.start_job(tag)
+        written = []
+        for index in range(2):
+            cb = make_cb(rng, params, tag, 12, 1, 0, 1, mid_zc, 2, index, fraction, base_ue12, 0x40, sb_format=sb_format)
+            written += list(out.cb(cb, special_staged(cb, cb["fill_end"]))["writes"].keys())
+        out.check_memory(written)
+        tag += 1
+
+    # New data and then a retransmission of two blocks in the 4-bit format, each block of
+    # the retransmission reloaded from its soft buffer with the flag
+    out.start_job(tag)
+    for index in range(2):
+        cb = make_cb(rng, params, tag, 0, 5, 1, 0, big_zc, 2, index, 0.5, base_ue12 + 0x100000, 0, sb_format=1)
+        out.cb(cb, special_staged(cb, cb["fill_end"]))
+    out.drain()
+    tag += 1
+    out.start_job(tag)
+    written = []
+    for index in range(2):
+        cb = make_cb(rng, params, tag, 0, 5, 1, 0, big_zc, 2, index, 0.8, base_ue12 + 0x100000, 0, sb_format=1)
+        first = out.cb(cb, special_staged(cb, cb["fill_end"]))
+        written += list(first["writes"].keys())
+        reload = dict(cb)
+        reload["reload"] = 1
+        reload["combined_in"] = int(first["combined"])
+        assert first["combined"] and out.cb(reload, {})["reloaded"]
+    out.check_memory(written)
+    tag += 1
+
+    # A deadline stop of the staging buffer that a reload names: the reload owns none and goes on
+    out.start_job(tag)
+    cb = make_cb(rng, params, tag, 0, 6, 1, 0, big_zc, 1, 0, 0.9, base_ue12 + 0x200000, 0, sb_format=1)
+    staged = special_staged(cb, cb["fill_end"])
+    out.cb(cb, staged)
+    reload = dict(cb)
+    reload["reload"] = 1
+    reload["abort"] = 1
+    assert out.cb(reload, {})["err"] == 0
+    out.drain()
     tag += 1
 
     # Reset in the middle of a retransmission's phase 2 on one process, while

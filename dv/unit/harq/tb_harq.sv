@@ -320,13 +320,23 @@ module tb_harq;
     end
   end
 
+  // Soft-buffer beats requested on the port while a block is in phase 2
+  longint beats_read;
+  longint beats_written;
+
+  always @(posedge clk) begin
+    if (sb_rd.ar_valid && sb_rd.ar_ready) beats_read += longint'(sb_rd.ar_len) + 1;
+    if (sb_wr.aw_valid && sb_wr.aw_ready) beats_written += longint'(sb_wr.aw_len) + 1;
+  end
+
   // Stream rate while the block streams, and reads held back by a write
   longint stream_cycles;
   longint stream_words;
   longint overlap_waits;
 
   always @(posedge clk) begin
-    if (u_dut.state == u_dut.STREAM) stream_cycles++;
+    // From the first word on, so that the wait for the first read beat is not counted
+    if (u_dut.state == u_dut.STREAM && (stream_words != 0 || u_dut.issue)) stream_cycles++;
     if (u_dut.issue) stream_words++;
     if (u_dut.u_rd.want && u_dut.u_rd.in_window && u_dut.u_rd.overlap) overlap_waits++;
   end
@@ -351,7 +361,7 @@ module tb_harq;
   end
 
   task automatic run_block(input int fd, input logic [BUF_W-1:0] stage_buffer);
-    longint field[25];
+    longint field[27];
     int unsigned count;
     longint word_index;
     logic [DATA_W-1:0] word;
@@ -363,6 +373,9 @@ module tb_harq;
     int unsigned exp_report_err;
     int unsigned exp_combined;
     int unsigned exp_flush;
+    int unsigned exp_reloaded;
+    int unsigned exp_read_beats;
+    int unsigned exp_write_beats;
     logic [LANES*APP_W-1:0] app_word;
     longint app_addr;
     cb_t cb;
@@ -371,7 +384,7 @@ module tb_harq;
     int unsigned mismatches;
     bit after_reset;
 
-    for (int i = 0; i < 25; i++) void'($fscanf(fd, "%h", field[i]));
+    for (int i = 0; i < 27; i++) void'($fscanf(fd, "%h", field[i]));
     cb = '0;
     cb.tag = TAG_W'(field[0]);
     cb.ue = UE_W'(field[1]);
@@ -393,6 +406,8 @@ module tb_harq;
     cb.harq = HARQ_W'(field[17]);
     cb.ndi = field[18][0];
     cb.iter_cap = ITER_W'(field[19]);
+    cb.sb_format = field[25][0];
+    cb.combined = field[26][0];
 
     // Staging contents
     stage_mem[stage_buffer].delete();
@@ -405,7 +420,8 @@ module tb_harq;
 
     // Expected outcome
     void'($fscanf(fd, "%s", label));
-    void'($fscanf(fd, "%h %h %h %h %h %h %h", exp_err, exp_layers, exp_done, exp_report, exp_report_err, exp_combined, exp_flush));
+    void'($fscanf(fd, "%h %h %h %h %h %h %h %h %h %h", exp_err, exp_layers, exp_done, exp_report, exp_report_err, exp_combined, exp_flush,
+                  exp_reloaded, exp_read_beats, exp_write_beats));
     if (exp_report != 0) expected_reports.push_back('{tag: int'(cb.tag), cb: int'(cb.cb), err: exp_report_err});
 
     // Hand the block over, in the first cycle after reset when one is pending
@@ -414,6 +430,8 @@ module tb_harq;
     stream_cycles = 0;
     stream_words = 0;
     overlap_waits = 0;
+    beats_read = 0;
+    beats_written = 0;
     // Deadline stops: 1 some cycles into phase 2, 2 while the block is held back at a full
     // pairing table, 3 in the cycle the block is taken with the last place free
     if (field[21] == 2) begin
@@ -520,9 +538,14 @@ module tb_harq;
       $display("FAIL: block tag %0d cb %0d loaded with err %h, expected %h", cb.tag, cb.cb, loaded.err, exp_err);
       failures++;
     end
-    if (loaded.cb.combined !== exp_combined[0] || loaded.cb.flush_warn !== exp_flush[0]) begin
-      $display("FAIL: block tag %0d cb %0d loaded with combined %0d flush %0d, expected %0d %0d", cb.tag, cb.cb, loaded.cb.combined,
-               loaded.cb.flush_warn, exp_combined, exp_flush);
+    if (loaded.cb.combined !== exp_combined[0] || loaded.cb.flush_warn !== exp_flush[0] || loaded.cb.reloaded !== exp_reloaded[0]) begin
+      $display("FAIL: block tag %0d cb %0d loaded with combined %0d flush %0d reloaded %0d, expected %0d %0d %0d", cb.tag, cb.cb,
+               loaded.cb.combined, loaded.cb.flush_warn, loaded.cb.reloaded, exp_combined, exp_flush, exp_reloaded);
+      failures++;
+    end
+    if (exp_err == 0 && (beats_read != exp_read_beats || beats_written != exp_write_beats)) begin
+      $display("FAIL: block tag %0d cb %0d read %0d and wrote %0d soft-buffer beats, expected %0d and %0d", cb.tag, cb.cb, beats_read,
+               beats_written, exp_read_beats, exp_write_beats);
       failures++;
     end
     if (done_count != exp_done) begin
@@ -534,7 +557,7 @@ module tb_harq;
       failures++;
     end
     if (exp_done != 0 && (done_cb.tag !== cb.tag || done_cb.cb !== cb.cb || done_cb.combined !== exp_combined[0]
-        || done_cb.flush_warn !== exp_flush[0])) begin
+        || done_cb.flush_warn !== exp_flush[0] || done_cb.reloaded !== exp_reloaded[0])) begin
       $display("FAIL: block tag %0d cb %0d load done with tag %0d cb %0d combined %0d flush %0d", cb.tag, cb.cb, done_cb.tag, done_cb.cb,
                done_cb.combined, done_cb.flush_warn);
       failures++;
@@ -568,8 +591,9 @@ module tb_harq;
 
     // Stream rate with an ideal memory
     if (field[22] == 1) begin
-      $display("phase 2 of tag %0d: %0d words in %0d streaming cycles (%0d positions a cycle), %0d cycles from handoff to load done", cb.tag,
-               stream_words, stream_cycles, (32 * stream_words) / (stream_cycles == 0 ? 1 : stream_cycles), done_cycle - accept_cycle);
+      $display("phase 2 of tag %0d (%0d-bit soft buffer): %0d words in %0d streaming cycles (%0d positions a cycle), %0d cycles from handoff to load done, %0d beats read and %0d written",
+               cb.tag, cb.sb_format ? 4 : 8, stream_words, stream_cycles, (32 * stream_words) / (stream_cycles == 0 ? 1 : stream_cycles),
+               done_cycle - accept_cycle, beats_read, beats_written);
       if (stream_words != stream_cycles) begin
         $display("FAIL: the stream did not keep 32 positions a cycle with an ideal memory");
         failures++;
@@ -583,9 +607,9 @@ module tb_harq;
       free_cycle = cycle;
       while (expected_reports.size() != 0) @(posedge clk);
       $display(
-          "phase 2 of a BG%0d Zc %0d block, L_old %0d, L_new %0d, %0d-cycle memory latency: %0d cycles to load done, %0d until the next block can start, %0d to the soft-buffer report",
-          cb.bg2 ? 2 : 1, cb.zc, u_dut.fill_old, u_dut.fill_new, latency_min, done_cycle - accept_cycle, free_cycle - accept_cycle,
-          report_cycle - accept_cycle);
+          "phase 2 of a BG%0d Zc %0d block, %0d-bit soft buffer, L_old %0d, L_new %0d, %0d-cycle memory latency: %0d cycles to load done, %0d until the next block can start, %0d to the soft-buffer report, %0d beats read and %0d written",
+          cb.bg2 ? 2 : 1, cb.zc, cb.sb_format ? 4 : 8, u_dut.fill_old, u_dut.fill_new, latency_min, done_cycle - accept_cycle,
+          free_cycle - accept_cycle, report_cycle - accept_cycle, beats_read, beats_written);
     end
   endtask
 

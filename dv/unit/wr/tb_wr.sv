@@ -86,6 +86,7 @@ module tb_wr;
     bit crc24b_ok;
     bit combined;
     bit flush_warn;
+    bit reloaded;
     int iterations;
     int syndrome;
     err_e error;
@@ -176,6 +177,7 @@ module tb_wr;
     item.crc24b_ok = (job.c > 1);
     item.combined = $urandom_range(0, 1);
     item.flush_warn = ($urandom_range(0, 5) == 0);
+    item.reloaded = ($urandom_range(0, 3) == 0);
     item.iterations = $urandom_range(1, 8);
     item.syndrome = 0;
     item.error = ERR_NONE;
@@ -272,6 +274,7 @@ module tb_wr;
       item.crc24b_ok = 0;
       item.combined = 0;
       item.flush_warn = 0;
+      item.reloaded = 0;
     end
     item.payload = new[job.p];
     foreach (item.payload[i]) item.payload[i] = byte'($urandom);
@@ -604,6 +607,7 @@ module tb_wr;
       dec_bus.result.crc24b_ok = item.crc24b_ok;
       dec_bus.result.combined = item.combined;
       dec_bus.result.flush_warn = item.flush_warn;
+      dec_bus.result.reloaded = item.reloaded;
       dec_bus.result.iterations = ITER_W'(item.iterations);
       dec_bus.result.syndrome = SYND_W'(item.syndrome);
       dec_bus.result.error = item.error;
@@ -628,6 +632,7 @@ module tb_wr;
       fail_bus.result.crc24b_ok = 1'b0;
       fail_bus.result.combined = 1'b0;
       fail_bus.result.flush_warn = 1'b0;
+      fail_bus.result.reloaded = 1'b0;
       fail_bus.result.iterations = ITER_W'(item.iterations);
       fail_bus.result.syndrome = SYND_W'(item.syndrome);
       fail_bus.result.error = item.error;
@@ -897,7 +902,7 @@ module tb_wr;
         longint data = job.out_addr + longint'(i) * job.p;
         logic [31:0] expected0;
         logic [31:0] expected1;
-        expected0 = 32'(cb_record_pass(item)) | (32'(item.crc24b_ok) << 1) | (32'(item.combined) << 2) | (32'(item.flush_warn) << 3) |
+        expected0 = 32'(cb_record_pass(item)) | (32'(item.crc24b_ok) << 1) | (32'(item.combined) << 2) | (32'(item.flush_warn) << 3) | (32'(item.reloaded) << 4) |
             (32'(item.iterations) << 8) | (32'(item.syndrome & 16'hFFFF) << 16);
         expected1 = 32'(cb_record_error(item)) | (32'(i) << 16);
         if (!job.status_poison) begin
@@ -942,7 +947,8 @@ module tb_wr;
           item.formed = 1;
           check(dut.u_status.record.error == cb_record_error(item), $sformatf("%s record error %0h", name, dut.u_status.record.error));
           check(dut.u_status.record.pass == cb_record_pass(item), $sformatf("%s record pass", name));
-          check(int'(dut.u_status.record.iterations) == item.iterations && dut.u_status.record.combined == item.combined, $sformatf(
+          check(int'(dut.u_status.record.iterations) == item.iterations && dut.u_status.record.combined == item.combined &&
+                dut.u_status.record.reloaded == item.reloaded, $sformatf(
                 "%s record iterations and flags", name));
           check(dut.u_status.record.decoded == (item.fate == FATE_DECODED), $sformatf("%s record decoded", name));
         end
