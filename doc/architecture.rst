@@ -202,9 +202,13 @@ The pointer table stores the format with the shape. A job in the other format
 on the same process and NDI is treated like a shape change. It is new data, it
 sets the flush flag and writes its buffer in its own format.
 
-A reload in the 4-bit format starts from the levels of its soft buffer, and
-ly_harq sets the reload flag in its record. A reload owns no staging buffer, so
-ly_harq ignores the deadline stop of the buffer it names.
+A reload in the 4-bit format would start from the quantized copy, so an
+evicted block of a new-data job (combined flag 0) is loaded again from its LLRs
+through phase 1. ly_harq recognizes such a reload by the format and the flag,
+reads no soft buffer, streams the staged values and writes nothing. A block of
+a 4-bit retransmission has no other copy, so it reloads from its soft buffer,
+and ly_harq sets the reload flag in its record. A reload from the pool owns no
+staging buffer, so ly_harq ignores the deadline stop of the buffer it names.
 
 HARQ table and job ends
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -527,6 +531,17 @@ only context just ended usually has its next block in the first phase.
 Counting that as a wait would evict another UE's newest context after 400
 cycles, throw away its decode and hold the second load phase for about 500
 cycles for the reload, while a context is free all along.
+
+In the 4-bit format the soft buffer holds only the quantized copy, so an
+evicted block of a job that was new data is not reloaded from it. Its pool
+entry stays out of the choice of candidates for a context. It takes a staging
+buffer ahead of its UE's next code block instead, with its pool record marked
+as a reload, and goes through both load phases again, reading its LLRs and no
+soft buffer. Until then its UE counts as having a code block ready for
+dispatch. Only phase 2 knows whether a job combined, so ly_sched_ctx copies the
+combined flag into the context's record at the end of each second load phase.
+An evicted block of a 4-bit retransmission reloads from the pool as in the
+8-bit format.
 
 The waiting rule can also jam every staging buffer. If each holds a staged
 block of a UE that already has a context, none of these blocks may take a free

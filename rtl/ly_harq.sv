@@ -3,10 +3,11 @@
 // positions 32 a cycle: staged values are added to the stored soft buffer,
 // written back, and cut into context columns. In the 4-bit format a beat holds
 // two stream words, expanded to levels on the way in and quantized and packed
-// on the way out. A reloaded block streams from its soft buffer alone. The
-// table takes the new fill length once the job's last block and every
-// soft-buffer write of the job came back clean, and the writer's end of the
-// job empties the entry when any record of it has an error.
+// on the way out. A reloaded block streams from its soft buffer alone, except a
+// 4-bit block of new data, which streams its staged values again. The table
+// takes the new fill length once the job's last block and every soft-buffer
+// write of the job came back clean, and the writer's end of the job empties
+// the entry when any record of it has an error.
 module ly_harq
   import ly_pkg::*;
 (
@@ -116,14 +117,18 @@ module ly_harq
   logic [WORDS_W-1:0] beats_write;
   logic [WORDS_W-1:0] issue_word;
 
+  // Format of the block, and a 4-bit reload of new data, which the scheduler
+  // sends through phase 1 again instead of reading its quantized copy
   logic nibbles;
+  logic from_llr;
 
-  assign nibbles = (cb.sb_format == SB_FORMAT_4);
+  assign nibbles  = (cb.sb_format == SB_FORMAT_4);
+  assign from_llr = cb.reload && nibbles && !cb.combined;
 
-  // A reload owns no staging buffer, so the deadline stop of the buffer it names is another block's
+  // A reload from the pool owns no staging buffer, so the deadline stop of the buffer it names is another block's
   logic stage_abort;
 
-  assign stage_abort = ctl.abort_stage[buffer] && !cb.reload;
+  assign stage_abort = ctl.abort_stage[buffer] && (!cb.reload || from_llr);
 
   logic [COL_W-1:0] info_cols;
   logic [ROW_W-1:0] graph_rows;
@@ -678,7 +683,7 @@ module ly_harq
     cb_out = cb;
     cb_out.combined = combined_flag;
     cb_out.flush_warn = flush_flag;
-    cb_out.reloaded = cb.reload && nibbles;
+    cb_out.reloaded = cb.reload && nibbles && !from_llr;
   end
 
   // Sizes: fill lengths, then ceil(L_new / Zc) by restoring division. The
@@ -736,11 +741,12 @@ module ly_harq
       app_positions <= NCB_W'((32'(info_cols) + 32'(layers) - 2) * 32'(cb.zc));
       filler_lo <= NCB_W'(cb.kp) - NCB_W'(2 * 32'(cb.zc));
       filler_hi <= NCB_W'((32'(info_cols) - 2) * 32'(cb.zc));
-      // A reload reads its whole new fill and writes nothing
-      words_read <= WORDS_W'((32'(cb.reload ? fill_new : fill_old) + WORD - 1) >> 5);
-      words_stage <= cb.reload ? '0 : WORDS_W'((32'(fill_new) + WORD - 1) >> 5);
+      // A reload reads its whole new fill and writes nothing. A 4-bit reload of
+      // new data reads no soft buffer and streams its staged values again.
+      words_read <= from_llr ? '0 : WORDS_W'((32'(cb.reload ? fill_new : fill_old) + WORD - 1) >> 5);
+      words_stage <= (cb.reload && !from_llr) ? '0 : WORDS_W'((32'(fill_new) + WORD - 1) >> 5);
       words_write <= cb.reload ? '0 : WORDS_W'((32'(fill_new) + WORD - 1) >> 5);
-      beats_read <= WORDS_W'((32'(cb.reload ? fill_new : fill_old) + (nibbles ? 63 : 31)) >> (nibbles ? 6 : 5));
+      beats_read <= from_llr ? '0 : WORDS_W'((32'(cb.reload ? fill_new : fill_old) + (nibbles ? 63 : 31)) >> (nibbles ? 6 : 5));
       beats_write <= cb.reload ? '0 : WORDS_W'((32'(fill_new) + (nibbles ? 63 : 31)) >> (nibbles ? 6 : 5));
     end
     if (state == START) words_app <= WORDS_W'((32'(app_positions) + WORD - 1) >> 5);

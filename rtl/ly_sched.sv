@@ -58,6 +58,11 @@ module ly_sched
   // Dispatch
   logic commit_try;
   logic commit;
+  logic commit_refill;
+  logic commit_fresh;
+  logic [GCTX_W-1:0] refill_pool;
+  logic [TAG_W-1:0] buf_commit_tag;
+  logic [C_W-1:0] buf_commit_cb;
   logic [UE_W-1:0] commit_ue;
   logic build_valid;
   cb_t build_cb;
@@ -86,6 +91,7 @@ module ly_sched
   logic [UE_W-1:0] pool_ue[RELOADS];
   cb_t pool_rec[RELOADS];
   logic pool_expired[RELOADS];
+  logic pool_refill[RELOADS];
   logic owed_q;
   logic assign_go;
   logic assign_from_pool;
@@ -158,6 +164,16 @@ module ly_sched
   assign dispatch_buf = dispatch.buffer;
   assign phase2_from_buf = assign_go && !assign_from_pool;
 
+  // An evicted 4-bit block of new data is loaded again from its LLRs, because its
+  // soft buffer holds only the quantized copy. It takes a staging buffer, not a context.
+  always_comb begin
+    for (int r = 0; r < RELOADS; r++) pool_refill[r] = (pool_rec[r].sb_format == SB_FORMAT_4) && !pool_rec[r].combined;
+  end
+
+  assign commit_fresh = commit && !commit_refill;
+  assign buf_commit_tag = commit_refill ? pool_rec[refill_pool].tag : commit_tag;
+  assign buf_commit_cb = commit_refill ? pool_rec[refill_pool].cb : commit_cb;
+
   always_comb begin
     for (int u = 0; u < UES; u++) weight[u] = cfg.weight[u];
     for (int e = 0; e < ENGINES; e++) begin
@@ -182,7 +198,7 @@ module ly_sched
       .cycle(cycle),
       .job(job),
       .tag_free(tag_free),
-      .commit(commit),
+      .commit(commit_fresh),
       .commit_ue(commit_ue),
       .commit_tag(commit_tag),
       .commit_cb(commit_cb),
@@ -214,10 +230,15 @@ module ly_sched
       .buf_ue(buf_ue),
       .pool_valid(pool_valid),
       .pool_ue(pool_ue),
+      .pool_refill(pool_refill),
+      .pool_expired(pool_expired),
+      .pool_rec(pool_rec),
       .any_free_buf(any_free_buf),
       .free_buf(free_buf),
       .commit_try(commit_try),
       .commit(commit),
+      .commit_refill(commit_refill),
+      .refill_pool(refill_pool),
       .commit_ue(commit_ue),
       .commit_cb(commit_cb),
       .table_desc(table_desc),
@@ -237,8 +258,8 @@ module ly_sched
       .tag_expired(tag_expired),
       .commit(commit),
       .commit_ue(commit_ue),
-      .commit_tag(commit_tag),
-      .commit_cb(commit_cb),
+      .commit_tag(buf_commit_tag),
+      .commit_cb(buf_commit_cb),
       .build_valid(build_valid),
       .build_cb(build_cb),
       .build_buf(build_buf),
@@ -285,6 +306,7 @@ module ly_sched
       .pool_valid(pool_valid),
       .pool_ue(pool_ue),
       .pool_expired(pool_expired),
+      .pool_refill(pool_refill),
       .key_q(key_q),
       .eligible_q(eligible_q),
       .waiting_q(waiting_q),
@@ -319,8 +341,12 @@ module ly_sched
       .loaded_take(loaded_take),
       .loaded_ctx(loaded_ctx),
       .loaded_err(loaded_err),
+      .loaded_combined(loaded.cb.combined),
       .pool_flush(pool_flush),
       .flush_index(flush_index),
+      .pool_refill(pool_refill),
+      .pool_take(commit && commit_refill),
+      .pool_take_index(refill_pool),
       .release_valid(release_valid),
       .release_ctx(release_ctx),
       .release_evicted(release_evicted),

@@ -154,7 +154,8 @@ module ly_sched_chk
 
   cb_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dispatch_valid && dispatch_ready && last_known[dispatch_cb.ue] && last_tag[dispatch_cb.ue] == dispatch_cb.tag |-> dispatch_cb.cb > last_cb[dispatch_cb.ue]);
+    dispatch_valid && dispatch_ready && !dispatch_cb.reload && last_known[dispatch_cb.ue] && last_tag[dispatch_cb.ue] == dispatch_cb.tag |->
+    dispatch_cb.cb > last_cb[dispatch_cb.ue]);
 
   // At most one staging buffer per UE outside phase 2
   generate

@@ -23,8 +23,12 @@ module ly_sched_ctx
     input logic loaded_take,
     input logic [GCTX_W-1:0] loaded_ctx,
     input err_e loaded_err,
+    input logic loaded_combined,
     input logic pool_flush,
     input logic [GCTX_W-1:0] flush_index,
+    input logic pool_refill[RELOADS],
+    input logic pool_take,
+    input logic [GCTX_W-1:0] pool_take_index,
 
     input logic release_valid[ENGINES],
     input logic [GCTX_W-1:0] release_ctx[ENGINES],
@@ -280,7 +284,7 @@ module ly_sched_ctx
 
   always_comb begin
     for (int r = 0; r < RELOADS; r++) begin
-      cand_valid[r] = pool_valid[r] && !pool_expired[r] && rank_allowed[pool_rank[r]];
+      cand_valid[r] = pool_valid[r] && !pool_refill[r] && !pool_expired[r] && rank_allowed[pool_rank[r]];
       cand_rank[r] = pool_rank[r];
       cand_ctx[r] = pool_reserved[r] ? pool_reserved_ctx[r] : free_ctx;
       cand_buf[r] = '0;
@@ -348,7 +352,8 @@ module ly_sched_ctx
     end
     assign_go = (any_win || swap_go) && !phase2_valid_q && !pool_flushed;
     swap_go = swap_go && assign_go;
-    assign_rec.reload = assign_from_pool;
+    // A refill that went through phase 1 again stays a reload
+    assign_rec.reload = assign_from_pool || assign_rec.reload;
   end
 
   assign assign_ue = assign_rec.ue;
@@ -512,8 +517,9 @@ module ly_sched_ctx
         ctx_ue[free_ctx] <= reserve_ue;
       end
 
-      // End of phase 2
+      // End of phase 2. The combined flag comes from phase 2 and decides how an eviction reloads.
       if (loaded_take) ctx_state[loaded_ctx] <= (loaded_err == ERR_NONE) ? CTX_RESIDENT : CTX_FREE;
+      if (loaded_take) ctx_rec[loaded_ctx].combined <= loaded_combined;
 
       // Reservations of UEs that no longer have anything to load
       for (int k = 0; k < CTX_ALL; k++) begin
@@ -543,6 +549,7 @@ module ly_sched_ctx
         end
       end
       if (pool_flush) pool_valid[flush_index] <= 1'b0;
+      if (pool_take) pool_valid[POOL_W'(pool_take_index)] <= 1'b0;
     end
   end
 

@@ -17,6 +17,8 @@ module ly_sched_ctx_chk
     input logic [GCTX_W-1:0] free_ctx,
     input logic [SLICE_W-1:0] last_slice,
     input logic assign_go,
+    input logic assign_from_pool,
+    input cb_t assign_rec,
     input logic [GCTX_W-1:0] assign_ctx,
     input logic [UE_W-1:0] assign_ue,
     input logic reserve_go,
@@ -71,6 +73,10 @@ module ly_sched_ctx_chk
   assign_after_handoff :
   assert property (@(posedge clk) disable iff (!rst_n) assign_go |-> !phase2_valid);
 
+  // An evicted 4-bit block of new data never loads its quantized copy: it comes back through a staging buffer
+  refill_not_from_pool :
+  assert property (@(posedge clk) disable iff (!rst_n) assign_go && assign_from_pool |-> !(assign_rec.sb_format == SB_FORMAT_4 && !assign_rec.combined));
+
   // A free context is taken on the slice with fewer contexts in use, and on
   // a tie on the slice not picked last
   free_is_free :
@@ -120,6 +126,8 @@ bind ly_sched_ctx ly_sched_ctx_chk #(
     .free_ctx(free_ctx),
     .last_slice(last_slice),
     .assign_go(assign_go),
+    .assign_from_pool(assign_from_pool),
+    .assign_rec(assign_rec),
     .assign_ctx(assign_ctx),
     .assign_ue(assign_ue),
     .reserve_go(reserve_go),

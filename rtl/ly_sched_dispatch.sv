@@ -2,6 +2,8 @@
 // a cycle later after checking it again, reads the job table and builds the
 // code-block record. The pick takes the lowest key present, UEs in credit and
 // then those holding the least, and round-robin among the UEs with that key.
+// An evicted 4-bit block of new data goes ahead of its UE's next code block,
+// with its pool record, so that it is loaded again from its LLRs.
 module ly_sched_dispatch
   import ly_pkg::*;
 #(
@@ -19,11 +21,16 @@ module ly_sched_dispatch
     input logic [UE_W-1:0] buf_ue[STAGE_BUFFERS],
     input logic pool_valid[RELOADS],
     input logic [UE_W-1:0] pool_ue[RELOADS],
+    input logic pool_refill[RELOADS],
+    input logic pool_expired[RELOADS],
+    input cb_t pool_rec[RELOADS],
     input logic any_free_buf,
     input logic [BUF_W-1:0] free_buf,
 
     output logic commit_try,
     output logic commit,
+    output logic commit_refill,
+    output logic [GCTX_W-1:0] refill_pool,
     output logic [UE_W-1:0] commit_ue,
     input logic [C_W-1:0] commit_cb,
     input desc_t table_desc,
@@ -105,9 +112,23 @@ module ly_sched_dispatch
   cb_t dispatch_cb_q;
   logic [BUF_W-1:0] dispatch_buf_q;
 
+  // A pool entry that reloads from its soft buffer holds the UE back, a refill goes first
+  logic refill_here;
+
   always_comb begin
     commit_reload = 1'b0;
-    for (int r = 0; r < RELOADS; r++) if (pool_valid[r] && pool_ue[r] == commit_ue) commit_reload = 1'b1;
+    refill_here = 1'b0;
+    refill_pool = '0;
+    for (int r = RELOADS - 1; r >= 0; r--) begin
+      if (pool_valid[r] && pool_ue[r] == commit_ue) begin
+        if (pool_refill[r] && !pool_expired[r]) begin
+          refill_here = 1'b1;
+          refill_pool = GCTX_W'(r);
+        end else begin
+          commit_reload = 1'b1;
+        end
+      end
+    end
     commit_buffers = '0;
     commit_phase2_only = 1'b1;
     for (int b = 0; b < STAGE_BUFFERS; b++) begin
@@ -116,8 +137,9 @@ module ly_sched_dispatch
         if (buf_state_bits[b] != BUF_PHASE2) commit_phase2_only = 1'b0;
       end
     end
-    commit = commit_q && head_ready[commit_ue] && !commit_reload && any_free_buf &&
+    commit = commit_q && (head_ready[commit_ue] || refill_here) && !commit_reload && any_free_buf &&
         (commit_buffers == '0 || (commit_buffers == COUNT_W'(1) && commit_phase2_only));
+    commit_refill = refill_here;
   end
 
   assign commit_try = commit_q;
@@ -142,11 +164,21 @@ module ly_sched_dispatch
     end
   end
 
+  // The refill's record waits beside the build's stages, one dispatch at a time.
+  // The build must not see a refill, because it keeps each UE's next offsets.
+  logic refill_q;
+  cb_t refill_rec;
+  cb_t table_cb;
+  logic table_valid;
+
   always_ff @(posedge clk) begin
     if (pick) commit_ue <= pick_ue;
     if (commit) begin
       read_cb_q  <= commit_cb;
       read_buf_q <= free_buf;
+      refill_q   <= commit_refill;
+      refill_rec <= pool_rec[refill_pool];
+      refill_rec.reload <= 1'b1;
     end
     build_stage_buf[0] <= read_buf_q;
     build_stage_buf[1] <= build_stage_buf[0];
@@ -162,15 +194,18 @@ module ly_sched_dispatch
   ly_sched_build u_build (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(read_q),
+      .in_valid(read_q && !refill_q),
       .in_tag(table_tag),
       .in_ue(table_ue),
       .in_desc(table_desc),
       .in_snap(table_snap),
       .in_cb(read_cb_q),
-      .out_valid(build_valid),
-      .out_cb(build_cb)
+      .out_valid(table_valid),
+      .out_cb(table_cb)
   );
+
+  assign build_valid = table_valid || (build_busy[2] && refill_q);
+  assign build_cb = refill_q ? refill_rec : table_cb;
 
   assign dispatch.valid = dispatch_valid_q;
   assign dispatch.cb = dispatch_cb_q;

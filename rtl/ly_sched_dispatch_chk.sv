@@ -2,7 +2,8 @@
 module ly_sched_dispatch_chk
   import ly_pkg::*;
 #(
-    parameter int unsigned KEY_W = 4
+    parameter int unsigned KEY_W = 4,
+    parameter int unsigned RELOADS = CTX_ALL
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,6 +16,12 @@ module ly_sched_dispatch_chk
     input logic [UE_W-1:0] pick_ue,
     input logic commit_q,
     input logic commit,
+    input logic commit_refill,
+    input logic [GCTX_W-1:0] refill_pool,
+    input logic pool_valid[RELOADS],
+    input logic [UE_W-1:0] pool_ue[RELOADS],
+    input logic pool_refill[RELOADS],
+    input logic pool_expired[RELOADS],
     input logic [UE_W-1:0] commit_ue,
     input logic read_q,
     input logic build_busy[3],
@@ -33,14 +40,21 @@ module ly_sched_dispatch_chk
   assert property (@(posedge clk) disable iff (!rst_n) dispatch_valid && !dispatch_ready |=> dispatch_valid && $stable(dispatch_cb));
 
   // The pick takes an eligible UE with the lowest key present, and the commit
-  // checks it again
+  // checks it again. A refill commits the UE's evicted 4-bit block of new data instead of its next one.
   pick_lowest :
   assert property (@(posedge clk) disable iff (!rst_n) pick |-> eligible_q[pick_ue] && key_q[pick_ue] == best_key_q && any_free_buf);
   commit_checked :
-  assert property (@(posedge clk) disable iff (!rst_n) commit |-> commit_q && head_ready[commit_ue] && any_free_buf);
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> commit_q && (head_ready[commit_ue] || commit_refill) && any_free_buf);
+  refill_from_pool :
+  assert property (@(posedge clk) disable iff (!rst_n) commit && commit_refill |->
+      pool_valid[refill_pool] && pool_refill[refill_pool] && !pool_expired[refill_pool] && pool_ue[refill_pool] == commit_ue);
+  refill_dispatched_as_reload :
+  assert property (@(posedge clk) disable iff (!rst_n) dispatch_valid && dispatch_cb.reload |->
+      dispatch_cb.sb_format == SB_FORMAT_4 && !dispatch_cb.combined);
 
   // The builder adds each code block's offsets to those of the UE's previous
-  // one, so a UE's code blocks must leave in order with none left out
+  // one, so a UE's code blocks must leave in order with none left out. A refill
+  // carries its own record and does not count.
   logic [TAG_W-1:0] sent_tag[UES];
   logic [C_W-1:0] sent_cb[UES];
   logic sent_any[UES];
@@ -48,7 +62,7 @@ module ly_sched_dispatch_chk
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int u = 0; u < UES; u++) sent_any[u] <= 1'b0;
-    end else if (dispatch_valid && dispatch_ready) begin
+    end else if (dispatch_valid && dispatch_ready && !dispatch_cb.reload) begin
       sent_any[dispatch_cb.ue] <= 1'b1;
       sent_tag[dispatch_cb.ue] <= dispatch_cb.tag;
       sent_cb[dispatch_cb.ue] <= dispatch_cb.cb;
@@ -56,7 +70,7 @@ module ly_sched_dispatch_chk
   end
 
   offsets_follow :
-  assert property (@(posedge clk) disable iff (!rst_n) dispatch_valid && dispatch_ready && dispatch_cb.cb != '0 |->
+  assert property (@(posedge clk) disable iff (!rst_n) dispatch_valid && dispatch_ready && !dispatch_cb.reload && dispatch_cb.cb != '0 |->
     sent_any[dispatch_cb.ue] && sent_tag[dispatch_cb.ue] == dispatch_cb.tag && sent_cb[dispatch_cb.ue] + 1'b1 == dispatch_cb.cb);
 
   generate
@@ -77,7 +91,8 @@ module ly_sched_dispatch_chk
 endmodule
 
 bind ly_sched_dispatch ly_sched_dispatch_chk #(
-    .KEY_W(KEY_W)
+    .KEY_W(KEY_W),
+    .RELOADS(RELOADS)
 ) u_ly_sched_dispatch_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -90,6 +105,12 @@ bind ly_sched_dispatch ly_sched_dispatch_chk #(
     .pick_ue(pick_ue),
     .commit_q(commit_q),
     .commit(commit),
+    .commit_refill(commit_refill),
+    .refill_pool(refill_pool),
+    .pool_valid(pool_valid),
+    .pool_ue(pool_ue),
+    .pool_refill(pool_refill),
+    .pool_expired(pool_expired),
     .commit_ue(commit_ue),
     .read_q(read_q),
     .build_busy(build_busy),

@@ -111,6 +111,7 @@ module ly_sched_fail
       fail_in.tag = buf_rec[staged.buffer].tag;
       fail_in.ue  = buf_rec[staged.buffer].ue;
       fail_in.cb  = buf_rec[staged.buffer].cb;
+      fail_in.loaded = buf_rec[staged.buffer].reload;
       fail_in.err = (staged.err != ERR_NONE) ? staged.err : ERR_DEADLINE;
     end else if (step) begin
       fail_in.tag = step_tag;
@@ -125,6 +126,7 @@ module ly_sched_fail
       fail_in.tag = buf_rec[stale_buf].tag;
       fail_in.ue  = buf_rec[stale_buf].ue;
       fail_in.cb  = buf_rec[stale_buf].cb;
+      fail_in.loaded = buf_rec[stale_buf].reload;
       fail_push   = stale_drop;
     end
   end

@@ -29,6 +29,7 @@ module ly_sched_view
     input logic pool_valid[RELOADS],
     input logic [UE_W-1:0] pool_ue[RELOADS],
     input logic pool_expired[RELOADS],
+    input logic pool_refill[RELOADS],
 
     output logic [KEY_W-1:0] key_q[UES],
     output logic eligible_q[UES],
@@ -143,6 +144,7 @@ module ly_sched_view
         logic phase2_only;
         logic reserved;
         logic reload;
+        logic refill;
         logic pooled;
         logic staged_here;
         logic fresh;
@@ -157,6 +159,7 @@ module ly_sched_view
         phase2_only = 1'b1;
         reserved = 1'b0;
         reload = 1'b0;
+        refill = 1'b0;
         pooled = 1'b0;
         staged_here = 1'b0;
         for (int k = 0; k < CTX_ALL; k++) begin
@@ -174,10 +177,12 @@ module ly_sched_view
         for (int r = 0; r < RELOADS; r++) begin
           if (pool_valid[r] && pool_ue[r] == UE_W'(u)) begin
             pooled = 1'b1;
-            if (!pool_expired[r]) reload = 1'b1;
+            if (!pool_expired[r] && pool_refill[r]) refill = 1'b1;
+            else if (!pool_expired[r]) reload = 1'b1;
           end
         end
-        fresh = head_ready[u] && !reload;
+        // A refill needs a staging buffer like the next code block
+        fresh = (head_ready[u] || refill) && !reload;
         loading = reload || (buffers != '0 && !phase2_only);
         starved = fresh && (buffers == '0) && (loaded_holds == '0);
 

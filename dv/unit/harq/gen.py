@@ -153,9 +153,11 @@ class Model:
         cols = kb + layers
         result = {"layers": layers, "writes": {}, "app": {}, "combined": job["combined"], "flush": job["flush"]}
         err = cb["err_in"]
+        # A 4-bit reload of new data is loaded again from its LLRs and reads no soft buffer
+        from_llr = cb["reload"] and cb["sb_format"] and not cb["combined_in"]
         if err == 0:
-            # A reload owns no staging buffer, so a stop of the one it names is not its own
-            if cb["abort"] and not cb["reload"]:
+            # A reload from the pool owns no staging buffer, so a stop of the one it names is not its own
+            if cb["abort"] and (not cb["reload"] or from_llr):
                 err = ERR_DEADLINE
             elif read_fail:
                 err = ERR_SB_READ
@@ -166,7 +168,9 @@ class Model:
         sb_format = cb["sb_format"]
         for p in range(fill_new):
             stored = read_position(self.memory, base, p, sb_format)
-            if cb["reload"]:
+            if from_llr:
+                combined.append(sat(staged.get(p, 0)))
+            elif cb["reload"]:
                 combined.append(stored)
             else:
                 old = stored if p < fill_old else 0
@@ -200,10 +204,10 @@ class Model:
                     self.table[(cb["ue"], cb["harq"])] = {"ndi": cb["ndi"], "shape": shape_of(cb), "format": sb_format,
                                                           "fill": fill_new}
         result["err"] = err
-        result["reloaded"] = bool(cb["reload"] and sb_format)
+        result["reloaded"] = bool(cb["reload"] and sb_format and not from_llr)
         # A beat holds 32 positions, or 64 in the 4-bit format
         unit = 64 if sb_format else 32
-        fill_read = fill_new if cb["reload"] else fill_old
+        fill_read = 0 if from_llr else (fill_new if cb["reload"] else fill_old)
         result["read_beats"] = -(-fill_read // unit)
         result["write_beats"] = 0 if cb["reload"] else -(-fill_new // unit)
         # Every first load opens a pairing entry with the writer and reports, whatever its errors
@@ -667,12 +671,19 @@ def main():
         out.check_memory(written)
         tag += 1
 
-    # New data and then a retransmission of two blocks in the 4-bit format, each block of
-    # the retransmission reloaded from its soft buffer with the flag
+    # An evicted 4-bit block of new data is loaded again from its LLRs: phase 2 reads no soft
+    # buffer, writes nothing and decodes from the same values. A 4-bit retransmission of one
+    # block reloads from its soft buffer, with the flag.
     out.start_job(tag)
     for index in range(2):
         cb = make_cb(rng, params, tag, 0, 5, 1, 0, big_zc, 2, index, 0.5, base_ue12 + 0x100000, 0, sb_format=1)
-        out.cb(cb, special_staged(cb, cb["fill_end"]))
+        staged = special_staged(cb, cb["fill_end"])
+        first = out.cb(cb, staged)
+        reload = dict(cb)
+        reload["reload"] = 1
+        reload["combined_in"] = int(first["combined"])
+        again = out.cb(reload, staged)
+        assert again["app"] == first["app"] and not again["reloaded"] and not again["writes"]
     out.drain()
     tag += 1
     out.start_job(tag)
@@ -688,15 +699,19 @@ def main():
     out.check_memory(written)
     tag += 1
 
-    # A deadline stop of the staging buffer that a reload names: the reload owns none and goes on
+    # A deadline stop of the staging buffer that a reload names: a reload from the pool owns
+    # none and goes on, a 4-bit reload of new data owns it and stops
     out.start_job(tag)
     cb = make_cb(rng, params, tag, 0, 6, 1, 0, big_zc, 1, 0, 0.9, base_ue12 + 0x200000, 0, sb_format=1)
     staged = special_staged(cb, cb["fill_end"])
-    out.cb(cb, staged)
-    reload = dict(cb)
-    reload["reload"] = 1
-    reload["abort"] = 1
-    assert out.cb(reload, {})["err"] == 0
+    first = out.cb(cb, staged)
+    for combined_in in (1, 0):
+        reload = dict(cb)
+        reload["reload"] = 1
+        reload["combined_in"] = combined_in
+        reload["abort"] = 1
+        result = out.cb(reload, staged)
+        assert (result["err"] == 0) == bool(combined_in)
     out.drain()
     tag += 1
 

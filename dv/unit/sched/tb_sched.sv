@@ -97,6 +97,8 @@ module tb_sched;
     longint llr;
     int sb_offset;
     longint sb_base;
+    bit sb4;
+    bit combined;
   } tjob_t;
 
   tjob_t jobs[JOBS];
@@ -128,6 +130,14 @@ module tb_sched;
   int deadline_fails;
   int pooled_deadline_records;
   int reloads_seen;
+
+  // 4-bit soft buffers: an evicted block of a job that was new data comes back
+  // through phase 1 (a refill), one of a retransmission from the pool
+  int sb4_pct = 0;
+  int combined_pct = 50;
+  bit refill_pending[JOBS][C_MAX];
+  int refills_seen;
+  int sb4_pool_reloads;
   int decodes_ended;
 
   // Port-side view of contexts, staging buffers and job progress
@@ -177,6 +187,9 @@ module tb_sched;
     j.llr = 40'h12_3456_7801 + 40'h10_0000 * ue;
     j.sb_offset = 32'h4000 * (harq + 1);
     j.sb_base = 40'h80_0000_0000 + 40'h100_0000 * ue;
+    // Drawn only in the 4-bit cases, so that the other cases keep their random sequence
+    j.sb4 = (sb4_pct != 0) && ($urandom_range(99) < sb4_pct);
+    j.combined = (sb4_pct != 0) && ($urandom_range(99) < combined_pct);
     jobs[tag] = j;
     tag_busy[tag] = 1;
     results[tag] = 0;
@@ -185,6 +198,7 @@ module tb_sched;
     for (int k = 0; k < C_MAX; k++) begin
       got_result[tag][k] = 0;
       evicted_pending[tag][k] = 0;
+      refill_pending[tag][k] = 0;
       dispatched[tag][k] = 0;
     end
     open_tags[ue].push_back(tag);
@@ -212,6 +226,7 @@ module tb_sched;
     record.snap.sb_base = ADDR_W'(j.sb_base);
     record.snap.sb_limit = ADDR_W'(j.sb_base + 64'h100_0000);
     record.snap.scale = 3'(ue % 8);
+    record.snap.sb_format = j.sb4;
     @(negedge clk);
     job.valid = 1'b1;
     job.job   = record;
@@ -233,7 +248,7 @@ module tb_sched;
     c   = cb.cb;
     llr = j.llr;
     for (int k = 0; k < c; k++) llr += (k < j.c_first) ? j.e_first : j.e_rest;
-    stride = ((j.ncb + 31) / 32) * 32;
+    stride = j.sb4 ? ((j.ncb + 63) / 64) * 32 : ((j.ncb + 31) / 32) * 32;
     e_max  = (j.c_first > 0) ? j.e_first : 0;
     if (j.c_first < j.c && j.e_rest > e_max) e_max = j.e_rest;
     if (int'(cb.ue) != j.ue || int'(cb.c) != j.c || cb.last != (c == j.c - 1) || int'(cb.e) != ((c < j.c_first) ? j.e_first : j.e_rest) ||
@@ -301,7 +316,19 @@ module tb_sched;
           errors++;
         end
         check_cb(dispatch.cb);
-        check_order(dispatch.cb);
+        if (dispatch.cb.reload) begin
+          tjob_t j;
+          j = jobs[dispatch.cb.tag];
+          if (!evicted_pending[dispatch.cb.tag][dispatch.cb.cb] || !j.sb4 || j.combined || refill_pending[dispatch.cb.tag][dispatch.cb.cb]) begin
+            $display("FAIL: tag %0d CB %0d dispatched again, evicted %0d, 4-bit %0d, combined %0d", dispatch.cb.tag, dispatch.cb.cb,
+                     evicted_pending[dispatch.cb.tag][dispatch.cb.cb], j.sb4, j.combined);
+            errors++;
+          end
+          refill_pending[dispatch.cb.tag][dispatch.cb.cb] = 1;
+          refills_seen++;
+        end else begin
+          check_order(dispatch.cb);
+        end
         if (!dispatch.cb.reload && !dispatched[dispatch.cb.tag][dispatch.cb.cb]) begin
           dispatched[dispatch.cb.tag][dispatch.cb.cb] = 1;
           accounted[dispatch.cb.tag]++;
@@ -348,6 +375,7 @@ module tb_sched;
 
   // Phase 2 stub: one code block at a time
   bit p2_busy;
+  bit p2_refill;
   cb_t p2_cb;
   logic [BUF_W-1:0] p2_buffer;
   logic [GCTX_W-1:0] p2_ctx;
@@ -374,6 +402,18 @@ module tb_sched;
       phase2.ready <= !p2_busy && ($urandom_range(99) < ready_pct);
       if (phase2.valid && phase2.ready) begin
         if (phase2.cb.reload) begin
+          tjob_t j;
+          j = jobs[phase2.cb.tag];
+          if (refill_pending[phase2.cb.tag][phase2.cb.cb] != (j.sb4 && !j.combined) || phase2.cb.combined != j.combined) begin
+            $display("FAIL: reload of tag %0d CB %0d, 4-bit %0d, combined %0d (record %0d), through phase 1 %0d", phase2.cb.tag, phase2.cb.cb,
+                     j.sb4, j.combined, phase2.cb.combined, refill_pending[phase2.cb.tag][phase2.cb.cb]);
+            errors++;
+          end
+          if (j.sb4 && j.combined) sb4_pool_reloads++;
+          if (refill_pending[phase2.cb.tag][phase2.cb.cb] && int'(phase2.cb.fill_end) != 1000 + int'(phase2.cb.cb)) begin
+            $display("FAIL: phase 2 of the refill of tag %0d CB %0d lost the fill end", phase2.cb.tag, phase2.cb.cb);
+            errors++;
+          end
           if (int'(32'(counter) - jobs[phase2.cb.tag].deadline) > SCAN_SLACK) begin
             $display("FAIL: reload of tag %0d CB %0d %0d cycles after its deadline", phase2.cb.tag, phase2.cb.cb,
                      32'(counter) - jobs[phase2.cb.tag].deadline);
@@ -389,7 +429,9 @@ module tb_sched;
           $display("FAIL: phase 2 of tag %0d CB %0d lost the fill end", phase2.cb.tag, phase2.cb.cb);
           errors++;
         end
-        if (!phase2.cb.reload) buf_staged[phase2.buffer] = 0;
+        p2_refill = phase2.cb.reload && refill_pending[phase2.cb.tag][phase2.cb.cb];
+        if (phase2.cb.reload) refill_pending[phase2.cb.tag][phase2.cb.cb] = 0;
+        if (!phase2.cb.reload || p2_refill) buf_staged[phase2.buffer] = 0;
         if (ctx_owner[phase2.ctx] >= 0) begin
           $display("FAIL: phase 2 of UE %0d into context %0d, which UE %0d holds", phase2.cb.ue, phase2.ctx, ctx_owner[phase2.ctx]);
           errors++;
@@ -406,12 +448,16 @@ module tb_sched;
         p2_due = cycle_count + p2_min + $urandom_range(p2_max - p2_min);
         phase2_starts[phase2.cb.ue]++;
       end
-      if (p2_busy && !loaded.valid && (p2_due <= cycle_count || (!p2_cb.reload && ctl.abort_stage[p2_buffer]))) begin
+      if (p2_busy && !loaded.valid && (p2_due <= cycle_count || ((!p2_cb.reload || p2_refill) && ctl.abort_stage[p2_buffer]))) begin
+        cb_t cb;
+        // Phase 2 sets the combined flag of a retransmission
+        cb = p2_cb;
+        cb.combined = jobs[p2_cb.tag].combined;
         loaded.valid <= 1'b1;
-        loaded.cb <= p2_cb;
+        loaded.cb <= cb;
         loaded.buffer <= p2_buffer;
         loaded.ctx <= p2_ctx;
-        loaded.err <= (!p2_cb.reload && ctl.abort_stage[p2_buffer]) ? ERR_DEADLINE : ERR_NONE;
+        loaded.err <= ((!p2_cb.reload || p2_refill) && ctl.abort_stage[p2_buffer]) ? ERR_DEADLINE : ERR_NONE;
         p2_due = 1 << 30;
       end
     end
@@ -570,6 +616,11 @@ module tb_sched;
         if (fail.result.error == ERR_DEADLINE && evicted_pending[fail.tag][fail.cb]) begin
           evicted_pending[fail.tag][fail.cb] = 0;
           pooled_deadline_records++;
+        end
+        // A refill that failed in phase 1 was evicted and ends here
+        if (refill_pending[fail.tag][fail.cb]) begin
+          refill_pending[fail.tag][fail.cb] = 0;
+          evicted_pending[fail.tag][fail.cb] = 0;
         end
         take_result(int'(fail.tag), int'(fail.cb), "fail");
       end
@@ -1648,6 +1699,30 @@ module tb_sched;
   endtask
 
   // Test 5: reset in mid-traffic, then a job in the first cycle after it
+  // 4-bit soft buffers: the eviction case with new data, whose evicted blocks
+  // go through phase 1 again, and with retransmissions, which reload from the
+  // pool, then a mix of both formats and both kinds over every UE
+  task automatic test_sb4();
+    refills_seen = 0;
+    sb4_pool_reloads = 0;
+    sb4_pct = 100;
+    combined_pct = 0;
+    test_eviction();
+    combined_pct = 100;
+    test_eviction();
+    sb4_pct = 50;
+    combined_pct = 50;
+    test_streams(UES, 3);
+    test_streams(2, 6);
+    $display("4-bit soft buffers: %0d refills through phase 1, %0d 4-bit reloads from the pool", refills_seen, sb4_pool_reloads);
+    if (refills_seen == 0 || sb4_pool_reloads == 0) begin
+      $display("FAIL: 4-bit soft buffers: a kind of reload did not occur");
+      errors++;
+    end
+    sb4_pct = 0;
+    combined_pct = 50;
+  endtask
+
   task automatic test_reset();
     int tag;
     do_reset();
@@ -1681,6 +1756,7 @@ module tb_sched;
         "deadline_all_slices": test_deadline_all_slices();
         "phase1_pair": test_phase1_pair();
         "weights": test_weights();
+        "sb4": test_sb4();
         default: $fatal(1, "FAIL: unknown case %s", only_case);
       endcase
       if (errors == 0) $display("PASS: tb_sched case %s (%0d UEs, %0d contexts)", only_case, UES, CTX_ALL);
@@ -1703,6 +1779,7 @@ module tb_sched;
     test_evict_other_slice();
     test_deadline_all_slices();
     test_phase1_pair();
+    test_sb4();
     test_reset();
     if (errors == 0) $display("PASS: tb_sched (%0d UEs, %0d contexts)", UES, CTX_ALL);
     else begin
