@@ -88,7 +88,7 @@ UE_FIELDS = {
     0x50: "res_limit_lo", 0x54: "res_limit_hi",
 }
 UE_WRITABLE_MASK = {
-    "enable": 0x1, "cfg": 0xFF07, "desc_base_lo": 0xFFFFFFC0, "desc_base_hi": 0xFF, "desc_size": 0xFFFF,
+    "enable": 0x1, "cfg": 0x1FF07, "desc_base_lo": 0xFFFFFFC0, "desc_base_hi": 0xFF, "desc_size": 0xFFFF,
     "cpl_base_lo": 0xFFFFFFE0, "cpl_base_hi": 0xFF, "cpl_size": 0xFFFF,
     "sb_base_lo": 0xFFFFFFE0, "sb_base_hi": 0xFF, "sb_limit_lo": 0xFFFFFFE0, "sb_limit_hi": 0xFF,
     "res_base_lo": 0xFFFFFFE0, "res_base_hi": 0xFF, "res_limit_lo": 0xFFFFFFE0, "res_limit_hi": 0xFF,
@@ -221,7 +221,11 @@ class Descriptor:
 
     @property
     def stride(self):
-        return (self.ncb + 31) // 32 * 32
+        return load.stride(self.ncb, load.FORMAT_8)
+
+    def stride_of(self, form):
+        """Stride of the soft buffers in a format."""
+        return load.stride(self.ncb, form)
 
     def e_of(self, index):
         """E of code block index."""
@@ -298,7 +302,8 @@ def validate(d, snap, cycle, horizon, open_deadlines=()):
     if d.iter_cap == 0:
         return ERR_ITER
 
-    if d.sb_offset % 32 or not _inside(snap["sb_base"] + d.sb_offset, d.c * d.stride, snap["sb_base"], snap["sb_limit"]):
+    extent = d.c * d.stride_of(snap.get("sb_format", load.FORMAT_8))
+    if d.sb_offset % 32 or not _inside(snap["sb_base"] + d.sb_offset, extent, snap["sb_base"], snap["sb_limit"]):
         return ERR_SB_RANGE
 
     payload_bytes = d.payload_bits // 8
@@ -329,10 +334,11 @@ class Record:
     error: int = ERR_NONE
     decoded: bool = False
     partial_crc: int = 0
+    reloaded: bool = False
 
     def pack(self):
         """8 bytes of the status record and its compare mask."""
-        flags = self.passed | self.crc24b_ok << 1 | self.combined << 2 | self.flushed << 3
+        flags = self.passed | self.crc24b_ok << 1 | self.combined << 2 | self.flushed << 3 | self.reloaded << 4
         data = struct.pack("<BBHBBH", flags, self.iterations, self.weight, self.error, 0, self.index)
         return data, bytes([0xFF] * RECORD_BYTES)
 
@@ -355,9 +361,17 @@ class Completion:
     mask_tb_crc: bool = False
     mask_descriptor: bool = False
     write_failed: bool = False
+    loose: tuple = ()
 
     def pack(self):
         """32 bytes of the completion entry and its compare mask."""
+        data, mask = self._pack()
+        words = list(struct.unpack("<8I", mask))
+        for word, bits in self.loose:
+            words[word] &= ~bits & 0xFFFFFFFF
+        return data, struct.pack("<8I", *words)
+
+    def _pack(self):
         word1 = self.phase | self.tb_pass << 1 | self.tb_crc_ok << 2 | self.rejected << 3 | self.error << 8 | self.slot << 16
         data = struct.pack("<8I", self.sw_tag, word1, self.c | self.passed << 16, self.iterations, 0, 0, 0, 0)
         word1_mask = 0xFFFFFFFF & ~(0x4 if self.mask_tb_crc else 0)
@@ -381,6 +395,7 @@ class UserEquipment:
     def snapshot(self):
         return {
             "scale": self.regs["cfg"] & 7,
+            "sb_format": self.regs["cfg"] >> 16 & 1,
             "sb_base": self.address("sb_base_lo", "sb_base_hi"),
             "sb_limit": self.address("sb_limit_lo", "sb_limit_hi"),
             "res_base": self.address("res_base_lo", "res_base_hi"),
@@ -397,6 +412,7 @@ class UserEquipment:
 #   ("llr_read" | "sb_read" | "sb_write", ue, sequence, cb): True
 #   ("deadline", ue, sequence, cb): "waiting", "loading", or the layer boundaries passed before the stop
 #   ("result_write" | "cpl_write", ue, sequence): True
+#   ("reload", ue, sequence, cb): True when a code block of a 4-bit retransmission decodes after a reload
 #   ("cycle", ue, sequence): CYCLE_LO when the descriptor is validated
 #   ("open", ue, sequence): sequences of the UE's accepted jobs still unfinished at that fetch.
 # Without "open" we take the accepted jobs among the UE's three previous fetches, the most
@@ -418,6 +434,7 @@ class Block:
         self.counters = {name: 0 for name in self.counter_map.values()}
         self.masked_counters = set(TIMING_COUNTERS)
         self.completions = []
+        self.reload_variants = []
         self.records = {}
         self.deadlines = {}
 
@@ -567,24 +584,30 @@ class Block:
 
     def _decode_job(self, number, ue, sequence, slot, d, snap, events):
         graph = d.graph
+        form = snap.get("sb_format", load.FORMAT_8)
         shape = load.CodeShape(graph, d.zc, d.kp, d.ncb)
         start = load.k0(graph, d.rv, d.ncb, d.zc)
         entry = ue.harq[d.harq]
         shape_key = (d.bg2, d.zc, d.c, d.ncb, snap["sb_base"] + d.sb_offset)
-        l_old, combined, flushed = load.harq_lookup(entry, d.ndi, shape_key)
+        l_old, combined, flushed = load.harq_lookup(entry, d.ndi, shape_key, form)
         l_new = max([l_old] + [load.fill_end(shape, start, e) for e in d.used_e()])
         layers = load.layer_count(graph, d.zc, l_new)
         payload_bytes = d.payload_bits // 8
         result_error = events.get(("result_write", number, sequence))
+        written_bytes = load.extent(l_new, form)
+
+        # A 4-bit retransmission has no copy of its combined values but the quantized one
+        reloadable = form == load.FORMAT_4 and combined
 
         records = []
+        variants = {}
         entry_valid = True
         llr_offset = 0
         for index in range(d.c):
             e = d.e_of(index)
             llr_address = d.llr_addr + llr_offset
             llr_offset += e
-            sb_address = snap["sb_base"] + d.sb_offset + index * d.stride
+            sb_address = snap["sb_base"] + d.sb_offset + index * d.stride_of(form)
             record = Record(index, combined=combined, flushed=flushed)
             records.append(record)
             key = (number, sequence, index)
@@ -597,7 +620,7 @@ class Block:
                 self.counters["deadline_aborts"] += 1
                 entry_valid = False
                 if stop == "loading":
-                    self.expected.unknown(sb_address, l_new)
+                    self.expected.unknown(sb_address, written_bytes)
                 continue
             if events.get(("llr_read",) + key):
                 record.error = ERR_LLR_READ
@@ -611,45 +634,44 @@ class Block:
                 record.combined = False
                 self._memory_error()
                 entry_valid = False
-                self.expected.unknown(sb_address, l_new)
+                self.expected.unknown(sb_address, written_bytes)
                 continue
 
             llrs = load.scale(np.frombuffer(self.memory.read(llr_address, e), dtype=np.int8), snap["scale"])
             staged = load.stage(shape, start, llrs, d.qm)
-            soft = np.frombuffer(self.memory.read(sb_address, l_old), dtype=np.int8)
+            soft = load.unpack(self.memory.read(sb_address, load.extent(l_old, form)), l_old, form)
             buffer = load.combine(soft, staged, l_old, l_new)
-            written = buffer.astype(np.int8).tobytes()
+            written = load.pack(buffer, form)
             self.memory.write(sb_address, written)
             if events.get(("sb_write",) + key):
                 record.error = ERR_SB_WRITE
                 self._memory_error()
                 entry_valid = False
-                self.expected.unknown(sb_address, l_new)
+                self.expected.unknown(sb_address, written_bytes)
             else:
                 self.expected.put(sb_address, written)
 
             abort_after = stop if isinstance(stop, int) else None
-            app = load.app_columns(shape, buffer, l_new, layers)
-            outcome = decoder.decode(app, graph, d.zc, layers, d.iter_cap, abort_after)
-            verdict = decoder.finish(outcome, d.kp, d.c, d.tbcrc24)
-            record.iterations = outcome.iterations
-            record.weight = outcome.weight
-            record.crc24b_ok = verdict.crc24b_ok
-            record.partial_crc = verdict.partial_crc
-            record.decoded = not outcome.aborted
-            if outcome.aborted:
-                record.error = ERR_DEADLINE
-                self.counters["deadline_aborts"] += 1
-                entry_valid = False
-            record.passed = verdict.passed and record.error == ERR_NONE
-
             out_address = d.out_addr + index * payload_bytes
-            data = np.packbits(verdict.payload).tobytes()
+            reload = reloadable and events.get(("reload",) + key, False)
+            data = self._decode_block(record, shape, load.requantize(buffer) if reload else buffer, l_new, layers, d,
+                                      abort_after)
+            record.reloaded = reload
+            if record.error != ERR_NONE:
+                entry_valid = False
+
             self.memory.write(out_address, data)
             if record.error == ERR_NONE and not result_error:
                 self.expected.put(out_address, data)
             else:
                 self.expected.unknown(out_address, payload_bytes)
+
+            # The other outcome, taken when the code block is evicted and reloaded
+            if reloadable and not reload:
+                other = Record(index, combined=combined, flushed=flushed, reloaded=True)
+                other_data = self._decode_block(other, shape, load.requantize(buffer), l_new, layers, d, abort_after,
+                                                count=False)
+                variants[index] = (other, other_data)
 
         for record in records:
             data, mask = record.pack()
@@ -660,11 +682,32 @@ class Block:
 
         # HARQ entry
         if entry_valid:
-            ue.harq[d.harq] = load.HarqEntry(True, d.ndi, shape_key, l_new)
+            ue.harq[d.harq] = load.HarqEntry(True, d.ndi, shape_key, l_new, form)
         else:
             ue.harq[d.harq] = load.HarqEntry()
 
-        # Job verdict
+        completion = self._verdict(number, sequence, slot, d, records, result_error)
+        if variants and not result_error:
+            self._add_variants(d, records, variants, completion, number, sequence, slot, result_error)
+        return completion
+
+    def _decode_block(self, record, shape, buffer, l_new, layers, d, abort_after, count=True):
+        """Decode one code block into its record; returns its output bytes."""
+        app = load.app_columns(shape, buffer, l_new, layers)
+        outcome = decoder.decode(app, d.graph, d.zc, layers, d.iter_cap, abort_after)
+        verdict = decoder.finish(outcome, d.kp, d.c, d.tbcrc24)
+        record.iterations = outcome.iterations
+        record.weight = outcome.weight
+        record.crc24b_ok = verdict.crc24b_ok
+        record.partial_crc = verdict.partial_crc
+        record.decoded = not outcome.aborted
+        if outcome.aborted:
+            record.error = ERR_DEADLINE
+            self.counters["deadline_aborts"] += count
+        record.passed = verdict.passed and record.error == ERR_NONE
+        return np.packbits(verdict.payload).tobytes()
+
+    def _verdict(self, number, sequence, slot, d, records, result_error):
         every_decoded = all(record.decoded for record in records)
         tb_crc_ok = every_decoded and crc.combine([r.partial_crc for r in records], d.payload_bits,
                                                   "24A" if d.tbcrc24 else "16") == 0
@@ -684,6 +727,43 @@ class Block:
         iterations = max(record.iterations for record in records)
         return Completion(number, sequence, 0, slot, d.sw_tag, 0, error == ERR_NONE, tb_crc_ok, False, error, d.c, passed,
                           iterations, mask_tb_crc=not all(record.passed for record in records))
+
+    def _add_variants(self, d, records, variants, completion, number, sequence, slot, result_error):
+        """Reloaded outcomes of a 4-bit retransmission: records and outputs the testbench takes when the
+        record's reload flag is set, and the completion fields on which the outcomes disagree left open."""
+        payload_bytes = d.payload_bits // 8
+        for index, (other, data) in variants.items():
+            flag = d.status_addr + RECORD_BYTES * index
+            record_data, record_mask = other.pack()
+            self.reload_variants.append((flag, flag, record_data, record_mask))
+            if other.error == ERR_NONE:
+                self.reload_variants.append((flag, d.out_addr + index * payload_bytes, data, None))
+
+        # Every mix of outcomes when few code blocks can differ, else each one alone and all of them
+        indices = sorted(variants)
+        if len(indices) <= 6:
+            mixes = [[i for n, i in enumerate(indices) if choice >> n & 1] for choice in range(1, 1 << len(indices))]
+        else:
+            mixes = [[i] for i in indices] + [indices]
+        main_data, _ = completion.pack()
+        main_words = struct.unpack("<8I", main_data)
+        loose = [0] * 8
+        irq = self.irq_status
+        for mix in mixes:
+            mixed = [variants[r.index][0] if r.index in mix else r for r in records]
+            other = self._verdict(number, sequence, slot, d, mixed, result_error)
+            other_words = struct.unpack("<8I", other.pack()[0])
+            for word in range(8):
+                loose[word] |= main_words[word] ^ other_words[word]
+            if sum(r.passed for r in mixed) != sum(r.passed for r in records):
+                self.masked_counters |= {"cb_pass", "cb_fail"}
+            if other.tb_pass != completion.tb_pass:
+                self.masked_counters |= {"tb_pass", "tb_fail"}
+        self.irq_status = irq
+        # The iteration count is the largest of a mix, which can be neither outcome's
+        if loose[3]:
+            loose[3] = 0xFFFFFFFF
+        completion.loose = tuple((word, bits) for word, bits in enumerate(loose) if bits)
 
     def _memory_error(self):
         self.irq_status |= 0x10

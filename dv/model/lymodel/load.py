@@ -13,6 +13,14 @@ FULL_COLUMNS = {1: 66, 2: 50}
 BEAT = 32
 WORD = 32
 
+# Soft-buffer formats of UE_CFG bit 16
+FORMAT_8 = 0
+FORMAT_4 = 1
+
+# 4-bit quantizer: index k counts the thresholds at most |v|, and reads back as LEVELS[k]
+THRESHOLDS = (1, 4, 7, 12, 20, 32, 56)
+LEVELS = (0, 2, 5, 9, 15, 24, 40, 72)
+
 
 def sat(values, limit):
     """Symmetric saturation to [-limit, limit]."""
@@ -205,6 +213,59 @@ def layer_count(graph, zc, l_new):
     return min(max(-(-l_new // zc) + 2 - info, 4), rows)
 
 
+def stride(ncb, form):
+    """Bytes between the soft buffers of two code blocks of a job."""
+    if form == FORMAT_4:
+        return 32 * -(-ncb // 64)
+    return 32 * -(-ncb // 32)
+
+
+def extent(length, form):
+    """Bytes that hold soft-buffer positions 0 .. length-1."""
+    return -(-length // 2) if form == FORMAT_4 else length
+
+
+def quantize(values, thresholds=THRESHOLDS):
+    """Nibbles of combined values: sign in bit 3, magnitude index in bits 2:0."""
+    values = np.asarray(values, dtype=np.int32)
+    index = np.searchsorted(np.asarray(thresholds), np.abs(values), side="right")
+    return (index | np.where(values < 0, 8, 0)).astype(np.uint8)
+
+
+def dequantize(nibbles, levels=LEVELS):
+    """Signed levels of nibbles."""
+    nibbles = np.asarray(nibbles, dtype=np.int32)
+    magnitude = np.asarray(levels, dtype=np.int32)[nibbles & 7]
+    return np.where(nibbles & 8, -magnitude, magnitude)
+
+
+def requantize(values, thresholds=THRESHOLDS, levels=LEVELS):
+    """Values as they read back from a 4-bit soft buffer."""
+    return dequantize(quantize(values, thresholds), levels)
+
+
+def pack(values, form):
+    """Soft-buffer bytes of positions 0 .. len(values)-1; an odd count leaves a zero upper nibble."""
+    values = np.asarray(values, dtype=np.int32)
+    if form != FORMAT_4:
+        return values.astype(np.int8).tobytes()
+    nibbles = quantize(values)
+    if len(nibbles) % 2:
+        nibbles = np.append(nibbles, 0)
+    return (nibbles[0::2] | nibbles[1::2] << 4).astype(np.uint8).tobytes()
+
+
+def unpack(data, length, form):
+    """Values of positions 0 .. length-1 from soft-buffer bytes."""
+    raw = np.frombuffer(bytes(data), dtype=np.uint8)
+    if form != FORMAT_4:
+        return raw[:length].astype(np.int8).astype(np.int32)
+    nibbles = np.empty(2 * len(raw), dtype=np.uint8)
+    nibbles[0::2] = raw & 15
+    nibbles[1::2] = raw >> 4
+    return dequantize(nibbles[:length])
+
+
 def combine(soft, staged, l_old, l_new):
     """Phase 2: the soft buffer's new positions 0 .. l_new-1."""
     stored = np.zeros(l_new, dtype=np.int32)
@@ -230,12 +291,13 @@ class HarqEntry:
     ndi: int = 0
     shape: tuple = ()
     length: int = 0
+    form: int = FORMAT_8
 
 
-def harq_lookup(entry, ndi, shape_key):
+def harq_lookup(entry, ndi, shape_key, form=FORMAT_8):
     """(l_old, combined, flush_warning) for a job on this process."""
     if not entry.valid or entry.ndi != ndi:
         return 0, False, False
-    if entry.shape != shape_key:
+    if entry.shape != shape_key or entry.form != form:
         return 0, False, True
     return entry.length, entry.length > 0, False
