@@ -10,7 +10,8 @@ DR-14 to DR-18. The weighted engine share was reviewed in the same way from the
 requirements and its plan alone (DR-19 to DR-24), and so were the job ends and
 the pairing gate between ly_wr and ly_harq (DR-30 to DR-34). The second engine
 slice was reviewed from the requirements, its plan and the micro-architecture
-before it was built (E2-1 to E2-3). The last column names the test or run that
+before it was built (E2-1 to E2-3), and the 4-bit soft-buffer format from the
+requirements and its plan (SC-1 to SC-4). The last column names the test or run that
 covers the case, or says plainly that it does not exist yet.
 
 .. list-table::
@@ -346,3 +347,50 @@ covers the case, or says plainly that it does not exist yet.
      - top-level case ``deadline_all_contexts`` (one job on every context of
        the large build, deadline passed at T = 2,000), whose completion came
        18,394 cycles after the deadline against a bound of 54,075 (``make test``)
+   * - SC-1
+     - A UE posts job A and then job B with NDI toggled on the same HARQ
+       process. B's write-through replaces A's soft buffer while A is resident,
+       A is then evicted, reloads from B's buffer and completes as passed with
+       B's transport block.
+     - data corruption
+     - None needed. A job already waits until every earlier job of its UE on
+       the same process has completed, so B cannot write the buffer that A
+       reloads from.
+     - top-level case ``sb4_ndi_resident`` (a 4-bit retransmission evicted by a
+       late UE while the next job on its process, with NDI toggled, waits
+       behind it, checked against the model's reloaded outcome)
+   * - SC-2
+     - A retransmission directly follows its first transmission on one process
+       and starts its second load phase before the first job has updated the
+       pointer table, so it flushes and overwrites the first transmission's
+       systematic LLRs.
+     - stored data lost
+     - Covered by the same waiting rule, because a job completes only after its
+       soft-buffer writes are answered and its pointer-table entry is updated.
+     - top-level case ``sb4_back_to_back`` (RV 0 and RV 2 posted together on
+       one process, one UE in each format, the second combining and passing)
+   * - SC-3
+     - A UE's window is moved into another UE's region while one of its code
+       blocks is evicted, and the reload or the next retransmission reads the
+       other UE's buffer.
+     - cross-UE corruption
+     - None needed. A job keeps its window snapshot for every load and reload,
+       and the stored shape includes where the buffer starts, so a moved window
+       flushes.
+     - top-level case ``sb4_window_move`` (the window moves once a 4-bit
+       retransmission is fetched, garbage waits at the new start, a late UE
+       causes an eviction and reload, and the next retransmission flushes)
+   * - SC-4
+     - In the small build every UE that starts work while another holds both
+       contexts causes an eviction. If every reload in the 4-bit format started
+       from the stored nibbles, a steady share of first transmissions would
+       decode from 3-bit magnitudes, depending on when other UEs post.
+     - accuracy loss that depends on other UEs
+     - A code block of a 4-bit job that was new data reloads from its LLRs,
+       which must stay in memory until the job completes, and decodes as without
+       eviction. Only a 4-bit retransmission reloads from its stored nibbles,
+       with the reload flag in its status record and its own accuracy target.
+     - top-level case ``sb4_eviction`` (evictions of a 4-bit first
+       transmission and of a 4-bit retransmission, each code block checked
+       against the model's outcome that its flag names) and the reload column
+       of the two-transmission run of ``make accuracy``

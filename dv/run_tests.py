@@ -20,6 +20,8 @@ RATIOS = {
     "ratio-cap8": ("top-cap8_ratio-large", "top-cap8_ratio-large_one", "cap8_code_blocks", 1.7),
     "ratio-cap8_wide": ("top-cap8_ratio_wide-large", "top-cap8_ratio_wide-large_one", "cap8_code_blocks", 1.7),
     "ratio-throughput": ("top-throughput-large", "top-throughput-large_one", "throughput_all", 1.0),
+    "ratio-retx_sb4-large": ("top-throughput_retx_sb4-large", "top-throughput_retx-large", "throughput_retx_mix", 1.0),
+    "ratio-retx_sb4-small": ("top-throughput_retx_sb4-small", "top-throughput_retx-small", "throughput_retx_mix", 1.0),
 }
 FIGURE = re.compile(r"^figure (\S+) ([0-9.]+)")
 

@@ -104,6 +104,7 @@ class Ue:
         self.ndi = {}
         self.next_harq = 0
         self.used_harq = set()
+        self.cfg = 0
 
 
 class Case:
@@ -158,10 +159,11 @@ class Case:
         self.write(block.REG_IRQ_ENABLE, irq_enable)
         self.write(block.REG_CTRL, 1)
 
-    def add_ue(self, number, ring=16, cpl=16, scale=0, weight=1):
+    def add_ue(self, number, ring=16, cpl=16, scale=0, weight=1, form=0):
         ue = Ue(number, self.epoch, ring, cpl)
         self.ues[number] = ue
-        self.write(ue_reg(number, 0x04), scale | weight << 8)
+        ue.cfg = scale | weight << 8 | form << 16
+        self.write(ue_reg(number, 0x04), ue.cfg)
         self.write(ue_reg(number, 0x08), ue.base + DESC_OFFSET)
         self.write(ue_reg(number, 0x0C), (ue.base + DESC_OFFSET) >> 32)
         self.write(ue_reg(number, 0x10), ring)
@@ -253,7 +255,7 @@ class Case:
         if sb_offset is None:
             sb_offset = harq * HARQ_SPACE
         # A soft buffer not used before starts with garbage, which new data must never combine with
-        stride = (ncb + 31) // 32 * 32
+        stride = load.stride(ncb, self.model.ues[ue.number].regs["cfg"] >> 16 & 1)
         if (ue.number, harq) not in ue.used_harq and c * stride <= PREFILL_LIMIT:
             self.put(ue.sb_base + sb_offset, self.rng.integers(-127, 128, c * stride).astype(np.int8).tobytes())
         ue.used_harq.add((ue.number, harq))
@@ -282,6 +284,11 @@ class Case:
         self.cmd(f"deadline {address + 20:010x} {relative} {bound_ue} {bound_tag}")
         self.tb_bits[(ue.number, sw_tag)] = c * payload_bytes * 8 - (24 if tb.tbcrc24 else 16)
         return descriptor
+
+    def set_format(self, ue, form):
+        """Soft-buffer format of UE_CFG, for jobs fetched from now on."""
+        ue.cfg = ue.cfg & ~(1 << 16) | form << 16
+        self.write(ue_reg(ue.number, 0x04), ue.cfg)
 
     def doorbell(self, ue):
         self.write(ue_reg(ue.number, 0x14), ue.slot)
@@ -376,6 +383,17 @@ class Case:
                 entry_mask = " ".join(f"{m:08x}" for m in masks)
                 out.write(f"{epoch} {ue} {stale} {bits} {entry} {entry_mask}\n")
         self._save_expected(folder / "expect.txt")
+        self._save_reloads(folder / "reload.txt")
+
+    def _save_reloads(self, path):
+        with open(path, "w") as out:
+            for flag, address, data, mask in self.model.reload_variants:
+                lines = {}
+                self._add_lines(lines, address, data, bytes([0xFF]) * len(data) if mask is None else mask)
+                for line in sorted(lines):
+                    touch, line_data, line_mask = lines[line]
+                    out.write(f"r {flag:010x} {line * LINE:010x} {touch:08x} {bytes(reversed(line_mask)).hex()} "
+                              f"{bytes(reversed(line_data)).hex()}\n")
 
     def _save_expected(self, path):
         expected = self.model.expected
@@ -970,15 +988,15 @@ def retransmission_traffic(case, ue, turn):
     return rvs
 
 
-def throughput_retx(case):
+def throughput_retx(case, form=0):
     case.watchdog = 5_000_000
     case.start()
     case.cmd("lat 0 200")
     case.cmd("stall 20 10 20 20 10")
-    ues = [case.add_ue(number, ring=16, cpl=16, weight=1 + number % 2) for number in (0, 5, 9, 14)]
+    ues = [case.add_ue(number, ring=16, cpl=16, weight=1 + number % 2, form=form) for number in (0, 5, 9, 14)]
     mask = sum(1 << ue.number for ue in ues)
-    case.cmd(f"print throughput_retx ({case.build} build): {len(ues)} UEs, {RETX_PATTERN_LENGTH} jobs each, "
-             f"{len(RETX_FROM)} of them retransmissions")
+    case.cmd(f"print throughput_retx ({case.build} build, {'4-bit' if form else '8-bit'} soft buffers): {len(ues)} UEs, "
+             f"{RETX_PATTERN_LENGTH} jobs each, {len(RETX_FROM)} of them retransmissions")
     case.cmd("tput_start")
     retransmissions = [rv for turn, ue in enumerate(ues) for rv in retransmission_traffic(case, ue, turn)]
     for ue in ues:
@@ -1798,6 +1816,335 @@ def cap8_ratio_wide(case):
     cap8_ratio(case, ue_count=8, jobs=CAP8_JOBS // 2)
 
 
+# 4-bit soft buffers
+
+FOUR = 1
+
+
+def evict_late(case, late, snr=0.0):
+    """A late UE's job that runs to its cap, posted while another UE holds every context."""
+    case.cmd("idle 4000")
+    case.post(late, case.new_tb(1, 64, 1376), qm=2, g=1376 * 5 // 4, snr=snr, iter_cap=25)
+    case.doorbell(late)
+
+
+def sb4_retx_chain(case):
+    case.watchdog = 1_500_000
+    case.start()
+    ue = case.add_ue(3, form=FOUR)
+    tb = case.new_tb(1, 32, 680, c=2)
+    one = case.new_tb(2, 40, 376)
+    for rv in (0, 2, 3, 1):
+        case.post(ue, tb, qm=2, rv=rv, g=2 * 680 * 3 // 4, harq=4, ndi=0, snr=0.5, iter_cap=10)
+        case.post(ue, one, qm=4, rv=rv, g=400, harq=9, ndi=1, snr=1.5, iter_cap=10)
+        case.doorbell(ue)
+        case.sync()
+    case.finish()
+    chain = [case.model.records[(ue.number, sequence)] for sequence in range(0, 8, 2)]
+    if any(record.combined for record in chain[0]) or not all(record.combined for records in chain[1:] for record in records):
+        raise RuntimeError("the chain did not combine from its second transmission on")
+    if not all(record.passed for record in chain[-1]):
+        raise RuntimeError("the chain's last transmission did not pass")
+
+
+def sb4_mixed(case):
+    """UEs of both formats with first transmissions and retransmissions, under random latency and backpressure."""
+    case.watchdog = 4_000_000
+    case.start()
+    case.cmd("lat 0 300")
+    case.cmd("stall 20 10 20 20 10")
+    ues = [case.add_ue(number, ring=16, cpl=16, form=number % 2) for number in (1, 2, 6, 11)]
+    rng = case.rng
+    for turn in range(3):
+        for ue in ues:
+            for harq in range(3):
+                tb, graph = ((case.new_tb(2, 52, 496), 2) if (ue.number + harq) % 2 else (case.new_tb(1, 24, 512, c=2), 1))
+                g = tb.c * tb.kp * 3 // 2 // 4 * 4
+                key = (ue.number, harq)
+                if turn and rng.random() < 0.7:
+                    tb, g = ue.retx[key]
+                    case.post(ue, tb, qm=4, rv=int(rng.choice([2, 3, 1])), g=g, harq=harq, snr=float(rng.uniform(0, 3)))
+                else:
+                    case.post(ue, tb, qm=4, g=g, harq=harq, snr=float(rng.uniform(-1, 3)))
+                    ue.retx = getattr(ue, "retx", {})
+                    ue.retx[key] = (tb, g)
+            case.doorbell(ue)
+        case.sync()
+    case.finish()
+
+
+def sb4_format_change(case):
+    case.watchdog = 1_000_000
+    case.start()
+    ue = case.add_ue(4)
+    tb = case.new_tb(1, 32, 680, c=2)
+
+    def send(rv, snr=1.0):
+        case.post(ue, tb, qm=2, rv=rv, g=2 * 680, harq=3, ndi=1, snr=snr)
+        case.doorbell(ue)
+        case.sync()
+
+    send(0)
+    case.set_format(ue, FOUR)
+    send(2)
+    send(3, snr=2.0)
+
+    # A change after the fetch leaves the job in the format of its snapshot
+    case.post(ue, tb, qm=2, rv=1, g=2 * 680, harq=3, ndi=1, snr=2.0)
+    case.doorbell(ue)
+    case.sync(wait=False)
+    case.cmd(f"poll {ue_reg(ue.number, 0x18):04x} {ue.slot:08x} 0000ffff 20000")
+    case.set_format(ue, 0)
+    case.sync()
+    send(0, snr=2.0)
+    case.finish()
+    flags = [[(r.combined, r.flushed) for r in case.model.records[(ue.number, s)]] for s in range(5)]
+    want = [(False, False), (False, True), (True, False), (True, False), (False, True)]
+    if any(set(job) != {pair} for job, pair in zip(flags, want)):
+        raise RuntimeError(f"records {flags}, expected combined and flushed {want}")
+
+
+def sb4_odd_ncb(case, form=FOUR):
+    """Odd Ncb and odd fill lengths: a zero upper nibble, a partial last byte and a partial last beat."""
+    case.start()
+    ue = case.add_ue(5, form=form)
+    # Ncb 1001 takes 501 bytes in 4 bits, and the stride of 512 leaves the next 11 bytes of the beat alone
+    tb = case.new_tb(2, 40, 376, c=2)
+    case.post(ue, tb, qm=2, rv=0, e=1200, ncb=1001, harq=1, ndi=0, snr=1.0)
+    case.post(ue, tb, qm=2, rv=2, e=1200, ncb=1001, harq=1, ndi=0, snr=3.0)
+    # One BPSK layer of 301 LLRs ends past the filler at the odd position 325
+    tb = case.new_tb(2, 40, 376)
+    case.post(ue, tb, qm=1, rv=0, e=301, ncb=1001, harq=2, ndi=0, snr=4.0)
+    case.post(ue, tb, qm=1, rv=3, e=301, ncb=1001, harq=2, ndi=0, snr=4.0)
+    case.doorbell(ue)
+    case.finish()
+    lengths = [entry.length for entry in (case.model.ues[ue.number].harq[1], case.model.ues[ue.number].harq[2])]
+    if lengths[0] != 1001 or lengths[1] % 2 == 0:
+        raise RuntimeError(f"fill lengths {lengths}, expected 1001 and an odd one")
+
+
+def sb8_odd_ncb(case):
+    sb4_odd_ncb(case, form=0)
+
+
+def sb4_rv3_filler(case):
+    case.start()
+    ue = case.add_ue(4, form=FOUR)
+    tb = case.new_tb(2, 64, 456)
+    case.post(ue, tb, qm=2, rv=0, g=1200, harq=2, ndi=0, snr=2)
+    case.post(ue, tb, qm=2, rv=3, g=20 * 64, harq=2, ndi=0, snr=4)
+    case.post(ue, tb, qm=4, rv=3, e=2 * 3200, harq=3, ndi=1, snr=2)
+    case.post(ue, tb, qm=4, rv=2, e=2 * 3200, harq=3, ndi=1, snr=2)
+    case.doorbell(ue)
+    case.finish()
+
+
+def sb4_window(case):
+    """A window that holds the 4-bit extent of a job but not its 8-bit one."""
+    case.start()
+    ues = [case.add_ue(number, form=form) for number, form in ((7, FOUR), (8, 0))]
+    tb = case.new_tb(1, 32, 680, c=3)
+    for ue in ues:
+        case.write(ue_reg(ue.number, 0x40), ue.sb_base + 3 * load.stride(66 * 32, FOUR))
+        case.write(ue_reg(ue.number, 0x44), (ue.sb_base + 3 * load.stride(66 * 32, FOUR)) >> 32)
+        case.post(ue, tb, qm=2, g=3 * 680 * 2, harq=0, sb_offset=0, snr=8)
+        case.doorbell(ue)
+    case.sync()
+    # The same UE in the other format, the other way round
+    for ue in ues:
+        case.set_format(ue, 1 - (ue.cfg >> 16 & 1))
+        case.post(ue, tb, qm=2, g=3 * 680 * 2, harq=0, sb_offset=0, snr=8)
+        case.doorbell(ue)
+    case.sync()
+    case.expect_reg(block.REG_IRQ_STATUS)
+    case.write(block.REG_IRQ_STATUS, 0x8)
+    case.finish()
+    errors = [(entry.ue, entry.error) for entry in case.model.completions]
+    if errors != [(7, 0), (8, block.ERR_SB_RANGE), (7, block.ERR_SB_RANGE), (8, 0)]:
+        raise RuntimeError(f"outcomes {errors}")
+
+
+def sb4_eviction(case):
+    """Evictions of a 4-bit first transmission and of a 4-bit retransmission.
+
+    The first reloads from its LLRs and decodes as without eviction, the second reloads from its nibbles and is
+    checked against the model's reloaded outcome wherever its record carries the reload flag.
+    """
+    case.watchdog = 4_000_000
+    case.start()
+    hog = case.add_ue(0, form=FOUR)
+    late = case.add_ue(1, form=FOUR)
+    tb = case.new_tb(1, 64, 1376, c=case.contexts)
+    g = case.contexts * 1376 * 5 // 4
+    case.post(hog, tb, qm=2, g=g, harq=0, ndi=0, snr=1.5, iter_cap=25)
+    case.doorbell(hog)
+    evict_late(case, late)
+    case.sync()
+    case.cmd(f"atleast {0x5C:04x} 1")
+    case.post(hog, tb, qm=2, rv=2, g=g, harq=0, ndi=0, snr=-1.0, iter_cap=25)
+    case.doorbell(hog)
+    evict_late(case, late)
+    case.sync()
+    case.cmd(f"atleast {0x5C:04x} 2")
+    case.finish()
+    case.cmd("reloads 1")
+    if not all(record.combined for record in case.model.records[(hog.number, 1)]):
+        raise RuntimeError("the retransmission did not combine")
+
+
+def sb4_extremes(case):
+    """All-zero and saturated wrong-sign LLRs through the quantizer, each read back by a retransmission."""
+    case.start()
+    ue = case.add_ue(6, form=FOUR)
+    tb = case.new_tb(2, 40, 376)
+    case.post(ue, tb, qm=2, g=752, harq=0, ndi=0, llr_mode="zero", iter_cap=6)
+    case.post(ue, tb, qm=2, rv=2, g=752, harq=0, ndi=0, llr_mode="zero", iter_cap=6)
+    case.post(ue, tb, qm=2, rv=0, g=752, harq=0, ndi=0, snr=14)
+    wrong = case.new_tb(2, 40, 376)
+    case.post(ue, wrong, qm=2, g=752, harq=1, ndi=0, llr_mode="wrong", iter_cap=5)
+    case.post(ue, wrong, qm=2, rv=0, g=752, harq=1, ndi=0, llr_mode="wrong", iter_cap=5)
+    case.post(ue, wrong, qm=2, rv=0, g=3 * 752, harq=1, ndi=0, snr=14, amplitude=40)
+    case.doorbell(ue)
+    case.finish()
+
+
+def sb4_slverr(case):
+    case.start()
+    ue = case.add_ue(3, form=FOUR)
+    tb = case.new_tb(2, 64, 616)
+    case.post(ue, tb, qm=2, rv=0, g=900, harq=5, ndi=1, snr=1)
+    sb = ue.sb_base + 5 * HARQ_SPACE
+    case.cmd(f"errw {sb:010x} {sb + 32:010x} 1")
+    case.doorbell(ue)
+    case.sync(events={("sb_write", ue.number, 0, 0): True})
+    case.cmd("errclr")
+    case.post(ue, tb, qm=2, rv=2, g=900, harq=5, ndi=1, snr=6)
+    case.post(ue, tb, qm=2, rv=3, g=900, harq=5, ndi=1, snr=6)
+    case.doorbell(ue)
+    case.finish()
+
+
+def sb4_reset(case):
+    """A reset while 4-bit soft buffers are written, then the same processes in the next epoch."""
+    requester, bursts, delays = RESET_PHASES["load2"]
+    case.watchdog = 1_500_000
+    case.start()
+    ues = [case.add_ue(number, form=FOUR) for number in RESET_UES]
+    case.cmd(f"latid {requester} 150 400")
+    reset_jobs(case, ues, (0, 1))
+    case.sync(wait=False)
+    case.reset_in("load2", int(case.rng.integers(*bursts)), int(case.rng.integers(0, delays)))
+    case.cmd(f"latid {requester} -1 -1")
+    case.write(block.REG_CTRL, 1)
+    ues = [case.add_ue(number, form=FOUR) for number in RESET_UES]
+    reset_jobs(case, ues, (0, 1))
+    case.sync()
+    case.finish()
+
+
+def sb4_traffic(case):
+    """Soft-buffer beats of one retransmission in each format, counted at the port."""
+    case.start()
+    tb = case.new_tb(1, 64, 1376, c=2)
+    jobs = []
+    for number, form, label in ((2, 0, "eight"), (3, FOUR, "four")):
+        ue = case.add_ue(number, form=form)
+        case.post(ue, tb, qm=2, rv=0, g=2 * 66 * 64 * 3 // 4, harq=1, ndi=0, snr=1.0)
+        case.doorbell(ue)
+        case.sync()
+        base = ue.sb_base + HARQ_SPACE
+        case.cmd(f"sbcount {base:010x} {base + 2 * load.stride(66 * 64, form):010x}")
+        case.post(ue, tb, qm=2, rv=2, g=2 * 66 * 64 * 3 // 4, harq=1, ndi=0, snr=1.0)
+        case.doorbell(ue)
+        case.sync()
+        length = case.model.ues[number].harq[1].length
+        case.cmd(f"sbbeats {label} {2 * -(-load.extent(length, form) // 32)}")
+        jobs.append(length)
+    case.cmd("sbhalf eight four")
+    case.finish()
+    if jobs[0] != jobs[1]:
+        raise RuntimeError(f"fill lengths {jobs} differ")
+
+
+def sb4_back_to_back(case):
+    """RV 0 and RV 2 of one block posted together on one process, in each format."""
+    case.start()
+    ues = [case.add_ue(number, form=form) for number, form in ((9, 0), (10, FOUR))]
+    tb = case.new_tb(1, 32, 680, c=2)
+    for ue in ues:
+        case.post(ue, tb, qm=2, rv=0, g=2 * 680, harq=6, ndi=0, snr=3.0)
+        case.post(ue, tb, qm=2, rv=2, g=2 * 680, harq=6, ndi=0, snr=3.0)
+        case.doorbell(ue)
+    case.finish()
+    for ue in ues:
+        first, second = (case.model.records[(ue.number, s)] for s in (0, 1))
+        if any(r.passed for r in first) or not all(r.combined and r.passed for r in second):
+            raise RuntimeError(f"UE {ue.number}: the first transmission must fail and the second combine and pass")
+
+
+def sb4_ndi_resident(case):
+    """A 4-bit retransmission evicted while the next job on its process, with NDI toggled, waits behind it."""
+    case.watchdog = 4_000_000
+    case.start()
+    hog = case.add_ue(5, form=FOUR)
+    late = case.add_ue(6, form=FOUR)
+    first = case.new_tb(1, 64, 1376, c=case.contexts)
+    g = case.contexts * 1376 * 5 // 4
+    case.post(hog, first, qm=2, g=g, harq=7, ndi=0, snr=-1.0, iter_cap=25)
+    case.doorbell(hog)
+    case.sync()
+    case.post(hog, first, qm=2, rv=2, g=g, harq=7, ndi=0, snr=-1.0, iter_cap=25)
+    # Same shape, so only the NDI tells the next job from a retransmission
+    second = case.new_tb(1, 64, 1376, c=case.contexts)
+    case.post(hog, second, qm=2, g=g, harq=7, ndi=1, snr=14)
+    case.post(hog, second, qm=2, rv=2, g=g, harq=7, ndi=1, snr=14)
+    case.doorbell(hog)
+    evict_late(case, late)
+    case.sync()
+    case.cmd(f"atleast {0x5C:04x} 1")
+    case.finish()
+    case.cmd("reloads 1")
+
+
+def sb4_window_move(case):
+    """A 4-bit retransmission evicted and reloaded after its UE's window moved, and the next one after the move."""
+    case.watchdog = 4_000_000
+    case.start()
+    ue = case.add_ue(2, form=FOUR)
+    late = case.add_ue(3, form=FOUR)
+    home, home_limit = ue.sb_base, ue.sb_limit
+    tb = case.new_tb(1, 64, 1376, c=case.contexts)
+    g = case.contexts * 1376 * 5 // 4
+    offset = 6 * HARQ_SPACE
+    case.post(ue, tb, qm=2, g=g, harq=6, ndi=0, snr=-1.0, iter_cap=25, sb_offset=offset)
+    case.doorbell(ue)
+    case.sync()
+
+    # The window moves once the retransmission is fetched, and garbage waits where the buffer would now start
+    case.post(ue, tb, qm=2, rv=2, g=g, harq=6, ndi=0, snr=-1.0, iter_cap=25, sb_offset=offset)
+    case.doorbell(ue)
+    case.sync(wait=False)
+    case.cmd(f"poll {ue_reg(ue.number, 0x18):04x} {ue.slot:08x} 0000ffff 20000")
+    move_window(case, ue, home + HARQ_SPACE // 2, home_limit)
+    stale_buffer(case, ue.sb_base + offset, case.contexts * load.stride(66 * 64, FOUR))
+    evict_late(case, late)
+    case.sync()
+    case.cmd(f"atleast {0x5C:04x} 1")
+
+    # Under the moved window the same offset starts elsewhere, so the next retransmission flushes
+    case.post(ue, tb, qm=2, rv=3, g=g, harq=6, ndi=0, snr=3.0, iter_cap=25, sb_offset=offset)
+    case.doorbell(ue)
+    case.finish()
+    case.cmd("reloads 1")
+    flags = [{(r.combined, r.flushed) for r in case.model.records[(ue.number, s)]} for s in range(3)]
+    if flags != [{(False, False)}, {(True, False)}, {(False, True)}]:
+        raise RuntimeError(f"records {flags}")
+
+
+def throughput_retx_sb4(case):
+    throughput_retx(case, form=FOUR)
+
+
 CASES = {
     "registers": registers,
     "bg2_single": bg2_single,
@@ -1855,6 +2202,22 @@ CASES = {
     "slices_reset": slices_reset,
     "cap8_ratio": cap8_ratio,
     "cap8_ratio_wide": cap8_ratio_wide,
+    "sb4_retx_chain": sb4_retx_chain,
+    "sb4_mixed": sb4_mixed,
+    "sb4_format_change": sb4_format_change,
+    "sb4_odd_ncb": sb4_odd_ncb,
+    "sb8_odd_ncb": sb8_odd_ncb,
+    "sb4_rv3_filler": sb4_rv3_filler,
+    "sb4_window": sb4_window,
+    "sb4_eviction": sb4_eviction,
+    "sb4_extremes": sb4_extremes,
+    "sb4_slverr": sb4_slverr,
+    "sb4_reset": sb4_reset,
+    "sb4_traffic": sb4_traffic,
+    "sb4_back_to_back": sb4_back_to_back,
+    "sb4_ndi_resident": sb4_ndi_resident,
+    "sb4_window_move": sb4_window_move,
+    "throughput_retx_sb4": throughput_retx_sb4,
 }
 
 

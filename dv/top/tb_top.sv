@@ -226,6 +226,79 @@ module tb_top;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // Reloaded outcomes of 4-bit retransmissions, each taken where its record's reload flag is set
+  typedef struct {
+    longint         flag;
+    logic   [ 31:0] touch;
+    logic   [255:0] mask;
+    logic   [255:0] data;
+  } reload_t;
+
+  reload_t reload_lines[longint][$];
+  int      reloads_seen = 0;
+
+  // Soft-buffer beats at the port inside one window
+  longint  sb_window_lo = 0;
+  longint  sb_window_hi = 0;
+  longint  sb_read_beats = 0;
+  longint  sb_write_beats = 0;
+  longint  sb_beats_kept[string][2];
+
+  always @(posedge clk) begin
+    if (m_axi_arvalid && m_axi_arready && m_axi_araddr >= sb_window_lo && m_axi_araddr < sb_window_hi)
+      sb_read_beats <= sb_read_beats + m_axi_arlen + 1;
+    if (m_axi_awvalid && m_axi_awready && m_axi_awaddr >= sb_window_lo && m_axi_awaddr < sb_window_hi)
+      sb_write_beats <= sb_write_beats + m_axi_awlen + 1;
+  end
+
+  task automatic load_reloads();
+    int             fd;
+    string          kind;
+    reload_t        item;
+    logic   [ 39:0] addr;
+    logic   [ 39:0] flag;
+    int             lines;
+    reload_lines.delete();
+    reloads_seen = 0;
+    fd = $fopen(path("reload.txt"), "r");
+    if (fd == 0) begin
+      fail("cannot open reload.txt");
+      return;
+    end
+    lines = 0;
+    while ($fscanf(fd, "%s %h %h %h %h %h", kind, flag, addr, item.touch, item.mask, item.data) == 6) begin
+      if (kind != "r") fail($sformatf("reload.txt: unknown line kind %s", kind));
+      item.flag = flag;
+      reload_lines[longint'(addr) / 32].push_back(item);
+      lines++;
+    end
+    if (!$feof(fd)) fail("reload.txt: a line does not parse");
+    $fclose(fd);
+    $display("reloaded outcomes: %0d lines", lines);
+  endtask
+
+  function automatic bit reload_flag(longint flag);
+    logic [255:0] seen;
+    if (!u_mem.byte_written(flag)) return 0;
+    seen = u_mem.peek_line(flag / 32);
+    return seen[8*(flag%32)+4];
+  endfunction
+
+  // Bytes of a line that a flagged record's reloaded outcome replaces
+  function automatic void take_reloads(longint line, inout logic [255:0] mask, inout logic [255:0] data);
+    if (!reload_lines.exists(line)) return;
+    foreach (reload_lines[line][i]) begin
+      reload_t item = reload_lines[line][i];
+      if (!reload_flag(item.flag)) continue;
+      if (item.flag / 32 == line && item.touch[item.flag%32]) reloads_seen++;
+      for (int b = 0; b < 32; b++) begin
+        if (!item.touch[b]) continue;
+        mask[8*b+:8] = item.mask[8*b+:8];
+        data[8*b+:8] = item.data[8*b+:8];
+      end
+    end
+  endfunction
+
   function automatic void fail(string text);
     errors++;
     $display("%0t ERROR %s", $time, text);
@@ -424,6 +497,7 @@ module tb_top;
     compared   = 0;
     mismatches = 0;
     unwritten  = 0;
+    load_reloads();
     while ($fscanf(
         fd, "%s %h %h %h %h", kind, addr, touch, mask, data
     ) == 5) begin
@@ -431,6 +505,7 @@ module tb_top;
       line = longint'(addr) / 32;
       allowed[line] = touch;
       seen = u_mem.peek_line(line);
+      take_reloads(line, mask, data);
       for (int b = 0; b < 32; b++) begin
         if (!touch[b] || mask[8*b+:8] == 8'h00) continue;
         compared++;
@@ -458,6 +533,7 @@ module tb_top;
       end
     end
     $display("regions: %0d bytes compared, %0d differ, %0d never written, %0d lines written outside", compared, mismatches, unwritten, outside);
+    $display("code blocks checked against their reloaded outcome: %0d", reloads_seen);
   endtask
 
   // Completion service: reads entries the way driver software would,
@@ -1412,6 +1488,40 @@ module tb_top;
           bound_per_latency = b;
         end
         "check":  check_regions();
+        "reloads": begin
+          need($sscanf(text, "%s %d", command, a), 2, line_no);
+          if (reloads_seen < a)
+            fail($sformatf("program line %0d: %0d code blocks decoded after a reload, fewer than %0d", line_no, reloads_seen, a));
+        end
+        "sbcount": begin
+          need($sscanf(text, "%s %h %h", command, a, b), 3, line_no);
+          sb_window_lo   = a;
+          sb_window_hi   = b;
+          sb_read_beats  = 0;
+          sb_write_beats = 0;
+        end
+        "sbbeats": begin
+          string label;
+          need($sscanf(text, "%s %s %d", command, label, a), 3, line_no);
+          $display("figure sb_read_beats_%s %0d", label, sb_read_beats);
+          $display("figure sb_write_beats_%s %0d", label, sb_write_beats);
+          sb_beats_kept[label][0] = sb_read_beats;
+          sb_beats_kept[label][1] = sb_write_beats;
+          if (sb_write_beats != a) fail($sformatf("program line %0d: %0d soft-buffer beats written, expected %0d", line_no, sb_write_beats, a));
+        end
+        "sbhalf": begin
+          string full;
+          string half;
+          need($sscanf(text, "%s %s %s", command, full, half), 3, line_no);
+          if (!sb_beats_kept.exists(full) || !sb_beats_kept.exists(half)) fail($sformatf("program line %0d: no beat counts %s and %s", line_no, full, half));
+          else
+            for (int k = 0; k < 2; k++) begin
+              $display("soft-buffer %s beats: %0d in %s, %0d in %s (at most %0d)", k ? "write" : "read", sb_beats_kept[full][k], full,
+                       sb_beats_kept[half][k], half, (sb_beats_kept[full][k] + 1) / 2);
+              if (sb_beats_kept[full][k] == 0 || sb_beats_kept[half][k] == 0 || sb_beats_kept[half][k] > (sb_beats_kept[full][k] + 1) / 2)
+                fail($sformatf("program line %0d: %s does not take at most half the %s beats of %s", line_no, half, k ? "write" : "read", full));
+            end
+        end
         "order": begin
           need($sscanf(text, "%s %h %d", command, a, b), 3, line_no);
           report_record_order(a, int'(b));
