@@ -625,19 +625,22 @@ written back unchanged stays unchanged.
      - 1
      - 4
      - 7
-     - 12
-     - 20
-     - 32
-     - 56
+     - 10
+     - 15
+     - 21
+     - 29
    * - Level ``L_k``
      - 0
      - 2
      - 5
-     - 9
-     - 15
+     - 8
+     - 12
+     - 17
      - 24
-     - 40
-     - 72
+     - 34
+
+The thresholds and levels were chosen with the bit-exact model for the
+smallest loss at 10% BLER in the two-transmission run of ``make accuracy``.
 
 Error codes
 -----------

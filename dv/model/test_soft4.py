@@ -204,8 +204,8 @@ class FormatJobTest(unittest.TestCase):
             self.assertEqual(done[0].rejected, error != block.ERR_NONE)
 
     def test_completion_left_open_where_outcomes_differ(self):
-        self.rng = np.random.default_rng(46)
-        again, llrs2, _, _ = self.retransmission(1, sigma=18.0)
+        self.rng = np.random.default_rng(58)
+        again, llrs2, _, _ = self.retransmission(1, sigma=14.0)
         post(self.model, again, llrs2)
         done = self.model.run(cycle=200)
         record = self.model.records[(UE, 1)][0]

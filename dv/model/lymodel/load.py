@@ -18,8 +18,8 @@ FORMAT_8 = 0
 FORMAT_4 = 1
 
 # 4-bit quantizer: index k counts the thresholds at most |v|, and reads back as LEVELS[k]
-THRESHOLDS = (1, 4, 7, 12, 20, 32, 56)
-LEVELS = (0, 2, 5, 9, 15, 24, 40, 72)
+THRESHOLDS = (1, 4, 7, 10, 15, 21, 29)
+LEVELS = (0, 2, 5, 8, 12, 17, 24, 34)
 
 
 def sat(values, limit):
