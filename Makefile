@@ -94,9 +94,14 @@ mutants:
 	$(PYTHON) dv/mutants/run.py --sim '$(SIM_CMD)' --elab '$(SIM_ELAB_CMD)' --equiv '$(MUTANT_EQUIV_CMD)' --jobs $(JOBS) --seed $(SEED) \
 	  --scratch $(BUILD_DIR)/mutants
 
-# Fixed-point against floating-point BLER; runs for about an hour on three processes, outside CI
+# Fixed-point against floating-point BLER, then two transmissions with 8-bit and 4-bit soft
+# buffers; each runs for an hour or more on three processes, outside CI
+ACCURACY_JOBS ?= 3
 accuracy:
-	$(PYTHON) dv/model/accuracy.py --frames 1000 --errors 100 --step 0.05 --jobs 3
+	@status=0; \
+	$(PYTHON) dv/model/accuracy.py --frames 1000 --errors 100 --step 0.05 --jobs $(ACCURACY_JOBS) || status=1; \
+	$(PYTHON) dv/model/accuracy_retx.py --frames 1000 --errors 100 --step 0.05 --jobs $(ACCURACY_JOBS) || status=1; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD_DIR)
