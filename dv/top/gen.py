@@ -2052,8 +2052,8 @@ def sb4_traffic(case):
         case.post(ue, tb, qm=2, rv=0, g=2 * 66 * 64 * 3 // 4, harq=1, ndi=0, snr=1.0)
         case.doorbell(ue)
         case.sync()
-        base = ue.sb_base + HARQ_SPACE
-        case.cmd(f"sbcount {base:010x} {base + 2 * load.stride(66 * 64, form):010x}")
+        # The whole window, so that beats past the job's extent count too
+        case.cmd(f"sbcount {ue.sb_base:010x} {ue.sb_limit:010x}")
         case.post(ue, tb, qm=2, rv=2, g=2 * 66 * 64 * 3 // 4, harq=1, ndi=0, snr=1.0)
         case.doorbell(ue)
         case.sync()
