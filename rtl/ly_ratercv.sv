@@ -29,6 +29,7 @@ module ly_ratercv
   localparam int unsigned INPUT_DEPTH = 16;
   localparam int unsigned INPUT_LEVEL_W = $clog2(INPUT_DEPTH + 1);
   localparam int unsigned BEAT_W = LLRS_PER_CYCLE * CH_W + COUNT_W + 3;
+  localparam int unsigned BUFFER_SLOTS = 1 << BUF_W;
 
   typedef enum logic {
     IDLE,
@@ -121,6 +122,11 @@ module ly_ratercv
 
   // Words pushed and not yet written, per buffer
   logic [PENDING_W-1:0] in_flight[STAGE_BUFFERS];
+  logic report_drained;
+
+  // Abort bits over every buffer number. In the large build a two-bit number
+  // can name a fourth buffer, which reads as not aborted.
+  logic [BUFFER_SLOTS-1:0] stage_abort;
 
   // Report waiting for its buffer to drain
   logic report_pending;
@@ -128,6 +134,11 @@ module ly_ratercv
   logic [BUF_W-1:0] report_buffer;
   err_e report_err;
   err_e end_err;
+
+  always_comb begin
+    stage_abort = '0;
+    for (int b = 0; b < STAGE_BUFFERS; b++) stage_abort[b] = ctl.abort_stage[b];
+  end
 
   // Input queue. A first beat waits outside while the next slot is taken.
   assign llr.ready = rst_n && input_ready && !(llr.first && next_valid);
@@ -169,7 +180,7 @@ module ly_ratercv
   assign phase_next = (qm == 4'd6) ? ((phase >= 3'd4) ? phase - 3'd4 : phase + 3'd2) : '0;
 
   always_comb begin
-    if (abort_seen || tail || ctl.abort_stage[active_buffer]) end_err = ERR_DEADLINE;
+    if (abort_seen || tail || stage_abort[active_buffer]) end_err = ERR_DEADLINE;
     else if (head.err) end_err = ERR_LLR_READ;
     else end_err = ERR_NONE;
   end
@@ -200,11 +211,11 @@ module ly_ratercv
       wrap_in_head <= 1'b0;
       fill_end <= '0;
     end else begin
-      if (state == STREAM && ctl.abort_stage[active_buffer]) abort_seen <= 1'b1;
+      if (state == STREAM && stage_abort[active_buffer]) abort_seen <= 1'b1;
       if (step) stamp <= stamp + 1'b1;
 
       // Next slot
-      if (next_valid && ctl.abort_stage[next_buffer]) next_abort <= 1'b1;
+      if (next_valid && stage_abort[next_buffer]) next_abort <= 1'b1;
       if (setup_start) next_setup <= 1'b1;
       if (load || (state == IDLE && head_pop)) next_valid <= 1'b0;
       if (capture) begin
@@ -212,7 +223,7 @@ module ly_ratercv
         next_cb <= llr.cb;
         next_buffer <= llr.buffer;
         next_tail <= llr.last && (llr.count == '0);
-        next_abort <= ctl.abort_stage[llr.buffer];
+        next_abort <= stage_abort[llr.buffer];
         next_setup <= 1'b0;
       end
 
@@ -243,7 +254,7 @@ module ly_ratercv
         report_err <= (state == STREAM) ? end_err : ERR_DEADLINE;
       end
 
-      if (report_pending && in_flight[report_buffer] == '0 && !(report_valid && !staged.ready)) report_pending <= 1'b0;
+      if (report_pending && report_drained && !(report_valid && !staged.ready)) report_pending <= 1'b0;
     end
   end
 
@@ -256,7 +267,7 @@ module ly_ratercv
       staged.err <= ERR_NONE;
     end else begin
       if (report_valid && staged.ready) report_valid <= 1'b0;
-      if (report_pending && in_flight[report_buffer] == '0 && !(report_valid && !staged.ready)) begin
+      if (report_pending && report_drained && !(report_valid && !staged.ready)) begin
         report_valid <= 1'b1;
         staged.cb <= report_cb;
         staged.buffer <= report_buffer;
@@ -437,6 +448,12 @@ module ly_ratercv
             PENDING_W'(commit_valid[1] && commit_buffer[1] == BUF_W'(b));
       end
     end
+  end
+
+  // Drain of the reported buffer, read by compare
+  always_comb begin
+    report_drained = 1'b1;
+    for (int b = 0; b < STAGE_BUFFERS; b++) if (report_buffer == BUF_W'(b)) report_drained = (in_flight[b] == '0);
   end
 
 endmodule

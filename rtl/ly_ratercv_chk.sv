@@ -104,6 +104,14 @@ module ly_ratercv_chk
   logic [SLOT_W:0] slot_count;
   logic arrival_clash;
 
+  // Abort bits over every buffer number, past the last one not aborted
+  logic [(1<<BUF_W)-1:0] stage_abort;
+
+  always_comb begin
+    stage_abort = '0;
+    for (int b = 0; b < STAGE_BUFFERS; b++) stage_abort[b] = abort_stage[b];
+  end
+
   always_comb begin
     arrival_clash = 1'b0;
     for (int i = 0; i < SLOTS; i++) begin
@@ -128,7 +136,7 @@ module ly_ratercv_chk
       end
     end else begin
       for (int i = 0; i < SLOTS; i++) begin
-        if (slot_valid[i] && abort_stage[slot_buffer[i]]) slot_aborted[i] <= 1'b1;
+        if (slot_valid[i] && stage_abort[slot_buffer[i]]) slot_aborted[i] <= 1'b1;
       end
 
       if (llr_valid && llr_ready && llr_last) begin
@@ -146,7 +154,7 @@ module ly_ratercv_chk
         slot_tag[slot_in] <= llr_cb.tag;
         slot_cb[slot_in] <= llr_cb.cb;
         slot_buffer[slot_in] <= llr_buffer;
-        slot_aborted[slot_in] <= abort_stage[llr_buffer];
+        slot_aborted[slot_in] <= stage_abort[llr_buffer];
         if (!llr_last) begin
           slot_tail[slot_in] <= 1'b0;
           slot_err[slot_in] <= 1'b0;
@@ -256,11 +264,11 @@ bind ly_ratercv ly_ratercv_chk u_ly_ratercv_chk (
       !g_bank[1].u_bank.add_valid || (g_bank[1].u_bank.add_from_write == (g_bank[1].u_bank.write_valid &&
           g_bank[1].u_bank.write_buffer == g_bank[1].u_bank.add_buffer && g_bank[1].u_bank.write_row == g_bank[1].u_bank.add_row)
           && (g_bank[1].u_bank.add_from_write || g_bank[1].u_bank.add_from_late ||
-          g_bank[1].u_bank.add_from_ram == g_bank[1].u_bank.word_valid[g_bank[1].u_bank.add_buffer][g_bank[1].u_bank.add_row])),
+          g_bank[1].u_bank.add_from_ram == g_bank[1].u_bank.valid_view[g_bank[1].u_bank.add_buffer][g_bank[1].u_bank.add_row])),
       !g_bank[0].u_bank.add_valid || (g_bank[0].u_bank.add_from_write == (g_bank[0].u_bank.write_valid &&
           g_bank[0].u_bank.write_buffer == g_bank[0].u_bank.add_buffer && g_bank[0].u_bank.write_row == g_bank[0].u_bank.add_row)
           && (g_bank[0].u_bank.add_from_write || g_bank[0].u_bank.add_from_late ||
-          g_bank[0].u_bank.add_from_ram == g_bank[0].u_bank.word_valid[g_bank[0].u_bank.add_buffer][g_bank[0].u_bank.add_row]))
+          g_bank[0].u_bank.add_from_ram == g_bank[0].u_bank.valid_view[g_bank[0].u_bank.add_buffer][g_bank[0].u_bank.add_row]))
     }),
     .qm(qm),
     .phase(phase),
