@@ -52,6 +52,7 @@ module ly_sched_buf
 
   buf_state_e buf_state[STAGE_BUFFERS];
   logic [GCTX_W-1:0] buf_ctx[STAGE_BUFFERS];
+  logic staged_expired;
 
   // Lowest free buffer
   always_comb begin
@@ -63,6 +64,13 @@ module ly_sched_buf
         free_buf = BUF_W'(b);
       end
     end
+  end
+
+  // Expiry of the staged buffer, read by compare since a two-bit number can
+  // name a fourth buffer
+  always_comb begin
+    staged_expired = 1'b0;
+    for (int b = 0; b < STAGE_BUFFERS; b++) if (staged_buffer == BUF_W'(b)) staged_expired = buf_expired[b];
   end
 
   always_ff @(posedge clk) begin
@@ -78,7 +86,7 @@ module ly_sched_buf
 
       // End of phase 1. The buffer staged last is newer than every other.
       if (staged_take) begin
-        if (staged_err != ERR_NONE || buf_expired[staged_buffer]) begin
+        if (staged_err != ERR_NONE || staged_expired) begin
           buf_state[staged_buffer] <= BUF_FREE;
         end else begin
           buf_state[staged_buffer] <= BUF_STAGED;

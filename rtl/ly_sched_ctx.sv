@@ -241,6 +241,7 @@ module ly_sched_ctx
   // needs room in the pool and only young waits.
   logic stuck;
   logic [BUF_W-1:0] stuck_buf;
+  cb_t stuck_rec;
   logic stuck_idle;
   logic [GCTX_W-1:0] stuck_ctx;
 
@@ -261,6 +262,10 @@ module ly_sched_ctx
     for (int b = 1; b < STAGE_BUFFERS; b++) begin
       if (buf_holds[b] < buf_holds[stuck_buf] || (buf_holds[b] == buf_holds[stuck_buf] && buf_newer[stuck_buf][b])) stuck_buf = BUF_W'(b);
     end
+
+    // Record by compare, as a two-bit number can name a fourth buffer
+    stuck_rec = '0;
+    for (int b = 0; b < STAGE_BUFFERS; b++) if (stuck_buf == BUF_W'(b)) stuck_rec = buf_rec[b];
   end
 
   // Lowest rank wins, the pool wins ties in its own order, and the older
@@ -336,7 +341,7 @@ module ly_sched_ctx
     if (swap_go) begin
       assign_buf = stuck_buf;
       assign_ctx = stuck_ctx;
-      assign_rec = buf_rec[stuck_buf];
+      assign_rec = stuck_rec;
     end else if (any_win) begin
       assign_buf = win_buf;
       assign_ctx = win_ctx;

@@ -58,9 +58,21 @@ module ly_sched_fail
     err_e err;
   } fail_t;
 
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic [UE_W-1:0] ue;
+    logic [C_W-1:0] cb;
+  } block_t;
+
   function automatic logic memory_error(input err_e err);
     return (err == ERR_LLR_READ) || (err == ERR_SB_READ) || (err == ERR_SB_WRITE);
   endfunction
+
+  // Buffer records are read by compare, because in the large build a two-bit
+  // buffer number can name a fourth buffer. That one reads as not expired.
+  logic  staged_expired;
+  block_t staged_block;
+  block_t stale_block;
 
   logic  fail_in_ready;
   logic  fail_push;
@@ -74,8 +86,19 @@ module ly_sched_fail
   assign staged_take  = staged.valid && staged.ready;
 
   always_comb begin
+    staged_expired = 1'b0;
+    staged_block = '0;
+    for (int b = 0; b < STAGE_BUFFERS; b++) begin
+      if (staged.buffer == BUF_W'(b)) begin
+        staged_expired = buf_expired[b];
+        staged_block = '{buf_rec[b].tag, buf_rec[b].ue, buf_rec[b].cb};
+      end
+    end
+  end
+
+  always_comb begin
     logic busy;
-    busy = (loaded_take && loaded.err != ERR_NONE) || (staged_take && (staged.err != ERR_NONE || buf_expired[staged.buffer]));
+    busy = (loaded_take && loaded.err != ERR_NONE) || (staged_take && (staged.err != ERR_NONE || staged_expired));
     step = !busy && fail_in_ready && step_request;
     busy = busy || step;
     pool_flush = 1'b0;
@@ -90,10 +113,12 @@ module ly_sched_fail
     busy = busy || pool_flush;
     stale_drop = 1'b0;
     stale_buf = '0;
+    stale_block = '{buf_rec[0].tag, buf_rec[0].ue, buf_rec[0].cb};
     for (int b = STAGE_BUFFERS - 1; b >= 0; b--) begin
       if (buf_state_bits[b] == BUF_STAGED && buf_expired[b] && !(staged_take && staged.buffer == BUF_W'(b))) begin
         stale_drop = 1'b1;
         stale_buf  = BUF_W'(b);
+        stale_block = '{buf_rec[b].tag, buf_rec[b].ue, buf_rec[b].cb};
       end
     end
     stale_drop = stale_drop && !busy && fail_in_ready;
@@ -107,10 +132,10 @@ module ly_sched_fail
       fail_in.cb = ctx_rec[loaded.ctx].cb;
       fail_in.loaded = 1'b1;
       fail_in.err = loaded.err;
-    end else if (staged_take && (staged.err != ERR_NONE || buf_expired[staged.buffer])) begin
-      fail_in.tag = buf_rec[staged.buffer].tag;
-      fail_in.ue  = buf_rec[staged.buffer].ue;
-      fail_in.cb  = buf_rec[staged.buffer].cb;
+    end else if (staged_take && (staged.err != ERR_NONE || staged_expired)) begin
+      fail_in.tag = staged_block.tag;
+      fail_in.ue  = staged_block.ue;
+      fail_in.cb  = staged_block.cb;
       fail_in.err = (staged.err != ERR_NONE) ? staged.err : ERR_DEADLINE;
     end else if (step) begin
       fail_in.tag = step_tag;
@@ -122,9 +147,9 @@ module ly_sched_fail
       fail_in.cb = pool_rec[flush_index].cb;
       fail_in.loaded = 1'b1;
     end else begin
-      fail_in.tag = buf_rec[stale_buf].tag;
-      fail_in.ue  = buf_rec[stale_buf].ue;
-      fail_in.cb  = buf_rec[stale_buf].cb;
+      fail_in.tag = stale_block.tag;
+      fail_in.ue  = stale_block.ue;
+      fail_in.cb  = stale_block.cb;
       fail_push   = stale_drop;
     end
   end

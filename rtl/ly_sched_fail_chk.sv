@@ -29,8 +29,21 @@ module ly_sched_fail_chk
 
   localparam logic [2:0] BUF_STAGED = 3'd3;
 
+  logic staged_expired;
+  logic stale_expired_buf;
   logic report_record;
-  assign report_record = (loaded_take && loaded_err != ERR_NONE) || (staged_take && (staged_err != ERR_NONE || buf_expired[staged_buffer]));
+
+  // A buffer number past the last buffer reads as neither staged nor expired
+  always_comb begin
+    staged_expired = 1'b0;
+    stale_expired_buf = 1'b0;
+    for (int b = 0; b < STAGE_BUFFERS; b++) begin
+      if (staged_buffer == BUF_W'(b)) staged_expired = buf_expired[b];
+      if (stale_buf == BUF_W'(b)) stale_expired_buf = buf_state_bits[b] == BUF_STAGED && buf_expired[b];
+    end
+  end
+
+  assign report_record = (loaded_take && loaded_err != ERR_NONE) || (staged_take && (staged_err != ERR_NONE || staged_expired));
 
   // Loaded reports go first, and one record enters the queue a cycle
   loaded_first :
@@ -42,7 +55,7 @@ module ly_sched_fail_chk
   flush_expired :
   assert property (@(posedge clk) disable iff (!rst_n) pool_flush |-> pool_valid[flush_index] && pool_expired[flush_index]);
   stale_expired :
-  assert property (@(posedge clk) disable iff (!rst_n) stale_drop |-> buf_state_bits[stale_buf] == BUF_STAGED && buf_expired[stale_buf]);
+  assert property (@(posedge clk) disable iff (!rst_n) stale_drop |-> stale_expired_buf);
   record_has_error :
   assert property (@(posedge clk) disable iff (!rst_n) fail_valid |-> fail_error != ERR_NONE);
   fail_hold :
