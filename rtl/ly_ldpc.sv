@@ -101,12 +101,38 @@ module ly_ldpc
     return gaps;
   endfunction
 
+  // Column and shift tables indexed by every value of an edge index. Slots
+  // past a graph's last edge read as zero.
+  localparam int unsigned EDGE_SLOTS = 1 << BG_EDGE_W;
+
+  typedef logic [EDGE_SLOTS-1:0][COL_W-1:0] col_table_t;
+  typedef logic [7:0][EDGE_SLOTS-1:0][ZC_W-1:0] shift_table_t;
+
+  function automatic col_table_t col_table(input bit graph);
+    col_table_t cols;
+    cols = '0;
+    for (int e = 0; e < int'(graph ? BG2_EDGES : BG1_EDGES); e++) cols[e] = COL_W'(edge_column(graph, BG_EDGE_W'(e)));
+    return cols;
+  endfunction
+
+  function automatic shift_table_t shift_table(input bit graph);
+    shift_table_t shifts;
+    for (int set = 0; set < 8; set++) begin
+      for (int e = 0; e < EDGE_SLOTS; e++) shifts[set][e] = '0;
+      if (graph) for (int e = 0; e < BG2_EDGES; e++) shifts[set][e] = BG2_SHIFT[set][e];
+      else for (int e = 0; e < BG1_EDGES; e++) shifts[set][e] = BG1_SHIFT[set][e];
+    end
+    return shifts;
+  endfunction
+
   localparam row_table_t ROW_FIRST[2] = '{row_table(1'b0, 0), row_table(1'b1, 0)};
   localparam row_table_t ROW_END[2] = '{row_table(1'b0, 1), row_table(1'b1, 1)};
   localparam gap_table_t GAP_BEFORE[2] = '{gap_table(1'b0, 0), gap_table(1'b1, 0)};
   localparam gap_table_t GAP_TWO_BEFORE[2] = '{gap_table(1'b0, 1), gap_table(1'b1, 1)};
   localparam gap_table_t GAP_FIRST[2] = '{gap_table(1'b0, 2), gap_table(1'b1, 2)};
   localparam gap_table_t GAP_SECOND[2] = '{gap_table(1'b0, 3), gap_table(1'b1, 3)};
+  localparam col_table_t EDGE_COL[2] = '{col_table(1'b0), col_table(1'b1)};
+  localparam shift_table_t EDGE_SHIFT[2] = '{shift_table(1'b0), shift_table(1'b1)};
 
   // Context state
   logic active[CONTEXTS];
@@ -667,23 +693,14 @@ module ly_ldpc
   end
 
   // The lifting-size factors travel with the edge, which keeps the context
-  // select out of stage Q's multiply. V is split at bit j here already. Edge
-  // indices are held inside their graph's tables. The generator never leaves
-  // its row, so the limit only matters to the tools.
-  localparam int unsigned BG2_EDGE_W = $clog2(BG2_EDGES);
-
-  logic [BG_EDGE_W-1:0] gen_bg1_edge;
-  logic [BG2_EDGE_W-1:0] gen_bg2_edge;
+  // select out of stage Q's multiply. V is split at bit j here already.
   logic [CTX_W-1:0] gen_ctx;
   logic [ZC_W-1:0] gen_shift_value;
   logic [3:0] gen_pow2;
 
   always_comb begin
-    gen_bg1_edge = (gen_edge < BG_EDGE_W'(BG1_EDGES)) ? gen_edge : '0;
-    gen_bg2_edge = (gen_edge < BG_EDGE_W'(BG2_EDGES)) ? BG2_EDGE_W'(gen_edge) : '0;
     gen_ctx = ctx_slot(gen_tag.ctx);
-    if (gen_bg2) gen_shift_value = BG2_SHIFT[set_index[gen_ctx]][gen_bg2_edge];
-    else gen_shift_value = BG1_SHIFT[set_index[gen_ctx]][gen_bg1_edge];
+    gen_shift_value = EDGE_SHIFT[gen_bg2][set_index[gen_ctx]][gen_edge];
     gen_pow2 = pow2[gen_ctx];
   end
 
@@ -692,7 +709,7 @@ module ly_ldpc
       a_tag  <= gen_out;
       a_pow2 <= gen_pow2;
       a_odd  <= odd_part[gen_ctx];
-      a_col  <= gen_bg2 ? BG2_COL[gen_bg2_edge] : BG1_COL[gen_bg1_edge];
+      a_col  <= EDGE_COL[gen_bg2][gen_edge];
       a_high <= gen_shift_value >> gen_pow2;
       a_low  <= gen_shift_value & ((ZC_W'(1) << gen_pow2) - 1'b1);
     end

@@ -29,10 +29,11 @@ module ly_ldpc_chk
     input logic wb_pass_read
 );
 
-  localparam int unsigned APP_DEPTH = COLS_MAX * FOLD_MAX;
+  // Every value of an APP address has a count, as in the engine's scoreboard
+  localparam int unsigned APP_SLOTS = 1 << APP_ADDR_W;
 
   // Reads whose write-back is still owed, kept apart from the engine's own scoreboard
-  logic [1:0] owed[CONTEXTS][APP_DEPTH];
+  logic [1:0] owed[CONTEXTS][APP_SLOTS];
   logic read_pending;
   logic write_unowed;
   logic done_with_owed;
@@ -42,13 +43,13 @@ module ly_ldpc_chk
     write_unowed   = app_wr_en && owed[app_wr_ctx][app_wr_addr] != 2'd1;
     done_with_owed = 1'b0;
     if (done) begin
-      for (int a = 0; a < APP_DEPTH; a++) if (owed[done_ctx][a] != '0) done_with_owed = 1'b1;
+      for (int a = 0; a < APP_SLOTS; a++) if (owed[done_ctx][a] != '0) done_with_owed = 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int c = 0; c < CONTEXTS; c++) for (int a = 0; a < APP_DEPTH; a++) owed[c][a] <= '0;
+      for (int c = 0; c < CONTEXTS; c++) for (int a = 0; a < APP_SLOTS; a++) owed[c][a] <= '0;
     end else begin
       if (issue && !d_tag.readonly) owed[d_tag.ctx][d_addr] <= owed[d_tag.ctx][d_addr] + 1'b1;
       if (app_wr_en) owed[app_wr_ctx][app_wr_addr] <= owed[app_wr_ctx][app_wr_addr] - 1'b1;

@@ -132,10 +132,14 @@ module ly_ldpc_cnu
   // read, and later edges from the registered record. A read-only pass needs
   // none.
   logic [LANES-1:0][APP_W-1:0] t4_message;
-  logic [$clog2(ROW_DEGREE_MAX)-1:0] t3_position;
 
-  // A row has at most ROW_DEGREE_MAX edges, so the sign lookup stays inside the record
-  assign t3_position = (t3_tag.pos < EDGE_W'(ROW_DEGREE_MAX)) ? $clog2(ROW_DEGREE_MAX)'(t3_tag.pos) : '0;
+  // Signs over every value of an edge position, zero from ROW_DEGREE_MAX on
+  localparam int unsigned POSITIONS = 1 << EDGE_W;
+  logic [LANES-1:0][POSITIONS-1:0] sign_view;
+
+  always_comb begin
+    for (int i = 0; i < LANES; i++) sign_view[i] = POSITIONS'(old_signs[i]);
+  end
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < LANES; i++) begin
@@ -145,7 +149,7 @@ module ly_ldpc_cnu
         sign = ^bank.cn_rd_data[i].signs ^ bank.cn_rd_data[i].signs[0];
         size = APP_W'((bank.cn_rd_data[i].index == '0) ? decrement(bank.cn_rd_data[i].min2) : decrement(bank.cn_rd_data[i].min1));
       end else begin
-        sign = old_parity[i] ^ old_signs[i][t3_position];
+        sign = old_parity[i] ^ sign_view[i][t3_tag.pos];
         size = APP_W'((t3_tag.pos == old_index[i]) ? old_mag2[i] : old_mag1[i]);
       end
       if (t3_tag.first_iter || t3_tag.readonly) t4_message[i] <= '0;
