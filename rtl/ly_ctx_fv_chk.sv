@@ -148,6 +148,40 @@ module ly_ctx_fv_chk
   cn_rec_t [LANES-1:0] engine_cn_expect;
   logic [LANES-1:0][APP_W-1:0] unload_expect;
 
+  // Known bits and words at the read addresses, by compare over the bank's
+  // depth, since an address can pass it
+  logic engine_app_known;
+  logic engine_cn_known;
+  logic unload_known;
+  logic [LANES-1:0][APP_W-1:0] engine_app_word;
+  cn_rec_t [LANES-1:0] engine_cn_word;
+  logic [LANES-1:0][APP_W-1:0] unload_word;
+
+  always_comb begin
+    engine_app_known = 1'b0;
+    engine_cn_known = 1'b0;
+    unload_known = 1'b0;
+    engine_app_word = '0;
+    engine_cn_word = '0;
+    unload_word = '0;
+    for (int a = 0; a < APP_DEPTH; a++) begin
+      if (engine_app_rd_addr == APP_ADDR_W'(a)) begin
+        engine_app_known = app_known[engine_app_rd_ctx][a];
+        engine_app_word = app_word[engine_app_rd_ctx][a];
+      end
+      if (unload_rd_addr == APP_ADDR_W'(a)) begin
+        unload_known = app_known[unload_rd_ctx][a];
+        unload_word = app_word[unload_rd_ctx][a];
+      end
+    end
+    for (int a = 0; a < CN_DEPTH; a++) begin
+      if (engine_cn_rd_addr == CN_ADDR_W'(a)) begin
+        engine_cn_known = cn_known[engine_cn_rd_ctx][a];
+        engine_cn_word = cn_word[engine_cn_rd_ctx][a];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       engine_app_check <= 1'b0;
@@ -155,15 +189,15 @@ module ly_ctx_fv_chk
       unload_check <= 1'b0;
     end else begin
       engine_app_check <= engine_app_rd_en && 32'(engine_app_rd_addr) < APP_DEPTH && holder[engine_app_rd_ctx] == OWN_ENGINE
-          && app_known[engine_app_rd_ctx][engine_app_rd_addr];
+          && engine_app_known;
       engine_cn_check <= engine_cn_rd_en && 32'(engine_cn_rd_addr) < CN_DEPTH && holder[engine_cn_rd_ctx] == OWN_ENGINE
-          && cn_known[engine_cn_rd_ctx][engine_cn_rd_addr];
+          && engine_cn_known;
       unload_check <= unload_rd_en && 32'(unload_rd_addr) < APP_DEPTH && holder[unload_rd_ctx] == OWN_UNLOADER
-          && app_known[unload_rd_ctx][unload_rd_addr];
+          && unload_known;
     end
-    if (engine_app_rd_en && 32'(engine_app_rd_addr) < APP_DEPTH) engine_app_expect <= app_word[engine_app_rd_ctx][engine_app_rd_addr];
-    if (engine_cn_rd_en && 32'(engine_cn_rd_addr) < CN_DEPTH) engine_cn_expect <= cn_word[engine_cn_rd_ctx][engine_cn_rd_addr];
-    if (unload_rd_en && 32'(unload_rd_addr) < APP_DEPTH) unload_expect <= app_word[unload_rd_ctx][unload_rd_addr];
+    if (engine_app_rd_en && 32'(engine_app_rd_addr) < APP_DEPTH) engine_app_expect <= engine_app_word;
+    if (engine_cn_rd_en && 32'(engine_cn_rd_addr) < CN_DEPTH) engine_cn_expect <= engine_cn_word;
+    if (unload_rd_en && 32'(unload_rd_addr) < APP_DEPTH) unload_expect <= unload_word;
   end
 
   engine_gets_app_word :
