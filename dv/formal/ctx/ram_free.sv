@@ -16,3 +16,18 @@ module ly_ram_1r1w #(
     input logic [WIDTH-1:0] wr_data
 );
 endmodule
+
+// The one-port form, for the check-node banks
+module ly_ram_1rw #(
+    parameter int unsigned WIDTH = 32,
+    parameter int unsigned DEPTH = 64,
+    parameter bit HOLD_READ = 1'b1
+) (
+    input logic clk,
+    input logic en,
+    input logic we,
+    input logic [$clog2(DEPTH)-1:0] addr,
+    input logic [WIDTH-1:0] wr_data,
+    output logic [WIDTH-1:0] rd_data
+);
+endmodule
