@@ -54,10 +54,15 @@ if [ "$stage" = all ] || [ "$stage" = equiv ]; then
   cp "$out/synth/ref.v" "$out/synth/ref.v.boxes" "$out/equiv/in/"
   cp "$flow_results/6_final.v" "$out/equiv/in/net.v"
   cp -r "$out/synth/stages" "$out/equiv/in/stages"
-  # An x of the RTL (a read past the end of an array) may be any value in the netlist
-  golden_x=free
-  if grep -Eq '^(x|undriven|full_case|parallel_case) ' "$out/synth/ref.found"; then
-    golden_x=dont_care
+  # An x of the RTL may take any value in the netlist only where the RAM
+  # wrappers read x words, with HOLD_READ and READ_OLD off (ly_tbcrc, ly_wr and
+  # the top that holds them). Every other unit must match whatever an x holds.
+  case $top in
+    ly_tbcrc | ly_wr | ly_top) golden_x=dont_care ;;
+    *) golden_x=free ;;
+  esac
+  if [ "$golden_x" = free ] && grep -Eq '^(x|undriven|full_case|parallel_case) ' "$out/synth/ref.found"; then
+    echo "pnr: the reference of $top holds an x, which the proof takes as free (ref.found)"
   fi
   {
     echo "input_paths:"
