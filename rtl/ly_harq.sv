@@ -127,8 +127,16 @@ module ly_harq
 
   // A reload from the pool owns no staging buffer, so the deadline stop of the buffer it names is another block's
   logic stage_abort;
+  logic buffer_abort;
 
-  assign stage_abort = ctl.abort_stage[buffer] && (!cb.reload || from_llr);
+  // Read by compare, because in the large build a two-bit buffer number can
+  // name a fourth buffer, which reads as not aborted
+  always_comb begin
+    buffer_abort = 1'b0;
+    for (int b = 0; b < STAGE_BUFFERS; b++) if (buffer == BUF_W'(b)) buffer_abort = ctl.abort_stage[b];
+  end
+
+  assign stage_abort = buffer_abort && (!cb.reload || from_llr);
 
   logic [COL_W-1:0] info_cols;
   logic [ROW_W-1:0] graph_rows;

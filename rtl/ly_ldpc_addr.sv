@@ -61,24 +61,43 @@ module ly_ldpc_addr
     end
   end
 
-  // The lifting-size factors travel with the edge, which keeps the context
-  // select out of stage Q's multiply. V is split at bit j here already. Edge
-  // indices are held inside their graph's tables. The generator never leaves
-  // its row, so the limit only matters to the tools.
-  localparam int unsigned BG2_EDGE_W = $clog2(BG2_EDGES);
+  // Column and shift tables indexed by every value of an edge index. Slots
+  // past a graph's last edge read as zero.
+  localparam int unsigned EDGE_SLOTS = 1 << BG_EDGE_W;
 
-  logic [BG_EDGE_W-1:0] gen_bg1_edge;
-  logic [BG2_EDGE_W-1:0] gen_bg2_edge;
+  typedef logic [EDGE_SLOTS-1:0][COL_W-1:0] col_table_t;
+  typedef logic [7:0][EDGE_SLOTS-1:0][ZC_W-1:0] shift_table_t;
+
+  function automatic col_table_t col_table(input bit graph);
+    col_table_t cols;
+    cols = '0;
+    if (graph) for (int e = 0; e < BG2_EDGES; e++) cols[e] = BG2_COL[e];
+    else for (int e = 0; e < BG1_EDGES; e++) cols[e] = BG1_COL[e];
+    return cols;
+  endfunction
+
+  function automatic shift_table_t shift_table(input bit graph);
+    shift_table_t shifts;
+    for (int set = 0; set < 8; set++) begin
+      for (int e = 0; e < EDGE_SLOTS; e++) shifts[set][e] = '0;
+      if (graph) for (int e = 0; e < BG2_EDGES; e++) shifts[set][e] = BG2_SHIFT[set][e];
+      else for (int e = 0; e < BG1_EDGES; e++) shifts[set][e] = BG1_SHIFT[set][e];
+    end
+    return shifts;
+  endfunction
+
+  localparam col_table_t EDGE_COL[2] = '{col_table(1'b0), col_table(1'b1)};
+  localparam shift_table_t EDGE_SHIFT[2] = '{shift_table(1'b0), shift_table(1'b1)};
+
+  // The lifting-size factors travel with the edge, which keeps the context
+  // select out of stage Q's multiply. V is split at bit j here already.
   logic [CTX_W-1:0] gen_ctx;
   logic [ZC_W-1:0] gen_shift_value;
   logic [POW2_W-1:0] gen_pow2;
 
   always_comb begin
-    gen_bg1_edge = (gen_edge < BG_EDGE_W'(BG1_EDGES)) ? gen_edge : '0;
-    gen_bg2_edge = (gen_edge < BG_EDGE_W'(BG2_EDGES)) ? BG2_EDGE_W'(gen_edge) : '0;
     gen_ctx = ctx_slot(gen_out.ctx);
-    if (gen_bg2) gen_shift_value = BG2_SHIFT[set_index[gen_ctx]][gen_bg2_edge];
-    else gen_shift_value = BG1_SHIFT[set_index[gen_ctx]][gen_bg1_edge];
+    gen_shift_value = EDGE_SHIFT[gen_bg2][set_index[gen_ctx]][gen_edge];
     gen_pow2 = pow2[gen_ctx];
   end
 
@@ -87,7 +106,7 @@ module ly_ldpc_addr
       a_tag  <= gen_out;
       a_pow2 <= gen_pow2;
       a_odd  <= odd_part[gen_ctx];
-      a_col  <= gen_bg2 ? BG2_COL[gen_bg2_edge] : BG1_COL[gen_bg1_edge];
+      a_col  <= EDGE_COL[gen_bg2][gen_edge];
       a_high <= gen_shift_value >> gen_pow2;
       a_low  <= gen_shift_value & ((ZC_W'(1) << gen_pow2) - 1'b1);
     end
