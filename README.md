@@ -8,8 +8,10 @@ layered LDPC engine shared by several resident code blocks, checks the CRCs,
 and writes the decoded data, per-code-block status and a completion per
 transport block back to memory. The large build has two engine slices, each an
 engine with its own context banks, behind one scheduler, load path and result
-path. The layout of the context banks and of the whole top still fails, and
-the second slice misses its throughput ratio (see Known issues).
+path. A UE can keep its soft buffers in 4 bits a position instead of 8. The
+layout of the context banks and of the whole top still fails, the macro form
+of the large builds misses the clock in synthesis, and the second slice misses
+its throughput ratio (see Known issues).
 
 ```
  AXI4-Lite --> ly_reg ---- settings, doorbells, counters, irq ----------------+
@@ -44,9 +46,16 @@ the second slice misses its throughput ratio (see Known issues).
 - HARQ soft combining with a per-UE, per-process pointer table, write-through
   of the combined soft buffer, and job ends from the writer that close a job's
   state whichever of its code blocks was lost.
+- Per-UE 4-bit soft buffers (UE_CFG bit 16): a sign and a 3-bit index into
+  eight non-uniform levels per position, two positions a byte, so a
+  retransmission reads and writes half the soft-buffer beats. Combining and
+  decoding stay 8-bit. An evicted 4-bit code block of new data is loaded again
+  from its LLRs, and a 4-bit retransmission reloads from its stored copy,
+  which its status record flags.
 - Layered offset min-sum over BG1 and BG2 at every lifting size, one circulant a
   cycle, with context switching at layer boundaries, early termination and an
-  exact final syndrome.
+  exact final syndrome. The engine predicts from the write-back's fixed timing
+  whether a context's next layer would stall, and picks accordingly.
 - Weighted sharing of the engine: each UE is charged the circulants of its
   layers against a credit refilled by its weight, and contexts of UEs out of
   credit only fill the engine's idle turns.
@@ -55,7 +64,10 @@ the second slice misses its throughput ratio (see Known issues).
 - One AXI4 manager (256-bit data, 40-bit addresses) with per-requester IDs and
   quotas, one AXI4-Lite register port, one level interrupt.
 - RAM wrappers that map arrays over 4,096 bits to the ASAP7 platform's macros
-  for layout (`LY_RAM_MACROS`).
+  for layout (`LY_RAM_MACROS`). The check-node RAMs of the context banks are
+  one-port macros with a one-record write queue, 198 macros in the small
+  build's banks (426 with two-port register files) and 1,176 in the large
+  build's.
 
 The ports, registers and memory formats are specified in
 [doc/interface.rst](doc/interface.rst), the micro-architecture in
@@ -110,24 +122,30 @@ channel.
 
 | Figure | Large build | Small build | Target | Measured by |
 |---|---|---|---|---|
-| decoded throughput, BG1, Zc 384, rate near 0.9 | 5939.6 Mb/s (one slice: 5874.8 Mb/s) | 2444.4 Mb/s | 2300 and 450 Mb/s, and two slices not below one | `make test` (top-throughput, ratio-throughput) |
-| code blocks a second at the cap of 8, two slices over one, four UEs | 1.42 (586,693 against 413,501) | | 1.7 | `make test` (ratio-cap8) |
-| the same, eight UEs | 1.44 (608,568 against 422,936) | | 1.7 | `make test` (ratio-cap8_wide) |
-| decoded throughput, a quarter of the jobs retransmissions at RV 1 to 3 with combining | 2779.0 Mb/s | 890.3 Mb/s | none | `make test` (top-throughput_retx) |
-| lane utilization per slice, two or more of its contexts resident | **81.4%** and 85.6% (one slice: 95.5%) | 98.2% | 85% | `make test` (top-utilization) |
+| decoded throughput, BG1, Zc 384, rate near 0.9 | 5905.2 Mb/s (one slice: 5846.2 Mb/s) | 2447.0 Mb/s | 2300 and 450 Mb/s, and two slices not below one | `make test` (top-throughput, ratio-throughput) |
+| code blocks a second at the cap of 8, two slices over one, four UEs | **1.53** (625,409 against 409,390), no eviction with two slices | | 1.7 | `make test` (ratio-cap8) |
+| the same, eight UEs | **1.52** (634,166 against 416,106) | | 1.7 | `make test` (ratio-cap8_wide) |
+| decoded throughput, a quarter of the jobs retransmissions at RV 1 to 3 with combining, 8-bit soft buffers | 2904.4 Mb/s | 886.9 Mb/s | none | `make test` (top-throughput_retx) |
+| the same, every UE with 4-bit soft buffers | 3752.7 Mb/s (1.29 times 8-bit) | 889.1 Mb/s (1.002 times) | not below 8-bit | `make test` (ratio-retx_sb4) |
+| soft-buffer beats of a retransmission of two code blocks, read and written | 100 and 132 (8-bit: 200 and 264) | 100 and 132 | half of 8-bit | `make test` (top-sb4_traffic) |
+| lane utilization per slice, two or more of its contexts resident | 88.0% and 87.7% (one slice: 96.6%) | 98.2% | 85% | `make test` (top-utilization) |
 | lane utilization, target workload, two resident (engine alone) | 89.7% | 100.0% | 85% | `make test` (unit-core) |
-| isolation, three UEs beside one decoding noise at the cap, eight jobs a UE | 87.9% | 75.2% | 70% | `make test` (top-isolation) |
-| isolation, three UEs at rate 1/3 beside noise at rate 0.9 | 105.6% | 74.8% | 70% | `make test` (top-isolation_mixed) |
-| largest deviation of a UE's share from its weight, weights 1, 2, 3 and 2 | 8.7% | 3.8% | 20% | `make test` (top-weights) |
+| isolation, three UEs beside one decoding noise at the cap, eight jobs a UE | 88.2% | 75.8% | 70% | `make test` (top-isolation) |
+| isolation, three UEs at rate 1/3 beside noise at rate 0.9 | 72.1% | 74.7% | 70% | `make test` (top-isolation_mixed) |
+| evictions in the isolation and cap-8 cases | none | none | | `make test` (top-isolation, top-cap8_ratio) |
+| largest deviation of a UE's share from its weight, weights 1, 2, 3 and 2 | 8.7% | 4.9% | 20% | `make test` (top-weights) |
 | the same, eight UEs, one with weight field 0 | 4.9% | | 20% | `make test` (top-weights_many) |
-| completion after a deadline, one code block stopped | 2453 cycles | 2453 cycles | 4000 + 25 T and 4000 + 11 T cycles | `make test` (top-deadline_abort) |
-| the same, one job on all eight contexts at T = 2,003 cycles | 18,394 cycles | | 4000 + 25 T = 54,075 cycles | `make test` (top-deadline_all_contexts) |
+| completion after a deadline, one code block stopped | 2486 cycles | 2486 cycles | 4000 + 25 T and 4000 + 11 T cycles | `make test` (top-deadline_abort) |
+| the same, one job on all eight contexts at T = 2,002 cycles | 18,386 cycles | | 4000 + 25 T = 54,050 cycles | `make test` (top-deadline_all_contexts) |
 | first load phase streaming at 600 ns | 1.000 beats a cycle | | 1 beat a cycle | `make test` (unit-load) |
 | loader pace, BG1 Zc 384 rate near 0.9, three staging buffers | 296.3 cycles a block | | about 350 (plan) | `make test` (unit-load) |
 | second load phase, BG1 Zc 384 first transmission | 792 words in 792 cycles | | 32 positions a cycle | `make test` (unit-harq) |
+| second load phase, BG1 Zc 384 retransmission, 4-bit soft buffer | 325 words in 325 cycles, 163 beats read and 163 written | | 32 positions a cycle | `make test` (unit-harq) |
 | RTL lines and branches over every testbench | 98.5% and 98.1% | 99.3% and 98.5% | 90% each | `make coverage` |
 | test plan cover points (dv/cover_points.txt), both builds | 60 of 61 hit | | all | `make coverage` |
 | fixed-point minus floating-point SNR at 10% BLER, BG1 and BG2 at three rates each, Zc 384 | 0.01 to 0.03 dB | | 0.3 dB | `make accuracy` |
+| 4-bit minus 8-bit soft buffers, SNR at 10% BLER after RV 0 and RV 2, four graphs and rates | 0.03 to 0.09 dB | | 0.2 dB | `make accuracy` (reduced count, see below) |
+| a retransmission reloaded from its 4-bit copy minus the 8-bit decode | 0.05 to 0.18 dB | | 0.3 dB | `make accuracy` (reduced count) |
 
 The accuracy run uses the largest code block of each graph at Zc 384 (BG1
 K' 8448 at rates 0.9, 1/2 and 1/3, BG2 K' 3840 at rates 1/5, 1/3 and 2/3),
@@ -148,6 +166,26 @@ The differences are taken before rounding. The run fails when a difference,
 with the 95% bounds of both curves, leaves 0.3 dB or a curve has no 10%
 crossing in its range.
 
+The second part of `make accuracy` sends each code block twice, RV 0 and then
+RV 2 at the same SNR, and decodes the second transmission from the combined
+values with 8-bit soft buffers, with 4-bit soft buffers, and from the 4-bit
+copy alone as after an eviction (the reload case, against the 8-bit decode).
+It uses BPSK, Zc 384 and the iteration cap of 8. The figures below come from a
+run of 600 code blocks and 60 errors a point in steps of 0.1 dB; the full count
+of the make target (1,000 code blocks, 100 errors, 0.05 dB) has not been run.
+Runs of 300 and 400 code blocks gave the same figures within 0.01 dB.
+
+| Graph | Rate | 8-bit | 4-bit | Difference (95% bounds) | Reload | Difference (95% bounds) |
+|---|---|---|---|---|---|---|
+| BG1 | 0.9 | -1.99 dB | -1.96 dB | 0.03 (0.00 to 0.06) dB | -1.94 dB | 0.05 (0.01 to 0.08) dB |
+| BG1 | 1/3 | -6.38 dB | -6.32 dB | 0.06 (0.03 to 0.09) dB | -6.25 dB | 0.13 (0.10 to 0.15) dB |
+| BG2 | 2/3 | -3.55 dB | -3.50 dB | 0.05 (0.00 to 0.09) dB | -3.47 dB | 0.08 (0.04 to 0.12) dB |
+| BG2 | 1/5 | -8.83 dB | -8.74 dB | 0.09 (0.04 to 0.14) dB | -8.65 dB | 0.18 (0.13 to 0.23) dB |
+
+The quantizer's thresholds and levels (doc/interface.rst, "Soft buffer") were
+chosen with the bit-exact model by a coarse search over level sets on 80
+frames a case.
+
 Lane utilization with two resident contexts for each graph, lifting size and
 the lowest and highest rate, from the engine's own test (`make test`,
 unit-core):
@@ -157,15 +195,15 @@ unit-core):
 | BG1 | 384 | 1/3 | 94.5% | 100.0% |
 | BG1 | 384 | 0.92 | 96.3% | 99.7% |
 | BG1 | 96 | 1/3 | 93.4% | 93.4% |
-| BG1 | 96 | 0.92 | 97.6% | 97.6% |
+| BG1 | 96 | 0.92 | 97.6% | 96.8% |
 | BG1 | 16 | 1/3 | 94.7% | 94.7% |
-| BG1 | 16 | 0.92 | 95.8% | 95.8% |
+| BG1 | 16 | 0.92 | 95.8% | 96.9% |
 | BG2 | 384 | 1/5 | 91.8% | 99.9% |
 | BG2 | 384 | 2/3 | **84.9%** | 100.0% |
 | BG2 | 96 | 1/5 | 91.6% | 91.6% |
-| BG2 | 96 | 2/3 | **84.9%** | **84.9%** |
+| BG2 | 96 | 2/3 | **84.9%** | **84.8%** |
 | BG2 | 16 | 1/5 | 91.4% | 91.4% |
-| BG2 | 16 | 2/3 | **84.1%** | **84.1%** |
+| BG2 | 16 | 2/3 | **84.3%** | **84.2%** |
 
 Two BG2 code blocks at Zc 96 and rate 1/3 in the small build reach 84.9%.
 
@@ -174,11 +212,11 @@ Proofs run by `make formal`, in the small build except the two-slice proof:
 | Property | Unit | Result |
 |---|---|---|
 | completions of a UE follow its job order, at the right ring slot, with the result arbiter of two slices in front of the writer | ly_wr_track, ly_result_mux | unbounded (k-induction) |
-| soft-buffer bursts stay inside the window latched at the block's start | ly_harq_rd, ly_harq_wr | unbounded (k-induction) |
-| one owner per context bank, state saved and returned unchanged, reads return the owner's last write | ly_ctx | unbounded (k-induction) |
+| soft-buffer bursts stay inside the window latched at the block's start, with the extent of either soft-buffer format | ly_harq_rd, ly_harq_wr | unbounded (k-induction) |
+| one owner per context bank, state saved and returned unchanged, reads return the owner's last write, also through the check-node write queue (the engine's spacing of a record's read and write is assumed) | ly_ctx | unbounded (k-induction) |
 | no loader write or end-of-load marker reaches a bank its loader does not own, and each of two slices takes only its own global context indices (large build widths, engine, unload and RAMs as free stand-ins) | ly_slice | unbounded (k-induction) |
 | a UE in credit with a dispatchable code block is dispatched within 32 cycles and before 2 UES dispatches of other UEs, a UE charged nothing is in credit again after two refills, and a refill follows once no UE has credit (2 UEs, 2 contexts, layer costs 1 to 76) | ly_sched | bounded, depth 48 |
-| the scheduler environment reaches dispatch, a long wait, eviction and a refill | ly_sched | covers reached within depth 48 |
+| the scheduler environment reaches dispatch, a long wait, eviction and a refill (the covers let a decode run 32 cycles, twice the proof's bound, and the eviction cover has a time limit of 1,800 s) | ly_sched | covers reached within depth 48 |
 | the TB CRC combine equals a serial CRC over the payloads (degree-5 generator, C up to 3) | ly_tbcrc | bounded, depth 22 |
 
 The 36 deliberate test faults of `dv/mutants/mutants.tsv` (`make mutants`):
@@ -191,30 +229,30 @@ draws added two rows each, and a fourth draw added six rows from the result
 arbiter and the new scheduler modules.
 
 Synthesis of the whole design at the ASAP7 slow corner (RVT cells, 3.0 ns)
-with `make synth`, in the form that is laid out (RAM wrappers built from the
-platform's macros) and with the RAM wrappers as black boxes. These runs are of
-the RTL before the engine slices, and the large build with two slices has not
-been synthesized yet:
+with `make synth`, for the large build with two slices, the one-slice large
+build and the small build, each in the form that is laid out (RAM wrappers
+built from the platform's macros) and with the RAM wrappers as black boxes.
+Nets that reach 16 or more data pins are buffered in synthesis, as layout
+does, so areas are not comparable with earlier releases. These runs are of the
+merged slices before the 4-bit soft buffers and the registered free-context
+pick, and the whole design has not been synthesized again since:
 
-| Build | RAM wrappers | Cells | Registers | Area | Worst setup slack |
-|---|---|---|---|---|---|
-| large | macros | 1,046,120 | 191,497 | 484,361 um2 | **-151.5 ps** |
-| large | black boxes | 1,026,859 | 187,223 | 142,360 um2 | **-16.1 ps** |
-| small | macros | 503,854 | 105,663 | 209,701 um2 | **-53.5 ps** |
-| small | black boxes | 482,325 | 99,648 | 67,052 um2 | +166.2 ps |
+| Build | RAM wrappers | Cells | Registers | Area | Worst setup slack | Worst path |
+|---|---|---|---|---|---|---|
+| large | macros (1,858) | 1,725,718 | 292,987 | 1,126,314 um2 | **-140.5 ps** | context states to context UEs, in the scheduler's context unit, 32 levels |
+| large | black boxes | 1,698,586 | 288,695 | 232,717 um2 | +63.7 ps | staging-buffer records to context records, scheduler, 39 levels |
+| large, one slice | macros (1,060) | 1,151,084 | 212,982 | 634,743 um2 | **-91.2 ps** | context states to context records, scheduler, 26 levels |
+| large, one slice | black boxes | 1,119,645 | 208,718 | 155,412 um2 | **-69.6 ps** | context states to context UEs, scheduler, 24 levels |
+| small | macros (418) | 523,470 | 111,339 | 261,224 um2 | +225.5 ps | HARQ read planner to the write side's overlap check, 31 levels |
+| small | black boxes | 486,437 | 104,839 | 69,336 um2 | +232.8 ps | rate recovery's age stamps to a bank's issue pick, 39 levels |
 
-The area with macros includes them. The large build's macro run
-lacked only the `keep` attributes on the HARQ unit's fill sums, which stop
-synthesis from sharing one adder between them. Keeping held read data and
-deferred writes only where a user needs them took the registers of the macro
-form from 344,162 to 191,497 in the large build and from 130,683 to 105,663 in
-the small build.
+The area with macros includes them, and the macro count is in parentheses.
 
 `make pnr` lays out every unit below the top at the small build's sizes from
 one config and SDC, at the slow (WC) and fast (BC) corners, with each routed
-netlist proved equal to its RTL. The engine is laid out as ly_ldpc and its
-context banks (ly_ctx) apart. The figures, all of the RTL before the engine
-slices, are in [pnr/README.rst](pnr/README.rst). Every
+netlist proved equal to its RTL. An engine slice is laid out as ly_ldpc, its
+context banks (ly_ctx) and its unloader (ly_term). The figures, with the
+commit each was measured on, are in [pnr/README.rst](pnr/README.rst). Every
 unit laid out has every net routed, no router DRC violation and positive setup
 and hold slack at both corners, except the context banks, which are a known
 issue, like the whole top (`make pnr-top`).
@@ -225,71 +263,48 @@ These are open. A failing test or unhit cover point is also listed, with its
 reason, in `dv/known_failures.txt`, so the test run reports it without
 failing.
 
-- Timing of the macro form: `make synth` misses 3.0 ns with the RAM wrappers
-  built from macros by 151.5 ps in the large build and 53.5 ps in the small
-  build. The worst path in both runs reads the scheduler's job table and goes
-  through the first-part compare into the multiply of the code-block build
-  (ly_sched_build), and in the large build the engine share's charge into the
-  credit counters also misses. Both are logic-depth paths. With black boxes
-  the large build misses by 16.1 ps on that charge path and the small build
-  meets the clock by 166.2 ps, less than the working margin of 300 ps for
-  layout. An earlier run of nearly the same RTL met the clock with black boxes
-  in the large build by 97.9 ps, so these paths move by about 100 ps between
-  runs. This is the second attempt at these figures.
+- Timing of the macro form: `make synth` of the merged slices, on the RTL
+  before the 4-bit soft buffers and before the scheduler's registered
+  free-context pick, missed 3.0 ns by 140.5 ps in the large build with macros
+  and by 91.2 ps and 69.6 ps in the one-slice large build (with macros and with
+  black boxes). Every miss lay in the scheduler's context unit, from the
+  search for a free context over the context states into their write enables.
+  The pick is now registered and the writes one-hot, which gave the scheduler
+  alone 475.6 ps of slack on that unit at the large build's sizes, but the
+  whole design has not been synthesized again on this RTL, so this stays
+  open. The two paths that missed in release 1.0 (the code-block build's
+  multiply and the engine share's charge) are restructured and no longer among
+  the worst. The small build met the clock by 225.5 ps with macros and 232.8
+  ps with black boxes. Runs of nearly the same RTL move by up to 250 ps.
 - The second engine slice misses its ratio. With every code block at the cap
-  of 8, the large build decodes 1.42 times the code blocks a second of the
-  one-slice build over four UEs and 1.44 times over eight UEs, against 1.7
-  (`make test`, ratio-cap8 and ratio-cap8_wide). Over four UEs the waiting rule
-  evicts a context whenever a UE's only context ends while another UE holds
-  two, and each reload holds the second load phase for about 500 cycles. Over
-  eight UEs the second load phase and the write channel set the pace, at about
-  450 cycles a block against the 410 that the port's soft-buffer and result
-  writes need when W stalls 20% of cycles. This is the second attempt at this
-  target.
-- Lane utilization of slice 0 in the top-level utilization case is 81.4%,
-  below 85% (slice 1 reaches 85.6%, `make test`, top-utilization). A slice
-  mostly holds two of the case's contexts, one of them often held by the
-  engine share, and the other then takes its next layer even when that layer
-  waits for its own write-back. A scratch copy that ignores the hold reaches
-  92%.
-- The release throughput workload decodes 5,939.6 Mb/s with two slices and
-  5,874.8 Mb/s with one (`make test`, ratio-throughput, ratio 1.011). The
-  workload is bound by the load path in both builds, so the ratio sits near 1
-  and came out at 0.999 with seed 2.
-- The large build with two slices has not been synthesized, and no slice has
-  been laid out. `make pnr` was not run whole. Its units were laid out on the
-  RTL before the slices, and the units that the slice work changed have not
-  been laid out again.
-- The deadline bound is derived again per build (4,000 + 25 T large, 16 T with
-  one slice, 11 T small, T up to 2,000 cycles). It counts the job's own data
-  and record bursts and those queued at the deadline, but not the completions
-  of other jobs or the data of blocks loaded after the deadline, each of which
-  can add a quarter of a round trip. The small build's bound was 4,000 + 4 T
-  before, from a shorter count, and its measured completion (2,453 cycles)
-  lies well inside both.
-- The top-level cases cannot see which slice decodes a code block. Cases
-  slices_back_to_back and slices_evict_reload infer the slice from the
-  context-choice rule and check that both slices' issue counters move, and
-  slices_same_cycle counts second blocks whose data follows the first within 8
-  cycles, which can also happen with one slice.
-- The two-slice ownership proof runs at the large build's widths with the
-  engine, the unload and the RAMs as free stand-ins, because the small build
-  has one slice. It checks the write ports and indices, not bank contents.
-- The result arbiter closes each stream once its block has finished with it,
-  but the unload never offers the next block's item before that, so no test or
-  proof exercises those gates.
-- A UE takes a second staging buffer only while its first is in phase 2, so
-  only several UEs overlap their first load phases. Two rate-0.9 blocks at
-  most are in phase 1 at once, because the LLR return buffer holds 256 beats.
-- The fourth draw of test faults took six rows from ly_result_mux,
-  ly_sched_buf and ly_sched_view and none from ly_slice, whose register stage
-  is covered by assertions and the core unit test only.
-- Layout of the context banks (ly_ctx) fails after three starts. Its ports run
-  straight to 426 macros and their read mux, the clock tree to the macros is 26
-  levels deep with 635 to 1,104 ps of latency, and after clock-tree synthesis
-  the read data misses setup by 248 ps while the inputs need about 1 ns of hold
-  delay each, which hold repair gives up on. The engine itself (ly_ldpc) is
-  laid out alone.
+  of 8, the large build decodes 1.53 times the code blocks a second of the
+  one-slice build over four UEs and 1.52 times over eight UEs, against 1.7
+  (`make test`, ratio-cap8 and ratio-cap8_wide). The waiting rule no longer
+  evicts in the large build, so the gap is in the second load phase and the
+  write channel, at about 520 cycles a block with the fill and drain of the
+  contexts where 1.7 needs about 470. This was the last attempt at this target.
+- The release throughput workload decodes 5,905.2 Mb/s with two slices and
+  5,846.2 Mb/s with one (`make test`, ratio-throughput). The workload is bound
+  by the load path in both builds, so the ratio sits near 1 and came out at
+  0.999 with seed 2 in an earlier release.
+- The retransmission mix with 4-bit soft buffers in the small build runs 1.002
+  times as fast as with 8-bit ones (`make test`, ratio-retx_sb4-small), so the
+  target of not running slower is met by a small margin. The small build is
+  bound by its engine there, not by the port.
+- `make pnr` was not run whole. On this release's RTL only ly_llrin, ly_term
+  and ly_result_mux have been laid out again (pnr/README.rst gives the commit
+  of every row). The other units' rows are of the RTL before the slices, and
+  their routed netlists were proved under the earlier rule that lets an x of
+  the RTL take any value. ly_harq has not been laid out with the 4-bit soft
+  buffers.
+- Layout of the context banks (ly_ctx) fails in global routing after two
+  attempts with the one-port check-node RAMs (198 macros). With the ports'
+  virtual clock given the bank's clock-tree latency of 685 ps, setup and hold
+  were met after clock-tree synthesis (28 levels, 677 to 1,135 ps), but 47,782
+  hold buffers crowd the channels beside the macro pins and global routing
+  ended 64,677 tracks over capacity on a die of 666 um. A register stage on
+  the read data at the bank's edge would need one more engine cycle, which has
+  not been tried.
 - Layout of the whole small top (`make pnr-top`) fails after two attempts.
   On a die of 740 um global routing stayed 3.06 million tracks over capacity.
   On a die of 1,000 um setup missed by 1,036.6 ps after clock-tree synthesis,
@@ -303,42 +318,80 @@ failing.
   and of the reduced top, run from unknown values at gate level, brought every
   control output to a known value and passed bg2_single. The first one's
   equivalence proof ran out of its 1,200 s budget, and the reduced top's was
-  not run for that reason.
-- The 128-word register file is not used, because the router could not reach
-  its pins cleanly, and the fake macros' Liberty files give one set of figures
-  for both corners.
+  not run for that reason. These runs are of the RTL before the slices.
+- The deadline bound is derived again per build (4,000 + 25 T large, 16 T with
+  one slice, 11 T small, T up to 2,000 cycles). It counts the job's own data
+  and record bursts and those queued at the deadline, but not the completions
+  of other jobs or the data of blocks loaded after the deadline, each of which
+  can add a quarter of a round trip. The small build's bound was 4,000 + 4 T
+  before, from a shorter count, and its measured completion (2,486 cycles)
+  lies well inside both.
+- The top-level cases cannot see which slice decodes a code block. Cases
+  slices_back_to_back and slices_evict_reload infer the slice from the
+  context-choice rule and check that both slices' issue counters move, and
+  slices_same_cycle counts second blocks whose data follows the first within 8
+  cycles, which can also happen with one slice.
+- The two-slice ownership proof runs at the large build's widths with the
+  engine, the unload and the RAMs as free stand-ins, because the small build
+  has one slice. It checks the write ports and indices, not bank contents.
+- The result arbiter closes each stream once its block has finished with it,
+  but the unload never offers the next block's item before that, so no test or
+  proof exercises those gates. Its layout in the small build has no registers,
+  because the one-slice form is wires, so that row says little about the
+  arbiter.
+- A UE takes a second staging buffer only while its first is in phase 2, so
+  only several UEs overlap their first load phases. Two rate-0.9 blocks at
+  most are in phase 1 at once, because the LLR return buffer holds 256 beats.
+- The fourth draw of test faults took six rows from ly_result_mux,
+  ly_sched_buf and ly_sched_view and none from ly_slice, whose register stage
+  is covered by assertions and the core unit test only. No draw has been made
+  from the lines that the 4-bit soft buffers, the stall prediction, the
+  waiting rule and the registered context pick changed. Their unit tests were
+  checked against a few planted faults in scratch copies only.
+- The 128-word register file and the platform's 256-word wide one-port macros
+  are not used, because the router could not reach the register file's pins
+  cleanly and the wide macros' supply straps sit as close to their pin edge.
+  The fake macros' Liberty files give one set of figures for both corners.
 - RAM wrappers that don't hold read data or return the old word read x in
   those cases. Only the four-state simulator shows a user that relies on them.
   The checker that a wrapper set for no collision sees none runs in
   simulation, and for the HARQ table, the job table and the writer it rests on
   the ordering of the whole block.
-- The equivalence proofs of routed netlists still let an x of the RTL take any
-  value in every unit but ly_mem, because the RAM wrappers' x words and
-  registers loaded under a reset-or-enable condition give the synthesis
-  reference x constants. Arrays indexed past their size are also left in
-  ly_ldpc (row, shift and column tables, the pending scoreboard), ly_ldpc_cnu,
-  ly_ratercv_bank (word valid bits), ly_harq_col and the macro wrapper's row
-  select. The proof of test fault m026 does the same, because ly_llrin's
-  arrays of three staging-buffer entries are indexed by two bits. Without that
-  freedom it was undecided within its 600 s budget.
-- Lane utilization of two BG2 code blocks at rate 2/3 is 84.1% to 84.9%, and
+- The equivalence proofs of routed netlists let an x of the RTL take any value
+  only in ly_tbcrc, ly_wr and the top, whose flip-flop RAM wrappers read x
+  words where neither HOLD_READ nor READ_OLD is set. Every other unit must
+  match whatever an x holds. Under this rule only the synthesized netlists of
+  ly_ldpc, ly_ratercv, ly_sched, ly_term, ly_llrin, ly_jobq, ly_reg, ly_mem and
+  ly_result_mux have been proved, and routed ones only where pnr/README.rst
+  says so. The test faults' proofs take no such freedom.
+- The check-node write queue's two rules (it never holds more than one record,
+  and no read meets a queued write of its own word) are assumptions of the
+  context-bank proof and are checked by assertions in simulation only. The
+  queue is rarely used (27 times in the small build's core test).
+- Lane utilization of two BG2 code blocks at rate 2/3 is 84.2% to 84.9%, and
   two BG2 Zc 96 code blocks at rate 1/3 in the small build reach 84.9%
   (`make test`, unit-core), below 85%. Dense rows share most of their columns,
-  and one other layer does not cover the gap to the write-back. This is the
-  second attempt at this target. The target workload and the top-level
+  and one other layer does not cover the gap to the write-back. This is a
+  listed miss of an earlier release. The target workload and the top-level
   figures meet it.
+- The engine's stall prediction follows a context's two newest layers and can
+  be wrong when passes ahead back up the write-back, which costs cycles but
+  never a result. The per-slice utilization of the top-level case was
+  measured with one seed.
 - The bound on the engine's write-back buffers (at most 23 of 32 edges) rests
   on a written argument checked by assertions in every simulation, not on a
   formal proof.
 - With one of two resident contexts held by the engine share, utilization is
-  72.5% (unit-core, no target), because the engine guesses from table flags
-  whether a free context's next layer would wait.
+  82.1% (unit-core, no target). The remaining idle cycles are mostly turns in
+  which the next layers of both contexts would stall.
 - The engine share charges the circulants a layer issues, not the cycles it
-  stalls for its write-back. The quantum depends on the build (512 and 2,048
-  circulants). In the small build two contexts limit a noise UE more than its
-  charge does, so the mixed-rate isolation case would nearly pass with a charge
-  per layer too, and the scheduler unit test is the check that tells the two
-  charges apart.
+  stalls for its write-back, and a charge reaches the credit counter three
+  cycles after the layer starts. The quantum depends on the build (512 and
+  2,048 circulants). The mixed-rate isolation case passes with 72.1% in the
+  large build, close to its 70%.
+- The scheduler keeps the LLR and soft-buffer offsets of each UE's next code
+  block instead of multiplying, which relies on a UE's code blocks leaving in
+  order. An assertion checks that order in simulation. It is not proved.
 - The scheduler proof shows the service bound of a UE out of credit in two
   parts (back in credit after two refills, then dispatched within the bound),
   not as one property.
@@ -371,6 +424,12 @@ failing.
   whenever no UE holds more than one context, so a UE can wait long while
   others take turns holding two. The scheduler proof runs the small build,
   where the move can't happen.
+- Which code block is evicted is the design's choice, so the 4-bit eviction
+  cases check that at least one eviction and one flagged reload happened and
+  compare each block with the outcome its flag names. Where the two outcomes
+  of a job differ, its completion is compared only on the fields they share.
+  The 4-bit traffic case counts the beats of bursts that start in the UE's
+  window, not their strobes.
 - The mid-traffic reset cases wait for the burst patterns that mark each phase.
   A change that shrinks a phase makes them fail with "phase not open".
 - The scheduler's covers run as four parallel proof tasks, which is faster on
@@ -378,8 +437,10 @@ failing.
 - The switch-at-zero core case finds its alignment by trying up to 32 load
   offsets. A change in engine timing can move the hit, and the case fails when
   none hits.
-- The accuracy run covers the largest code block of each graph at Zc 384,
-  first transmissions with BPSK only, with no filler, combining or
-  higher-order modulation. The base-graph check skips BG2 encoding at Zc 64
-  and below, where py3gpp's encoder picks another set index.
+- The first accuracy run covers the largest code block of each graph at Zc
+  384, first transmissions with BPSK only, with no filler, combining or
+  higher-order modulation. The two-transmission run was measured at a reduced
+  count, and the quantizer's constants come from a coarse search on few
+  frames. The base-graph check skips BG2 encoding at Zc 64 and below, where
+  py3gpp's encoder picks another set index.
 - No toggle or expression coverage is measured.
