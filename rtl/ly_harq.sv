@@ -30,8 +30,6 @@ module ly_harq
   localparam int unsigned APP_ADDR_W = $clog2(COLS_MAX * FOLD_MAX);
   localparam int unsigned STAGE_ADDR_W = $clog2((COLS_MAX * ZC_MAX + WORD - 1) / WORD);
   localparam int unsigned QUOTIENT_BITS = 7;
-  localparam logic signed [APP_W-1:0] VALUE_MAX = APP_W'(APP_MAX);
-  localparam logic signed [APP_W-1:0] VALUE_MIN = -APP_W'(APP_MAX);
 
   typedef logic [LLRS_PER_CYCLE-1:0][APP_W-1:0] word_t;
 
@@ -384,15 +382,6 @@ module ly_harq
   logic valid1;
   logic valid2;
   logic valid3;
-  logic [WORDS_W-1:0] word1;
-  logic [WORDS_W-1:0] word2;
-  logic sb1;
-  logic sb2;
-  logic stage2;
-  logic stage1;
-  logic write1;
-  logic write2;
-  logic [DATA_W-1:0] sb_data2;
 
   // A 4-bit beat is popped for the even word of its pair and serves both
   assign need_sb = (issue_word < words_read);
@@ -410,139 +399,34 @@ module ly_harq
   assign stage.buffer = buffer;
   assign stage.addr = STAGE_ADDR_W'(issue_word);
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      valid1 <= 1'b0;
-      valid2 <= 1'b0;
-    end else begin
-      valid1 <= issue;
-      valid2 <= valid1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    word1 <= issue_word;
-    sb1 <= need_sb;
-    stage1 <= need_stage;
-    write1 <= need_write;
-    word2 <= word1;
-    sb2 <= sb1;
-    stage2 <= stage1;
-    write2 <= write1;
-  end
-
-  // Soft-buffer words into the combiner. The upper half of a 4-bit beat is
-  // kept for the odd word, which may come some cycles later.
-  localparam int unsigned HALF_W = DATA_W / 2;
-
-  logic [HALF_W-1:0] sb_upper;
-  logic [HALF_W-1:0] sb_half;
-  logic [WORD-1:0][APP_W-1:0] sb_levels;
-
-  assign sb_half = word1[0] ? sb_upper : sb_data[HALF_W-1:0];
-
-  always_comb begin
-    for (int unsigned k = 0; k < WORD; k++) sb_levels[k] = sb_dequantize(sb_half[SB_NIBBLE_W*k+:SB_NIBBLE_W]);
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid1 && sb1 && !word1[0]) sb_upper <= sb_data[DATA_W-1:HALF_W];
-    sb_data2 <= nibbles ? DATA_W'(sb_levels) : sb_data;
-  end
-
-  // Combining and the special positions
-  function automatic logic [WORD-1:0] below(input logic [WORDS_W-1:0] word, input logic [NCB_W-1:0] limit);
-    logic [WORD-1:0] mask;
-    for (int unsigned k = 0; k < WORD; k++) begin
-      mask[k] = (word < (limit >> 5)) || ((word == (limit >> 5)) && (5'(k) < limit[4:0]));
-    end
-    return mask;
-  endfunction
-
-  logic [WORD-1:0] old_mask;
-  logic [WORD-1:0] new_mask;
-  logic [WORD-1:0] filler_mask;
-  logic [WORD-1:0][APP_W-1:0] combined;
-  logic [WORD-1:0][APP_W-1:0] app_word;
-
-  // Masks are formed a stage ahead, so that the fill compares stay off the path into the column queue
-  always_ff @(posedge clk) begin
-    old_mask <= below(word1, fill_old);
-    new_mask <= below(word1, fill_new);
-    filler_mask <= below(word1, filler_hi) & ~below(word1, filler_lo);
-  end
-
-  always_comb begin
-    for (int unsigned k = 0; k < WORD; k++) begin
-      logic [APP_W-1:0] stored;
-      logic [APP_W-1:0] staged;
-      logic signed [APP_W:0] sum;
-      stored = (sb2 && (cb.reload ? new_mask[k] : old_mask[k])) ? sb_data2[APP_W*k+:APP_W] : '0;
-      staged = stage2 ? stage.data[k] : '0;
-      sum = $signed({stored[APP_W-1], stored}) + $signed({staged[APP_W-1], staged});
-      if (sum > (APP_W + 1)'(APP_MAX)) combined[k] = VALUE_MAX;
-      else if (sum < -(APP_W + 1)'(APP_MAX)) combined[k] = VALUE_MIN;
-      else combined[k] = sum[APP_W-1:0];
-      if (filler_mask[k]) app_word[k] = VALUE_MAX;
-      else if (new_mask[k]) app_word[k] = combined[k];
-      else app_word[k] = '0;
-    end
-  end
+  // Combining and write-back
+  ly_harq_combine u_combine (
+      .clk(clk),
+      .rst_n(rst_n),
+      .nibbles(nibbles),
+      .reload(cb.reload),
+      .issue(issue),
+      .issue_word(issue_word),
+      .need_sb(need_sb),
+      .need_stage(need_stage),
+      .need_write(need_write),
+      .sb_data(sb_data),
+      .stage_data(stage.data),
+      .fill_old(fill_old),
+      .fill_new(fill_new),
+      .filler_lo(filler_lo),
+      .filler_hi(filler_hi),
+      .words_write(words_write),
+      .app_word(col_push_data),
+      .valid3(valid3),
+      .wr_push(wr_push),
+      .wr_push_data(wr_push_data),
+      .wr_push_strb(wr_push_strb),
+      .valid1(valid1),
+      .valid2(valid2)
+  );
 
   assign col_push = valid2;
-  assign col_push_data = app_word;
-
-  // Write-through, a stage behind the combiner so that the quantizer has a
-  // stage of its own. Positions past the new fill are quantized as zero, so
-  // the nibble beside the last position of an odd fill is written as zero.
-  logic [WORD-1:0][APP_W-1:0] combined3;
-  logic [WORD-1:0] mask3;
-  logic odd3;
-  logic last3;
-  logic [WORD-1:0][SB_NIBBLE_W-1:0] nibbles3;
-  logic [WORD/2-1:0] nibble_strb3;
-  logic [HALF_W-1:0] pack_low;
-  logic [STRB_W/2-1:0] pack_low_strb;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) valid3 <= 1'b0;
-    else valid3 <= valid2 && write2;
-  end
-
-  always_ff @(posedge clk) begin
-    combined3 <= combined;
-    mask3 <= new_mask;
-    odd3 <= word2[0];
-    last3 <= (word2 == words_write - 1'b1);
-  end
-
-  always_comb begin
-    for (int unsigned k = 0; k < WORD; k++) nibbles3[k] = sb_quantize(mask3[k] ? combined3[k] : '0);
-    for (int unsigned j = 0; j < WORD / 2; j++) nibble_strb3[j] = mask3[2*j];
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid3 && !odd3) begin
-      pack_low <= HALF_W'(nibbles3);
-      pack_low_strb <= nibble_strb3;
-    end
-  end
-
-  always_comb begin
-    if (!nibbles) begin
-      wr_push = valid3;
-      wr_push_data = DATA_W'(combined3);
-      wr_push_strb = mask3;
-    end else if (odd3) begin
-      wr_push = valid3;
-      wr_push_data = {HALF_W'(nibbles3), pack_low};
-      wr_push_strb = {nibble_strb3, pack_low_strb};
-    end else begin
-      wr_push = valid3 && last3;
-      wr_push_data = {HALF_W'(0), HALF_W'(nibbles3)};
-      wr_push_strb = {(STRB_W / 2)'(0), nibble_strb3};
-    end
-  end
 
   // Block control
   err_e abort_err;
