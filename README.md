@@ -9,9 +9,9 @@ and writes the decoded data, per-code-block status and a completion per
 transport block back to memory. The large build has two engine slices, each an
 engine with its own context banks, behind one scheduler, load path and result
 path. A UE can keep its soft buffers in 4 bits a position instead of 8. The
-layout of the context banks and of the whole top still fails, the macro form
-of the large builds misses the clock in synthesis, and the second slice misses
-its throughput ratio (see Known issues).
+layout of the context banks and of the whole top still fails, four of the six
+synthesis runs miss the clock, and the second slice misses its throughput
+ratio (see Known issues).
 
 ```
  AXI4-Lite --> ly_reg ---- settings, doorbells, counters, irq ----------------+
@@ -233,18 +233,19 @@ with `make synth`, for the large build with two slices, the one-slice large
 build and the small build, each in the form that is laid out (RAM wrappers
 built from the platform's macros) and with the RAM wrappers as black boxes.
 Nets that reach 16 or more data pins are buffered in synthesis, as layout
-does, so areas are not comparable with earlier releases. These runs are of the
-merged slices before the 4-bit soft buffers and the registered free-context
-pick, and the whole design has not been synthesized again since:
+does, so areas are not comparable with earlier releases. The runs are of
+commit e625df3, which has the 4-bit soft buffers and the registered
+free-context pick and differs from this release only by the HARQ unit's split
+into two modules:
 
 | Build | RAM wrappers | Cells | Registers | Area | Worst setup slack | Worst path |
 |---|---|---|---|---|---|---|
-| large | macros (1,858) | 1,725,718 | 292,987 | 1,126,314 um2 | **-140.5 ps** | context states to context UEs, in the scheduler's context unit, 32 levels |
-| large | black boxes | 1,698,586 | 288,695 | 232,717 um2 | +63.7 ps | staging-buffer records to context records, scheduler, 39 levels |
-| large, one slice | macros (1,060) | 1,151,084 | 212,982 | 634,743 um2 | **-91.2 ps** | context states to context records, scheduler, 26 levels |
-| large, one slice | black boxes | 1,119,645 | 208,718 | 155,412 um2 | **-69.6 ps** | context states to context UEs, scheduler, 24 levels |
-| small | macros (418) | 523,470 | 111,339 | 261,224 um2 | +225.5 ps | HARQ read planner to the write side's overlap check, 31 levels |
-| small | black boxes | 486,437 | 104,839 | 69,336 um2 | +232.8 ps | rate recovery's age stamps to a bank's issue pick, 39 levels |
+| large | macros (1,858) | 1,742,478 | 295,932 | 1,128,450 um2 | **-55.1 ps** | context states to the eviction marks, in the scheduler's context unit |
+| large | black boxes | 1,714,303 | 291,661 | 234,899 um2 | **-197.4 ps** | reload-pool records through the deadline check to the deadline event count, scheduler |
+| large, one slice | macros (1,060) | 1,160,101 | 215,211 | 636,075 um2 | **-169.8 ps** | reload-pool records to the deadline event count, scheduler |
+| large, one slice | black boxes | 1,142,995 | 210,903 | 158,225 um2 | +77.0 ps | HARQ read planner to the write side's overlap check |
+| small | macros (418) | 533,345 | 112,967 | 262,236 um2 | **-172.1 ps** | reload-pool records to the deadline event count, scheduler |
+| small | black boxes | 495,837 | 106,445 | 70,488 um2 | +336.5 ps | engine share's charge step into the credits |
 
 The area with macros includes them, and the macro count is in parentheses.
 
@@ -263,19 +264,19 @@ These are open. A failing test or unhit cover point is also listed, with its
 reason, in `dv/known_failures.txt`, so the test run reports it without
 failing.
 
-- Timing of the macro form: `make synth` of the merged slices, on the RTL
-  before the 4-bit soft buffers and before the scheduler's registered
-  free-context pick, missed 3.0 ns by 140.5 ps in the large build with macros
-  and by 91.2 ps and 69.6 ps in the one-slice large build (with macros and with
-  black boxes). Every miss lay in the scheduler's context unit, from the
-  search for a free context over the context states into their write enables.
-  The pick is now registered and the writes one-hot, which gave the scheduler
-  alone 475.6 ps of slack on that unit at the large build's sizes, but the
-  whole design has not been synthesized again on this RTL, so this stays
-  open. The two paths that missed in release 1.0 (the code-block build's
-  multiply and the engine share's charge) are restructured and no longer among
-  the worst. The small build met the clock by 225.5 ps with macros and 232.8
-  ps with black boxes. Runs of nearly the same RTL move by up to 250 ps.
+- Timing: `make synth` misses 3.0 ns in four of its six runs (on e625df3).
+  The worst path of three of them runs from the reload pool's records through
+  the lookup of their jobs' deadline flags and the pool's flush pick into the
+  count of deadline events, by up to 197.4 ps. It grew with the 4-bit reload
+  routing, which reads the same flags for the dispatch of pool entries. A
+  registered expiry flag per pool entry, set when the entry is written, would
+  take the tag lookup off these paths. In the large build with macros the
+  eviction marks miss by 55.1 ps behind the context states, and in the small
+  build with macros the engine's generator misses by 49.4 ps into its context
+  flags. The two paths that missed in release 1.0 (the code-block build's
+  multiply and the engine share's charge) and the free-context search that
+  missed after the slices were merged are restructured and no longer among the
+  worst. Runs of nearly the same RTL move by up to 250 ps.
 - The second engine slice misses its ratio. With every code block at the cap
   of 8, the large build decodes 1.53 times the code blocks a second of the
   one-slice build over four UEs and 1.52 times over eight UEs, against 1.7
