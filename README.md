@@ -292,12 +292,14 @@ failing.
   times as fast as with 8-bit ones (`make test`, ratio-retx_sb4-small), so the
   target of not running slower is met by a small margin. The small build is
   bound by its engine there, not by the port.
-- `make pnr` was not run whole. On this release's RTL only ly_llrin, ly_term
-  and ly_result_mux have been laid out again (pnr/README.rst gives the commit
-  of every row). The other units' rows are of the RTL before the slices, and
-  their routed netlists were proved under the earlier rule that lets an x of
-  the RTL take any value. ly_harq has not been laid out with the 4-bit soft
-  buffers.
+- `make pnr` was not run whole. On this release's RTL ly_llrin, ly_term,
+  ly_sched, ly_reg, ly_jobq, ly_ratercv, ly_ldpc, ly_harq and ly_result_mux
+  have been laid out again, each with every net routed, no DRC violation,
+  positive slack at both corners and its routed netlist proved equal without
+  the x freedom (pnr/README.rst gives the commit of every row). ly_wr, ly_mem
+  and ly_tbcrc keep rows of the RTL before the slices, proved under the
+  earlier rule. The gate-level checks of the synthesized small top and the
+  test list on the macro models were not run by it on this RTL.
 - Layout of the context banks (ly_ctx) fails in global routing after two
   attempts with the one-port check-node RAMs (198 macros). With the ports'
   virtual clock given the bank's clock-tree latency of 685 ps, setup and hold
