@@ -162,7 +162,7 @@ module ly_ctx_fv_chk
     engine_cn_known = 1'b0;
     unload_known = 1'b0;
     engine_app_word = '0;
-    engine_cn_word = '0;
+    for (int l = 0; l < LANES; l++) engine_cn_word[l] = '0;
     unload_word = '0;
     for (int a = 0; a < APP_DEPTH; a++) begin
       if (engine_app_rd_addr == APP_ADDR_W'(a)) begin
