@@ -413,12 +413,6 @@ has one. An evicted code block is reloaded into any free context, on either
 slice. The waiting rule counts the contexts of both slices, and the eviction
 picks its victim among all of them.
 
-The free context is picked from the registered context states and held in a
-register, and the context writes use one-hot enables, which keeps the search
-out of the write path. In the cycle after a context is taken or freed the
-register is out of date, so we offer no free context in that cycle. A block
-can therefore take a free context one cycle later than the state allows.
-
 ly_harq assembles each APP column once and sends it with the global context
 number. Each slice registers the column word at its input and writes it only
 when the number names one of its banks. The wide column bus therefore has a

@@ -118,26 +118,14 @@ module ly_sched_ctx
   // slice not picked last. A reservation counts as in use because it is the
   // next context loaded, and with equal slices that also guarantees the
   // picked slice has a free context whenever any slice has one.
-  //
-  // The pick is registered to keep the search off the context writes. We mark
-  // it stale for one cycle after any context becomes free or taken, and the
-  // free context counts as absent while it is stale, so a context is never
-  // given twice and a fresh pick always matches the current state.
   logic any_free_ctx;
-  logic no_free_ctx;
-  logic free_any_q;
-  logic free_stale_q;
-  logic [SLICE_W-1:0] free_slice_q;
-  logic [CTX_ALL-1:0] free_hot_q;
   logic [SLICE_W-1:0] free_slice;
-  logic any_free_next;
-  logic [GCTX_W-1:0] free_next;
 
   always_comb begin
     logic slice_free[ENGINES];
     logic [CTX_W-1:0] slice_bank[ENGINES];
     logic [USED_W-1:0] slice_used[ENGINES];
-    any_free_next = 1'b0;
+    any_free_ctx = 1'b0;
     for (int e = 0; e < ENGINES; e++) begin
       slice_free[e] = 1'b0;
       slice_bank[e] = '0;
@@ -150,58 +138,32 @@ module ly_sched_ctx
           slice_used[e] = slice_used[e] + 1'b1;
         end
       end
-      any_free_next = any_free_next || slice_free[e];
+      any_free_ctx = any_free_ctx || slice_free[e];
     end
     free_slice = '0;
     for (int e = 1; e < ENGINES; e++) begin
       if (slice_used[e] < slice_used[free_slice] || (slice_used[e] == slice_used[free_slice] && free_slice == last_slice)) free_slice = SLICE_W'(e);
     end
-    free_next = (ENGINES > 1) ? GCTX_W'({free_slice, slice_bank[free_slice]}) : GCTX_W'(slice_bank[0]);
+    free_ctx = (ENGINES > 1) ? GCTX_W'({free_slice, slice_bank[free_slice]}) : GCTX_W'(slice_bank[0]);
   end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      free_any_q <= 1'b0;
-      free_ctx <= '0;
-      free_slice_q <= '0;
-      free_hot_q <= '0;
-    end else begin
-      free_any_q <= any_free_next;
-      free_ctx <= free_next;
-      free_slice_q <= free_slice;
-      for (int k = 0; k < CTX_ALL; k++) free_hot_q[k] <= any_free_next && free_next == GCTX_W'(k);
-    end
-  end
-
-  assign any_free_ctx = free_any_q && !free_stale_q;
-  assign no_free_ctx  = !free_any_q && !free_stale_q;
 
   // Contexts held by the UEs that the decisions below look at, from the current state
   logic [COUNT_W-1:0] reserve_held;
   logic [COUNT_W-1:0] victim_held;
   logic pool_held[RELOADS];
   logic [COUNT_W-1:0] buf_holds[STAGE_BUFFERS];
-  logic buf_held[STAGE_BUFFERS];
 
   always_comb begin
     reserve_held = '0;
     victim_held  = '0;
     for (int r = 0; r < RELOADS; r++) pool_held[r] = 1'b0;
-    for (int b = 0; b < STAGE_BUFFERS; b++) begin
-      buf_holds[b] = '0;
-      buf_held[b]  = 1'b0;
-    end
+    for (int b = 0; b < STAGE_BUFFERS; b++) buf_holds[b] = '0;
     for (int k = 0; k < CTX_ALL; k++) begin
       if (ctx_state[k] != CTX_FREE) begin
         if (ctx_ue[k] == reserve_ue) reserve_held = reserve_held + 1'b1;
         if (ctx_ue[k] == victim_ue_q) victim_held = victim_held + 1'b1;
         for (int r = 0; r < RELOADS; r++) if (ctx_ue[k] == pool_rec[r].ue) pool_held[r] = 1'b1;
-        for (int b = 0; b < STAGE_BUFFERS; b++) begin
-          if (ctx_ue[k] == buf_rec[b].ue) begin
-            buf_holds[b] = buf_holds[b] + 1'b1;
-            buf_held[b]  = 1'b1;
-          end
-        end
+        for (int b = 0; b < STAGE_BUFFERS; b++) if (ctx_ue[k] == buf_rec[b].ue) buf_holds[b] = buf_holds[b] + 1'b1;
       end
     end
   end
@@ -223,11 +185,9 @@ module ly_sched_ctx
   logic [RANK_W-1:0] pool_rank[RELOADS];
   logic pool_reserved[RELOADS];
   logic [GCTX_W-1:0] pool_reserved_ctx[RELOADS];
-  logic [CTX_ALL-1:0] pool_reserved_hot[RELOADS];
   logic [RANK_W-1:0] buf_rank[STAGE_BUFFERS];
   logic buf_reserved[STAGE_BUFFERS];
   logic [GCTX_W-1:0] buf_reserved_ctx[STAGE_BUFFERS];
-  logic [CTX_ALL-1:0] buf_reserved_hot[STAGE_BUFFERS];
 
   // Rank of a candidate for a context: its own reservation, then UEs with no
   // context in credit, then out of credit, then UEs that hold one already
@@ -255,13 +215,10 @@ module ly_sched_ctx
     for (int r = 0; r < RELOADS; r++) begin
       pool_reserved[r] = 1'b0;
       pool_reserved_ctx[r] = '0;
-      pool_reserved_hot[r] = '0;
       for (int k = 0; k < CTX_ALL; k++) begin
         if (ctx_state[k] == CTX_RESERVED && ctx_ue[k] == pool_rec[r].ue) begin
           pool_reserved[r] = 1'b1;
           pool_reserved_ctx[r] = GCTX_W'(k);
-          pool_reserved_hot[r] = '0;
-          pool_reserved_hot[r][k] = 1'b1;
         end
       end
       pool_rank[r] = rank_of(pool_reserved[r], pool_held[r], in_credit[pool_rec[r].ue]);
@@ -269,16 +226,13 @@ module ly_sched_ctx
     for (int b = 0; b < STAGE_BUFFERS; b++) begin
       buf_reserved[b] = 1'b0;
       buf_reserved_ctx[b] = '0;
-      buf_reserved_hot[b] = '0;
       for (int k = 0; k < CTX_ALL; k++) begin
         if (ctx_state[k] == CTX_RESERVED && ctx_ue[k] == buf_rec[b].ue) begin
           buf_reserved[b] = 1'b1;
           buf_reserved_ctx[b] = GCTX_W'(k);
-          buf_reserved_hot[b] = '0;
-          buf_reserved_hot[b][k] = 1'b1;
         end
       end
-      buf_rank[b] = rank_of(buf_reserved[b], buf_held[b], in_credit[buf_rec[b].ue]);
+      buf_rank[b] = rank_of(buf_reserved[b], buf_holds[b] != '0, in_credit[buf_rec[b].ue]);
     end
   end
 
@@ -294,20 +248,16 @@ module ly_sched_ctx
   cb_t stuck_rec;
   logic stuck_idle;
   logic [GCTX_W-1:0] stuck_ctx;
-  logic [CTX_ALL-1:0] stuck_hot;
 
   always_comb begin
     pool_count = '0;
     for (int r = 0; r < RELOADS; r++) if (pool_valid[r]) pool_count = pool_count + 1'b1;
     stuck_idle = any_free_ctx;
     stuck_ctx  = free_ctx;
-    stuck_hot  = free_hot_q;
     for (int k = CTX_ALL - 1; k >= 0; k--) begin
-      if (no_free_ctx && ctx_state[k] == CTX_RESERVED && starved_q[ctx_ue[k]]) begin
+      if (!any_free_ctx && ctx_state[k] == CTX_RESERVED && starved_q[ctx_ue[k]]) begin
         stuck_idle = 1'b1;
         stuck_ctx  = GCTX_W'(k);
-        stuck_hot  = '0;
-        stuck_hot[k] = 1'b1;
       end
     end
     stuck = stuck_idle && any_starved_q && !any_old_wait_q && !owed_q && (pool_count < (POOL_W + 1)'(RELOADS));
@@ -329,12 +279,10 @@ module ly_sched_ctx
   localparam int unsigned CANDIDATES = RELOADS + STAGE_BUFFERS;
 
   logic swap_go;
-  logic [CTX_ALL-1:0] assign_hot;
   logic [CANDIDATES-1:0] cand_valid;
   logic [CANDIDATES-1:0] cand_win;
   logic [RANK_W-1:0] cand_rank[CANDIDATES];
   logic [GCTX_W-1:0] cand_ctx[CANDIDATES];
-  logic [CTX_ALL-1:0] cand_hot[CANDIDATES];
   logic [BUF_W-1:0] cand_buf[CANDIDATES];
   cb_t cand_rec[CANDIDATES];
   logic cand_before[CANDIDATES][CANDIDATES];
@@ -344,7 +292,6 @@ module ly_sched_ctx
       cand_valid[r] = pool_valid[r] && !pool_refill[r] && !pool_expired[r] && rank_allowed[pool_rank[r]];
       cand_rank[r] = pool_rank[r];
       cand_ctx[r] = pool_reserved[r] ? pool_reserved_ctx[r] : free_ctx;
-      cand_hot[r] = pool_reserved[r] ? pool_reserved_hot[r] : free_hot_q;
       cand_buf[r] = '0;
       cand_rec[r] = pool_rec[r];
     end
@@ -352,7 +299,6 @@ module ly_sched_ctx
       cand_valid[RELOADS+b] = buf_state_bits[b] == BUF_STAGED && !buf_expired[b] && rank_allowed[buf_rank[b]];
       cand_rank[RELOADS+b] = buf_rank[b];
       cand_ctx[RELOADS+b] = buf_reserved[b] ? buf_reserved_ctx[b] : free_ctx;
-      cand_hot[RELOADS+b] = buf_reserved[b] ? buf_reserved_hot[b] : free_hot_q;
       cand_buf[RELOADS+b] = BUF_W'(b);
       cand_rec[RELOADS+b] = buf_rec[b];
     end
@@ -374,7 +320,6 @@ module ly_sched_ctx
     logic any_win;
     logic pool_flushed;
     logic [GCTX_W-1:0] win_ctx;
-    logic [CTX_ALL-1:0] win_hot;
     logic [BUF_W-1:0] win_buf;
     logic [$bits(cb_t)-1:0] win_rec;
     any_win = |cand_win;
@@ -383,12 +328,10 @@ module ly_sched_ctx
     assign_pool = '0;
     pool_flushed = 1'b0;
     win_ctx = '0;
-    win_hot = '0;
     win_buf = '0;
     win_rec = '0;
     for (int i = 0; i < CANDIDATES; i++) begin
       win_ctx = win_ctx | (cand_win[i] ? cand_ctx[i] : '0);
-      win_hot = win_hot | (cand_win[i] ? cand_hot[i] : '0);
       win_buf = win_buf | (cand_win[i] ? cand_buf[i] : '0);
       win_rec = win_rec | (cand_win[i] ? cand_rec[i] : '0);
     end
@@ -402,17 +345,14 @@ module ly_sched_ctx
     if (swap_go) begin
       assign_buf = stuck_buf;
       assign_ctx = stuck_ctx;
-      assign_hot = stuck_hot;
       assign_rec = stuck_rec;
     end else if (any_win) begin
       assign_buf = win_buf;
       assign_ctx = win_ctx;
-      assign_hot = win_hot;
       assign_rec = cb_t'(win_rec);
     end else begin
       assign_buf = '0;
       assign_ctx = free_ctx;
-      assign_hot = free_hot_q;
       assign_rec = buf_rec[0];
     end
     assign_go = (any_win || swap_go) && !phase2_valid_q && !pool_flushed;
@@ -484,7 +424,7 @@ module ly_sched_ctx
         evict_ctx   = GCTX_W'(k);
       end
     end
-    evict_go = (evict_hold == '0) && ((any_unserved_q && no_free_ctx) || wait_aged) && !assign_go && !reserve_go && !evict_pending &&
+    evict_go = (evict_hold == '0) && ((any_unserved_q && !any_free_ctx) || wait_aged) && !assign_go && !reserve_go && !evict_pending &&
         (pool_count < (POOL_W + 1)'(RELOADS)) && (victim_count_q > COUNT_W'(1)) && (victim_held > COUNT_W'(1)) && evict_found;
   end
 
@@ -495,17 +435,10 @@ module ly_sched_ctx
   assign phase2.err = ERR_NONE;
 
   logic any_release;
-  logic ctx_drop[CTX_ALL];
-  logic any_drop;
 
   always_comb begin
     any_release = 1'b0;
     for (int e = 0; e < ENGINES; e++) any_release = any_release || release_valid[e];
-    any_drop = 1'b0;
-    for (int k = 0; k < CTX_ALL; k++) begin
-      ctx_drop[k] = ctx_state[k] == CTX_RESERVED && !work_q[ctx_ue[k]] && !(assign_go && assign_hot[k]) && !(commit_try && commit_ue == ctx_ue[k]);
-      any_drop = any_drop || ctx_drop[k];
-    end
   end
 
   always_ff @(posedge clk) begin
@@ -515,15 +448,13 @@ module ly_sched_ctx
       owed_q <= 1'b0;
       evict_hold <= '0;
       last_slice <= '0;
-      free_stale_q <= 1'b1;
     end else begin
-      free_stale_q <= assign_go || reserve_go || any_release || (loaded_take && loaded_err != ERR_NONE) || any_drop;
       if (assign_go) phase2_valid_q <= 1'b1;
       else if (phase2.ready) phase2_valid_q <= 1'b0;
       if (reserve_go) reserve_next <= reserve_ue + 1'b1;
       if (swap_go) owed_q <= 1'b1;
       else if (commit || !any_starved_q) owed_q <= 1'b0;
-      if (reserve_go) last_slice <= free_slice_q;
+      if (reserve_go) last_slice <= free_slice;
       else if (assign_go && ctx_state[assign_ctx] == CTX_FREE) last_slice <= slice_of(assign_ctx);
 
       // The per-UE view lags by two cycles, so give it time to see a new
@@ -576,29 +507,30 @@ module ly_sched_ctx
       for (int r = 0; r < RELOADS; r++) pool_valid[r] <= 1'b0;
     end else begin
       // Start of phase 2
-      for (int k = 0; k < CTX_ALL; k++) begin
-        if (assign_go && assign_hot[k]) begin
-          ctx_state[k] <= CTX_LOADING;
-          ctx_ue[k] <= assign_rec.ue;
-          ctx_rec[k] <= assign_rec;
-          for (int j = 0; j < CTX_ALL; j++) begin
-            ctx_newer[k][j] <= (j != k);
-            ctx_newer[j][k] <= 1'b0;
-          end
+      if (assign_go) begin
+        ctx_state[assign_ctx] <= CTX_LOADING;
+        ctx_ue[assign_ctx] <= assign_rec.ue;
+        ctx_rec[assign_ctx] <= assign_rec;
+        for (int j = 0; j < CTX_ALL; j++) begin
+          ctx_newer[assign_ctx][j] <= (GCTX_W'(j) != assign_ctx);
+          ctx_newer[j][assign_ctx] <= 1'b0;
         end
-        if (reserve_go && free_hot_q[k]) begin
-          ctx_state[k] <= CTX_RESERVED;
-          ctx_ue[k] <= reserve_ue;
-        end
+        if (assign_from_pool) pool_valid[assign_pool] <= 1'b0;
       end
-      if (assign_go && assign_from_pool) pool_valid[assign_pool] <= 1'b0;
+      if (reserve_go) begin
+        ctx_state[free_ctx] <= CTX_RESERVED;
+        ctx_ue[free_ctx] <= reserve_ue;
+      end
 
       // End of phase 2. The combined flag comes from phase 2 and decides how an eviction reloads.
       if (loaded_take) ctx_state[loaded_ctx] <= (loaded_err == ERR_NONE) ? CTX_RESIDENT : CTX_FREE;
       if (loaded_take) ctx_rec[loaded_ctx].combined <= loaded_combined;
 
       // Reservations of UEs that no longer have anything to load
-      for (int k = 0; k < CTX_ALL; k++) if (ctx_drop[k]) ctx_state[k] <= CTX_FREE;
+      for (int k = 0; k < CTX_ALL; k++) begin
+        if (ctx_state[k] == CTX_RESERVED && !work_q[ctx_ue[k]] && !(assign_go && assign_ctx == GCTX_W'(k)) && !(commit_try && commit_ue == ctx_ue[k]))
+          ctx_state[k] <= CTX_FREE;
+      end
 
       // Stop requests to the slices
       for (int k = 0; k < CTX_ALL; k++) begin
