@@ -234,9 +234,9 @@ build and the small build, each in the form that is laid out (RAM wrappers
 built from the platform's macros) and with the RAM wrappers as black boxes.
 Nets that reach 16 or more data pins are buffered in synthesis, as layout
 does, so areas are not comparable with earlier releases. The runs are of
-commit e625df3, which has the 4-bit soft buffers and the registered
-free-context pick and differs from this release only by the HARQ unit's split
-into two modules:
+commit e625df3, which has the 4-bit soft buffers. It also has a registered
+free-context pick in the scheduler, which this release takes out again (see
+Known issues), so the scheduler's figures below are not this release's:
 
 | Build | RAM wrappers | Cells | Registers | Area | Worst setup slack | Worst path |
 |---|---|---|---|---|---|---|
@@ -264,19 +264,23 @@ These are open. A failing test or unhit cover point is also listed, with its
 reason, in `dv/known_failures.txt`, so the test run reports it without
 failing.
 
-- Timing: `make synth` misses 3.0 ns in four of its six runs (on e625df3).
-  The worst path of three of them runs from the reload pool's records through
-  the lookup of their jobs' deadline flags and the pool's flush pick into the
-  count of deadline events, by up to 197.4 ps. It grew with the 4-bit reload
-  routing, which reads the same flags for the dispatch of pool entries. A
-  registered expiry flag per pool entry, set when the entry is written, would
-  take the tag lookup off these paths. In the large build with macros the
-  eviction marks miss by 55.1 ps behind the context states, and in the small
-  build with macros the engine's generator misses by 49.4 ps into its context
-  flags. The two paths that missed in release 1.0 (the code-block build's
-  multiply and the engine share's charge) and the free-context search that
-  missed after the slices were merged are restructured and no longer among the
-  worst. Runs of nearly the same RTL move by up to 250 ps.
+- Timing: `make synth` misses 3.0 ns in four of its six runs on e625df3, and
+  the release's scheduler was not synthesized again. The worst path of three
+  of the runs goes from the reload pool's records through the lookup of their
+  jobs' deadline flags and the pool's flush pick into the count of deadline
+  events, by up to 197.4 ps. It grew with the 4-bit reload routing, which
+  reads the same flags for the dispatch of pool entries. A registered expiry
+  flag per pool entry, set when the entry is written, would take the tag
+  lookup off these paths. In the small build with macros the engine's
+  generator misses by 49.4 ps into its context flags. e625df3 also had a
+  registered free-context pick, which took the search for a free context
+  (-140.5 ps in the large build with macros before the 4-bit soft buffers) off
+  the context writes, but it hung the scheduler testbench's weight-change case
+  with another random sequence, because the pick is stale for a cycle after
+  every take or release. This release has the earlier search again, so that
+  miss is back. The two paths that missed in release 1.0 (the code-block
+  build's multiply and the engine share's charge) are restructured and no
+  longer among the worst. Runs of nearly the same RTL move by up to 250 ps.
 - The second engine slice misses its ratio. With every code block at the cap
   of 8, the large build decodes 1.53 times the code blocks a second of the
   one-slice build over four UEs and 1.52 times over eight UEs, against 1.7
@@ -293,8 +297,9 @@ failing.
   target of not running slower is met by a small margin. The small build is
   bound by its engine there, not by the port.
 - `make pnr` was not run whole. On this release's RTL ly_llrin, ly_term,
-  ly_sched, ly_reg, ly_jobq, ly_ratercv, ly_ldpc, ly_harq and ly_result_mux
-  have been laid out again, each with every net routed, no DRC violation,
+  ly_sched (with the registered free-context pick that this release takes
+  out), ly_reg, ly_jobq, ly_ratercv, ly_ldpc, ly_harq and ly_result_mux have
+  been laid out again, each with every net routed, no DRC violation,
   positive slack at both corners and its routed netlist proved equal without
   the x freedom (pnr/README.rst gives the commit of every row). ly_wr, ly_mem
   and ly_tbcrc keep rows of the RTL before the slices, proved under the
