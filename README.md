@@ -122,18 +122,18 @@ channel.
 
 | Figure | Large build | Small build | Target | Measured by |
 |---|---|---|---|---|
-| decoded throughput, BG1, Zc 384, rate near 0.9 | 5905.2 Mb/s (one slice: 5846.2 Mb/s) | 2441.8 Mb/s | 2300 and 450 Mb/s, and two slices not below one | `make test` (top-throughput, ratio-throughput) |
-| code blocks a second at the cap of 8, two slices over one, four UEs | **1.53** (625,409 against 409,390), no eviction with two slices | | 1.7 | `make test` (ratio-cap8) |
-| the same, eight UEs | **1.52** (634,166 against 416,106) | | 1.7 | `make test` (ratio-cap8_wide) |
-| decoded throughput, a quarter of the jobs retransmissions at RV 1 to 3 with combining, 8-bit soft buffers | 2833.2 Mb/s | 890.0 Mb/s | none | `make test` (top-throughput_retx) |
-| the same, every UE with 4-bit soft buffers | 3686.3 Mb/s (1.30 times 8-bit) | 894.1 Mb/s (1.005 times) | not below 8-bit | `make test` (ratio-retx_sb4) |
+| decoded throughput, BG1, Zc 384, rate near 0.9 | 5905.2 Mb/s (one slice: 5846.2 Mb/s) | 2447.0 Mb/s | 2300 and 450 Mb/s, and two slices not below one | `make test` (top-throughput, ratio-throughput) |
+| code blocks a second at the cap of 8, two slices over one, four UEs | **1.52** (624,019 against 410,754), no eviction with two slices | | 1.7 | `make test` (ratio-cap8) |
+| the same, eight UEs | **1.51** (634,770 against 420,668) | | 1.7 | `make test` (ratio-cap8_wide) |
+| decoded throughput, a quarter of the jobs retransmissions at RV 1 to 3 with combining, 8-bit soft buffers | 2904.4 Mb/s | 886.9 Mb/s | none | `make test` (top-throughput_retx) |
+| the same, every UE with 4-bit soft buffers | 3752.7 Mb/s (1.29 times 8-bit) | 889.1 Mb/s (1.002 times) | not below 8-bit | `make test` (ratio-retx_sb4) |
 | soft-buffer beats of a retransmission of two code blocks, read and written | 100 and 132 (8-bit: 200 and 264) | 100 and 132 | half of 8-bit | `make test` (top-sb4_traffic) |
-| lane utilization per slice, two or more of its contexts resident | 89.8% and 91.1% (one slice: 97.2%) | 98.5% | 85% | `make test` (top-utilization) |
+| lane utilization per slice, two or more of its contexts resident | 88.0% and 87.7% (one slice: 96.6%) | 98.2% | 85% | `make test` (top-utilization) |
 | lane utilization, target workload, two resident (engine alone) | 89.7% | 100.0% | 85% | `make test` (unit-core) |
-| isolation, three UEs beside one decoding noise at the cap, eight jobs a UE | 88.2% | 75.4% | 70% | `make test` (top-isolation) |
-| isolation, three UEs at rate 1/3 beside noise at rate 0.9 | 71.6% | 75.5% | 70% | `make test` (top-isolation_mixed) |
+| isolation, three UEs beside one decoding noise at the cap, eight jobs a UE | 88.2% | 75.8% | 70% | `make test` (top-isolation) |
+| isolation, three UEs at rate 1/3 beside noise at rate 0.9 | 72.1% | 74.7% | 70% | `make test` (top-isolation_mixed) |
 | evictions in the isolation and cap-8 cases | none | none | | `make test` (top-isolation, top-cap8_ratio) |
-| largest deviation of a UE's share from its weight, weights 1, 2, 3 and 2 | 8.7% | 3.8% | 20% | `make test` (top-weights) |
+| largest deviation of a UE's share from its weight, weights 1, 2, 3 and 2 | 8.7% | 4.9% | 20% | `make test` (top-weights) |
 | the same, eight UEs, one with weight field 0 | 4.9% | | 20% | `make test` (top-weights_many) |
 | completion after a deadline, one code block stopped | 2486 cycles | 2486 cycles | 4000 + 25 T and 4000 + 11 T cycles | `make test` (top-deadline_abort) |
 | the same, one job on all eight contexts at T = 2,002 cycles | 18,386 cycles | | 4000 + 25 T = 54,050 cycles | `make test` (top-deadline_all_contexts) |
@@ -282,8 +282,8 @@ failing.
   build's multiply and the engine share's charge) are restructured and no
   longer among the worst. Runs of nearly the same RTL move by up to 250 ps.
 - The second engine slice misses its ratio. With every code block at the cap
-  of 8, the large build decodes 1.53 times the code blocks a second of the
-  one-slice build over four UEs and 1.52 times over eight UEs, against 1.7
+  of 8, the large build decodes 1.52 times the code blocks a second of the
+  one-slice build over four UEs and 1.51 times over eight UEs, against 1.7
   (`make test`, ratio-cap8 and ratio-cap8_wide). The waiting rule no longer
   evicts in the large build, so the gap is in the second load phase and the
   write channel, at about 520 cycles a block with the fill and drain of the
@@ -292,7 +292,7 @@ failing.
   5,846.2 Mb/s with one (`make test`, ratio-throughput, ratio 1.010). The
   workload is bound by the load path in both builds, so the ratio sits near 1
   and came out at 0.999 with seed 2 in an earlier release.
-- The retransmission mix with 4-bit soft buffers in the small build runs 1.005
+- The retransmission mix with 4-bit soft buffers in the small build runs 1.002
   times as fast as with 8-bit ones (`make test`, ratio-retx_sb4-small), so the
   target of not running slower is met by a small margin. The small build is
   bound by its engine there, not by the port.
@@ -395,7 +395,7 @@ failing.
 - The engine share charges the circulants a layer issues, not the cycles it
   stalls for its write-back, and a charge reaches the credit counter three
   cycles after the layer starts. The quantum depends on the build (512 and
-  2,048 circulants). The mixed-rate isolation case passes with 71.6% in the
+  2,048 circulants). The mixed-rate isolation case passes with 72.1% in the
   large build, close to its 70%.
 - The scheduler keeps the LLR and soft-buffer offsets of each UE's next code
   block instead of multiplying, which relies on a UE's code blocks leaving in
