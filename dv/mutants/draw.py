@@ -37,6 +37,8 @@ UNITS = {
     "mux": (["ly_result_mux"], "unit-mux"),
     "slice": (["ly_slice"], "unit-core"),
     "sched_load": (["ly_sched_buf", "ly_sched_view"], "unit-sched"),
+    # Functions of the package, of which the HARQ unit calls the 4-bit quantizer
+    "pkg": (["ly_pkg"], "unit-harq"),
 }
 # The first draw took every unit then in the table, and still does by default
 FIRST_UNITS = ("reg", "mem", "jobq", "sched", "llrin", "ratercv", "harq", "ctx", "ldpc", "shifter", "term", "tbcrc", "wr")
@@ -223,6 +225,22 @@ def classify(code, start):
     return "control" if any(control_name(name) for name in names) else "data"
 
 
+def blamed_lines(rev, file_name, commits):
+    """Line numbers of a file at rev that git blame gives to one of the commits.
+
+    Moves and copies are followed, so a line that went to a new file in a later
+    split still counts for the commit that wrote it.
+    """
+    shown = subprocess.run(["git", "blame", "-M", "-C", "--porcelain", rev, "--", file_name], cwd=ROOT,
+                           capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    for line in shown.splitlines():
+        header = re.match(r"([0-9a-f]{40}) \d+ (\d+)", line)
+        if header and header.group(1) in commits:
+            numbers.add(int(header.group(2)))
+    return numbers
+
+
 def random_stream(path, seed, size=1 << 20):
     block = bytearray()
     counter = 0
@@ -258,6 +276,10 @@ def main():
     parser.add_argument("--units", default=",".join(FIRST_UNITS), help="comma-separated units to draw from")
     parser.add_argument("--seed", default=SEED)
     parser.add_argument("--table", default=str(TABLE))
+    parser.add_argument("--changed-by", default="", help="comma-separated commits; only lines that git blame "
+                        "at the revision gives to one of them are drawn")
+    parser.add_argument("--leave-out", default="", help="comma-separated files of the units not to draw from")
+    parser.add_argument("--note", default="", help="sentence added to the draw's comment line")
     args = parser.parse_args()
 
     table = pathlib.Path(args.table)
@@ -266,6 +288,11 @@ def main():
     units = args.units.split(",")
     revision = subprocess.run(["git", "rev-parse", "--short", args.rev], cwd=ROOT, capture_output=True, text=True,
                               check=True).stdout.strip()
+    left_out = [name for name in args.leave_out.split(",") if name]
+    commits = set()
+    for commit in filter(None, args.changed_by.split(",")):
+        commits.add(subprocess.run(["git", "rev-parse", "--verify", f"{commit}^{{commit}}"], cwd=ROOT,
+                                   capture_output=True, text=True, check=True).stdout.strip())
 
     # Candidate lines of the units' files at the revision, in file order
     candidates = {}
@@ -273,11 +300,16 @@ def main():
         modules, _ = UNITS[unit]
         for module in modules:
             file_name = f"rtl/{module}.sv"
+            if file_name in left_out:
+                continue
             shown = subprocess.run(["git", "show", f"{args.rev}:{file_name}"], cwd=ROOT, capture_output=True, text=True)
             if shown.returncode != 0:
                 print(f"note: {file_name} is not in {revision}, so unit {unit} draws nothing from it")
                 continue
+            changed = blamed_lines(args.rev, file_name, commits) if commits else None
             for number, line, code, start in candidate_lines(shown.stdout):
+                if changed is not None and number not in changed:
+                    continue
                 if (file_name, number) not in taken:
                     candidates[f"{file_name}:{number}"] = (unit, file_name, number, line, code, start)
     if not candidates:
@@ -326,6 +358,12 @@ def main():
         "# the RTL, never to the design, and the test that must catch it. Rows are only ever added.",
         f"# Draw of {len(added)} rows from {revision} with seed '{args.seed}', units {args.units}",
     ]
+    if commits:
+        header[2] += f", from the lines last changed by {args.changed_by}"
+    if left_out:
+        header[2] += ", without " + ", ".join(left_out)
+    if args.note:
+        header[2] += f". {args.note}"
     lines = []
     if table.exists():
         lines = table.read_text().splitlines()
