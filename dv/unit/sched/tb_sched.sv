@@ -479,6 +479,7 @@ module tb_sched;
   cb_t core_cb[CTX_ALL];
   int core_due[CTX_ALL];
   int core_stop_due[CTX_ALL];
+  bit evict_hold = 0;
 
   task automatic core_load(cb_t cb, int k);
     if (core_busy[k]) begin
@@ -510,7 +511,7 @@ module tb_sched;
       released = 0;
       for (int k = 0; k < CTX_ALL; k++) begin
         if (core_busy[k] && (ctl.abort[k] || ctl.evict[k]) && core_stop_due[k] < 0)
-          core_stop_due[k] = cycle_count + 1 + $urandom_range(core_stop_max);
+          core_stop_due[k] = (evict_hold && !ctl.abort[k]) ? 1 << 30 : cycle_count + 1 + $urandom_range(core_stop_max);
       end
       for (int e = 0; e < ENGINES; e++) begin
         ctl.release_valid[e] <= 1'b0;
@@ -1336,6 +1337,137 @@ module tb_sched;
     wait_done("deadline pooled");
   endtask
 
+  // Test 4e: an evicted code block holds its UE back. UE 1 holds every context
+  // and has a second job ready but no staging buffer: UE 2 waits with a staged
+  // block and the other buffers hold blocks in a long phase 1. The core stub
+  // holds the eviction for UE 2 and releases it at nine offsets around the
+  // cycle in which one of those blocks ends in a read error and frees its
+  // buffer. UE 1 must not be dispatched in the 100 cycles after the release,
+  // while its evicted block is in the pool. We judge only the runs in which the
+  // buffer frees no earlier than the release, because otherwise UE 1 may have
+  // been committed before its eviction.
+  function automatic int contexts_busy();
+    int count;
+    count = 0;
+    for (int k = 0; k < CTX_ALL; k++) if (core_busy[k]) count++;
+    return count;
+  endfunction
+
+  task automatic test_reload_hold();
+    int tag_a;
+    int tag_b;
+    int tag_wait;
+    int tag;
+    int near_runs;
+    int judged_runs;
+    near_runs = 0;
+    judged_runs = 0;
+    for (int offset = -4; offset <= 4; offset++) begin
+      int blockers[$];
+      int victim;
+      int error_buf;
+      int released_at;
+      int freed_at;
+      int early_at;
+      blockers.delete();
+      do_reset();
+      ready_pct = 100;
+      send(1, CTX_ALL, 0, 400000, 20000, tag_a);
+      while (contexts_busy() < CTX_ALL && cycle_count < WATCHDOG) @(negedge clk);
+      evict_hold = 1;
+      send(2, 1, 0, 400000, 100, tag_wait);
+      victim = -1;
+      while (victim < 0 && cycle_count < WATCHDOG) begin
+        @(negedge clk);
+        for (int k = 0; k < CTX_ALL; k++) if (ctl.evict[k] && core_busy[k]) victim = k;
+      end
+
+      // Blockers in the other buffers, then UE 1's second job
+      p1_min = 5000;
+      p1_max = 5000;
+      for (int b = 0; b < STAGE_BUFFERS - 1; b++) begin
+        send(3 + b, 1, 0, 400000, 100, tag);
+        blockers.push_back(tag);
+        while (dispatches[3 + b] == 0 && cycle_count < WATCHDOG) @(negedge clk);
+      end
+      send(1, 2, 1, 400000, 100, tag_b);
+      repeat (30) @(negedge clk);
+      error_buf = -1;
+      for (int b = 0; b < STAGE_BUFFERS; b++) if (p1[b].busy && int'(p1[b].cb.tag) == blockers[0]) error_buf = b;
+      if (error_buf < 0 || has_buffer(1) || dispatches[1] != CTX_ALL) begin
+        $display("FAIL: reload hold: offset %0d, the first blocker is not in phase 1 or UE 1 has a buffer", offset);
+        errors++;
+        error_buf = 0;
+      end
+
+      // Free a buffer and release the eviction close together
+      llr_err_tag = blockers[0];
+      llr_err_cb = 0;
+      p1[error_buf].due = cycle_count + 10;
+      core_stop_due[victim] = cycle_count + 10 + offset;
+      released_at = -1;
+      freed_at = -1;
+      early_at = -1;
+      while ((released_at < 0 || cycle_count < released_at + 100) && cycle_count < WATCHDOG) begin
+        @(negedge clk);
+        for (int e = 0; e < ENGINES; e++) if (released_at < 0 && ctl.release_valid[e] && ctl.release_evicted[e]) released_at = cycle_count;
+        for (int b = 0; b < STAGE_BUFFERS; b++) if (freed_at < 0 && dut.buf_state_bits[b] == 3'd0) freed_at = cycle_count;
+        if (released_at >= 0 && early_at < 0 && dispatch.valid && dispatch.ready && int'(dispatch.cb.ue) == 1 && !dispatch.cb.reload)
+          early_at = cycle_count;
+      end
+      $display("reload hold: offset %0d, released at %0d, buffer free at %0d, UE 1 dispatched at %0d", offset, released_at, freed_at, early_at);
+      if (freed_at >= released_at) begin
+        judged_runs++;
+        if (freed_at <= released_at + 1) near_runs++;
+        if (early_at >= 0) begin
+          $display("FAIL: reload hold: UE 1 was dispatched %0d cycles after its eviction, with the evicted block in the pool",
+                   early_at - released_at);
+          errors++;
+        end
+      end
+
+      // Let everything finish
+      evict_hold = 0;
+      p1_min = 5;
+      p1_max = 30;
+      for (int b = 0; b < STAGE_BUFFERS; b++) if (p1[b].busy && p1[b].due > cycle_count + 30) p1[b].due = cycle_count + 30;
+      jobs[tag_a].decode = 200;
+      for (int k = 0; k < CTX_ALL; k++) if (core_busy[k] && core_due[k] > cycle_count + 200) core_due[k] = cycle_count + 200;
+      wait_done("reload hold");
+    end
+    $display("reload hold: %0d runs judged, %0d with the buffer freed in the cycle of the release or the next", judged_runs, near_runs);
+    if (near_runs == 0) begin
+      $display("FAIL: reload hold: no run freed the buffer next to the release, so the case tests nothing");
+      errors++;
+    end
+    ready_pct = 80;
+    llr_err_tag = -1;
+    llr_err_cb = -1;
+  endtask
+
+  // Test 4f: the evicted 4-bit block of new data is the last code block of
+  // its UE, so only the refill can get the UE dispatched again. It must go
+  // through phase 1 and end without a deadline record.
+  task automatic test_refill_last();
+    int tag_a;
+    int tag_b;
+    int refills_before;
+    do_reset();
+    send(1, CTX_ALL, 0, 400000, 20000, tag_a);
+    while (contexts_busy() < CTX_ALL && cycle_count < WATCHDOG) @(negedge clk);
+    send(2, 1, 0, 400000, 100, tag_b);
+    refills_before = refills_seen;
+    while (evictions_seen == 0 && cycle_count < WATCHDOG) @(negedge clk);
+    jobs[tag_a].decode = 200;
+    for (int k = 0; k < CTX_ALL; k++) if (core_busy[k] && core_due[k] > cycle_count + 200) core_due[k] = cycle_count + 200;
+    wait_done("refill last", 20000);
+    $display("refill last: %0d evictions, %0d refills, %0d fail records", evictions_seen, refills_seen - refills_before, fail_log.size());
+    if (evictions_seen == 0 || refills_seen - refills_before != evictions_seen || fail_log.size() != 0) begin
+      $display("FAIL: refill last: every evicted block must come back through phase 1 and decode");
+      errors++;
+    end
+  endtask
+
   // Test 4b: a deadline passes while the context of a UE out of credit is
   // held. A context that stops is never held, so it reaches its layer
   // boundary and its record comes out within the scan and the stop time.
@@ -1708,6 +1840,7 @@ module tb_sched;
     sb4_pct = 100;
     combined_pct = 0;
     test_eviction();
+    test_refill_last();
     combined_pct = 100;
     test_eviction();
     sb4_pct = 50;
@@ -1757,6 +1890,7 @@ module tb_sched;
         "phase1_pair": test_phase1_pair();
         "weights": test_weights();
         "sb4": test_sb4();
+        "reload_hold": test_reload_hold();
         default: $fatal(1, "FAIL: unknown case %s", only_case);
       endcase
       if (errors == 0) $display("PASS: tb_sched case %s (%0d UEs, %0d contexts)", only_case, UES, CTX_ALL);
@@ -1773,6 +1907,7 @@ module tb_sched;
     test_deadline_held();
     test_weight_change();
     test_deadline_pooled();
+    test_reload_hold();
     test_two_releases();
     test_two_layer_reports();
     test_slice_choice();
