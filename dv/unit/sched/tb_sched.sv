@@ -1369,6 +1369,7 @@ module tb_sched;
       int released_at;
       int freed_at;
       int early_at;
+      string first_load;
       blockers.delete();
       do_reset();
       ready_pct = 100;
@@ -1426,13 +1427,24 @@ module tb_sched;
         end
       end
 
-      // Let everything finish
+      // Let everything finish. The evicted block must take a context before
+      // UE 1's new code blocks, in every run.
       evict_hold = 0;
       p1_min = 5;
       p1_max = 30;
       for (int b = 0; b < STAGE_BUFFERS; b++) if (p1[b].busy && p1[b].due > cycle_count + 30) p1[b].due = cycle_count + 30;
       jobs[tag_a].decode = 200;
       for (int k = 0; k < CTX_ALL; k++) if (core_busy[k] && core_due[k] > cycle_count + 200) core_due[k] = cycle_count + 200;
+      first_load = "";
+      while (first_load == "" && cycle_count < WATCHDOG) begin
+        @(negedge clk);
+        if (phase2.valid && phase2.ready && int'(phase2.cb.tag) == tag_a && phase2.cb.reload) first_load = "the evicted block";
+        else if (phase2.valid && phase2.ready && int'(phase2.cb.tag) == tag_b) first_load = "a new code block";
+      end
+      if (first_load != "the evicted block") begin
+        $display("FAIL: reload hold: offset %0d, %s of UE 1 took a context first", offset, first_load);
+        errors++;
+      end
       wait_done("reload hold");
     end
     $display("reload hold: %0d runs judged, %0d with the buffer freed in the cycle of the release or the next", judged_runs, near_runs);
