@@ -1111,7 +1111,9 @@ and more of the job still to dispatch, keeps the other UEs from taking another
 context until it holds one again. An evicted code block is loaded again straight
 from its soft buffer, without a staging buffer, into a free context of either
 slice. It takes a context before any new code block of its UE, and the UE is
-not dispatched while it has one. An eviction needs a free entry in the reload
+not dispatched while it has one. A dispatch that was decided in the cycle
+before the eviction reached the scheduler still goes ahead a few cycles later,
+and its code block then waits behind the evicted one. An eviction needs a free entry in the reload
 pool, which has one entry per context of every slice (eight in the large
 build).
 
