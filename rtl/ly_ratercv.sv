@@ -23,7 +23,7 @@ module ly_ratercv
   localparam int unsigned BANK_ROWS = (STAGE_WORDS + 1) / 2;
   localparam int unsigned BANK_ROW_W = $clog2(BANK_ROWS);
   localparam int unsigned WORD_W = NCB_W - 5;
-  localparam int unsigned STAMP_W = 6;
+  localparam int unsigned AGE_W = 6;
   localparam int unsigned COUNT_W = $clog2(LLRS_PER_CYCLE + 1);
   localparam int unsigned PENDING_W = 7;
   localparam int unsigned INPUT_DEPTH = 16;
@@ -108,7 +108,6 @@ module ly_ratercv
   logic [STREAMS-1:0][LLRS_PER_CYCLE-1:0][CH_W-1:0] push_data;
   logic [2:0] first_lane[STREAMS];
   logic [STREAMS-1:0][5:0] share_next;
-  logic [STAMP_W-1:0] stamp;
 
   // Banks
   logic [1:0][STREAMS-1:0] bank_push;
@@ -193,7 +192,6 @@ module ly_ratercv
       abort_seen <= 1'b0;
       qm <= '0;
       phase <= '0;
-      stamp <= '0;
       report_pending <= 1'b0;
       report_cb <= '0;
       report_buffer <= '0;
@@ -212,7 +210,6 @@ module ly_ratercv
       fill_end <= '0;
     end else begin
       if (state == STREAM && stage_abort[active_buffer]) abort_seen <= 1'b1;
-      if (step) stamp <= stamp + 1'b1;
 
       // Next slot
       if (next_valid && stage_abort[next_buffer]) next_abort <= 1'b1;
@@ -402,7 +399,7 @@ module ly_ratercv
     ly_ratercv_bank #(
         .STREAMS(STREAMS),
         .ROWS(BANK_ROWS),
-        .STAMP_W(STAMP_W)
+        .AGE_W(AGE_W)
     ) u_bank (
         .clk(clk),
         .rst_n(rst_n),
@@ -410,7 +407,7 @@ module ly_ratercv
         .push_row(push_row),
         .push_data(push_data),
         .push_buffer(active_buffer),
-        .stamp(stamp),
+        .step(step),
         .full(bank_full[b]),
         .clear(load),
         .clear_buffer(next_buffer),

@@ -1,15 +1,16 @@
 // Half of every staging buffer (the even or the odd words) with its
 // read-modify-write pipeline. Each sub-stream has its own small queue, and we
 // take the oldest head (then the lowest sub-stream) each cycle, so the adds to
-// one word keep the order of the steps that closed them. The pick is registered
-// before it reads the RAM, and the two results in flight are forwarded to the
-// add, so back-to-back words on one address count.
+// one word keep the order of the steps that closed them. Ages in steps are kept
+// per queued word beside the queues. The pick is registered before it reads the
+// RAM, and the two results in flight are forwarded to the add, so back-to-back
+// words on one address count.
 module ly_ratercv_bank
   import ly_pkg::*;
 #(
     parameter int unsigned STREAMS = 8,
     parameter int unsigned ROWS = 408,
-    parameter int unsigned STAMP_W = 6
+    parameter int unsigned AGE_W = 6
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,7 +20,7 @@ module ly_ratercv_bank
     input logic [$clog2(ROWS)-1:0] push_row[STREAMS],
     input logic [STREAMS-1:0][LLRS_PER_CYCLE-1:0][CH_W-1:0] push_data,
     input logic [BUF_W-1:0] push_buffer,
-    input logic [STAMP_W-1:0] stamp,
+    input logic step,
     output logic [STREAMS-1:0] full,
 
     // Valid bits of one buffer cleared at the start of a code block
@@ -39,7 +40,7 @@ module ly_ratercv_bank
 
   localparam int unsigned BANK_ROW_W = $clog2(ROWS);
   localparam int unsigned WORD_BITS = LLRS_PER_CYCLE * CH_W;
-  localparam int unsigned ENTRY_W = BUF_W + BANK_ROW_W + STAMP_W + WORD_BITS;
+  localparam int unsigned ENTRY_W = BUF_W + BANK_ROW_W + WORD_BITS;
   localparam int unsigned QUEUE_DEPTH = 2;
   localparam int unsigned LEVEL_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned STREAM_W = $clog2(STREAMS);
@@ -50,18 +51,16 @@ module ly_ratercv_bank
   logic [STREAMS-1:0] queue_valid;
   logic [STREAMS-1:0] queue_pop;
   logic [ENTRY_W-1:0] queue_head[STREAMS];
-  // Level is only watched by the checker
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [LEVEL_W-1:0] queue_level[STREAMS];
-  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Steps since each queued word was pushed, modulo the age width
+  logic [AGE_W-1:0] head_age[STREAMS];
+  logic [AGE_W-1:0] second_age[STREAMS];
 
   logic pick_valid;
   logic [BUF_W-1:0] pick_buffer;
   logic [BANK_ROW_W-1:0] pick_row;
-  // The pick's own stamp is only compared inside the tree
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [ENTRY_W-1:0] pick_head;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // The valid bits and read data are read through views that span every
   // value of the buffer and row indices. Slots past the last buffer or row
@@ -110,7 +109,7 @@ module ly_ratercv_bank
         .rst_n(rst_n),
         .in_valid(push_valid[s]),
         .in_ready(queue_ready[s]),
-        .in_data({push_buffer, push_row[s], stamp, push_data[s]}),
+        .in_data({push_buffer, push_row[s], push_data[s]}),
         .out_valid(queue_valid[s]),
         .out_ready(queue_pop[s]),
         .out_data(queue_head[s]),
@@ -119,18 +118,33 @@ module ly_ratercv_bank
     assign full[s] = !queue_ready[s];
   end
 
+  // Ages count up with every step, so the pick compares flops rather than
+  // subtracting each head's stamp from a counter of wide fanout. The pop only
+  // selects which age moves to the head, and a new word starts at zero. Two
+  // ages per queue cover its two words.
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < STREAMS; s++) begin
+      logic [AGE_W-1:0] fresh;
+      fresh = AGE_W'(step);
+      second_age[s] <= (push_valid[s] && queue_ready[s]) ? fresh : second_age[s] + fresh;
+      if (queue_pop[s] && queue_level[s] == LEVEL_W'(QUEUE_DEPTH)) head_age[s] <= second_age[s] + fresh;
+      else if (queue_pop[s] || queue_level[s] == '0) head_age[s] <= fresh;
+      else head_age[s] <= head_age[s] + fresh;
+    end
+  end
+
   // Oldest head first, then the lowest sub-stream. Pairs are compared in a
   // tree, and the right one wins only when it is strictly older. Each node
   // carries its head and a one-hot pop along, so that no mux or decode by the
   // picked index follows the last compare.
   always_comb begin
     logic [STREAMS-1:0] node_valid;
-    logic [STAMP_W-1:0] node_age[STREAMS];
+    logic [AGE_W-1:0] node_age[STREAMS];
     logic [STREAMS-1:0] node_pop[STREAMS];
     logic [ENTRY_W-1:0] node_head[STREAMS];
     for (int s = 0; s < STREAMS; s++) begin
       node_valid[s] = queue_valid[s];
-      node_age[s]   = stamp - queue_head[s][WORD_BITS+:STAMP_W];
+      node_age[s]   = head_age[s];
       node_pop[s]   = STREAMS'(1) << s;
       node_head[s]  = queue_head[s];
     end
@@ -148,7 +162,7 @@ module ly_ratercv_bank
     pick_head = node_head[0];
     queue_pop = pick_valid ? node_pop[0] : '0;
     pick_buffer = pick_head[ENTRY_W-1-:BUF_W];
-    pick_row = pick_head[WORD_BITS+STAMP_W+:BANK_ROW_W];
+    pick_row = pick_head[WORD_BITS+:BANK_ROW_W];
   end
 
   // Issue register. The pick tree is too slow to drive the RAM's read port in

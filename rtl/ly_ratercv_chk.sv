@@ -283,3 +283,66 @@ bind ly_ratercv ly_ratercv_chk u_ly_ratercv_chk (
       g_lane[0].u_lane.available + g_lane[0].u_lane.taken
     })
 );
+
+// Assertions for ly_ratercv_bank: each queued word's age against the stamp of
+// steps it would have carried through its queue
+module ly_ratercv_bank_chk #(
+    parameter int unsigned STREAMS = 8,
+    parameter int unsigned AGE_W = 6
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic step,
+    input logic [STREAMS-1:0] push,
+    input logic [STREAMS-1:0] pop,
+    input logic [STREAMS-1:0] queue_valid,
+    input logic [1:0] queue_level[STREAMS],
+    input logic [AGE_W-1:0] head_age[STREAMS],
+    input logic [AGE_W-1:0] second_age[STREAMS]
+);
+
+  // Stamp and the two-word queue of pushed stamps per sub-stream
+  logic [AGE_W-1:0] stamp;
+  logic [AGE_W-1:0] pushed[STREAMS][2];
+  logic [STREAMS-1:0] wr_slot;
+  logic [STREAMS-1:0] rd_slot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stamp <= '0;
+      wr_slot <= '0;
+      rd_slot <= '0;
+    end else begin
+      if (step) stamp <= stamp + 1'b1;
+      for (int s = 0; s < STREAMS; s++) begin
+        if (push[s]) pushed[s][wr_slot[s]] <= stamp;
+        wr_slot[s] <= wr_slot[s] ^ push[s];
+        rd_slot[s] <= rd_slot[s] ^ pop[s];
+      end
+    end
+  end
+
+  for (genvar s = 0; s < STREAMS; s++) begin : g_stream
+    head_age_from_stamp :
+    assert property (@(posedge clk) disable iff (!rst_n) queue_valid[s] |-> head_age[s] == AGE_W'(stamp - pushed[s][rd_slot[s]]));
+    second_age_from_stamp :
+    assert property (@(posedge clk) disable iff (!rst_n) queue_level[s] == 2'd2 |->
+                                           second_age[s] == AGE_W'(stamp - pushed[s][!rd_slot[s]]));
+  end
+
+endmodule
+
+bind ly_ratercv_bank ly_ratercv_bank_chk #(
+    .STREAMS(STREAMS),
+    .AGE_W(AGE_W)
+) u_ly_ratercv_bank_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .step(step),
+    .push(push_valid & queue_ready),
+    .pop(queue_pop),
+    .queue_valid(queue_valid),
+    .queue_level(queue_level),
+    .head_age(head_age),
+    .second_age(second_age)
+);
