@@ -240,7 +240,8 @@ module ly_harq
   logic [ADDR_W-6:0] window_lo;
   logic [ADDR_W-6:0] window_hi;
   logic [ADDR_W-6:0] check_lo;
-  logic [ADDR_W-6:0] check_hi;
+  logic [ADDR_W-6:0] check_end;
+  logic check_cut;
   logic overlap;
   logic [8:0] ready_beats;
   logic sb_pop;
@@ -280,7 +281,8 @@ module ly_harq
       .window_hi(window_hi),
       .stop(stop),
       .check_lo(check_lo),
-      .check_hi(check_hi),
+      .check_end(check_end),
+      .check_cut(check_cut),
       .overlap(overlap),
       .rd(rd),
       .ready_beats(ready_beats),
@@ -307,7 +309,8 @@ module ly_harq
       .push_strb(wr_push_strb),
       .free(wr_free),
       .check_lo(check_lo),
-      .check_hi(check_hi),
+      .check_end(check_end),
+      .check_cut(check_cut),
       .overlap(overlap),
       .wr(wr),
       .mark(mark),

@@ -1,7 +1,10 @@
 // Assertions for ly_harq, bound to every instance
 module ly_harq_chk
   import ly_pkg::*;
-(
+#(
+    // Writes in flight, as many as the writer's list holds
+    parameter int unsigned OPEN_MAX = 16
+) (
     input logic clk,
     input logic rst_n,
 
@@ -78,11 +81,19 @@ module ly_harq_chk
     input logic end_valid,
     input logic [TAG_W-1:0] end_tag,
     input logic end_drop,
-    input logic [UE_W+HARQ_W-1:0] end_index
+    input logic [UE_W+HARQ_W-1:0] end_index,
+
+    // Overlap check between the reader's next burst and the writes in flight
+    input logic [ADDR_W-6:0] check_lo,
+    input logic [ADDR_W-6:0] check_hi,
+    input logic list_valid[OPEN_MAX],
+    input logic [ADDR_W-6:0] list_lo[OPEN_MAX],
+    input logic [ADDR_W-6:0] list_hi[OPEN_MAX],
+    input logic list_take,
+    input logic overlap
 );
 
   localparam int unsigned PAGE_BYTES = 4096;
-  localparam int unsigned OPEN_MAX = 16;
   localparam int unsigned OPEN_W = $clog2(OPEN_MAX);
   localparam int unsigned RETURN_BEATS = QUOTA_RD_SB * BURST_MAX;
   localparam int unsigned BEAT_ADDR_W = ADDR_W - 5;
@@ -212,6 +223,24 @@ module ly_harq_chk
   // A read never passes a write to the same beats
   no_read_over_open_write :
   assert property (@(posedge clk) disable iff (!rst_n) (ar_valid && ar_ready) |-> !read_overlaps);
+
+  // The writer's overlap answer, split into a compare per possible last beat, against the whole compare
+  // with the reader's planned last beat
+  logic overlap_whole;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      overlap_whole <= 1'b0;
+    end else begin
+      overlap_whole <= list_take;
+      for (int unsigned i = 0; i < OPEN_MAX; i++) begin
+        if (list_valid[i] && list_lo[i] <= check_hi && check_lo <= list_hi[i]) overlap_whole <= 1'b1;
+      end
+    end
+  end
+
+  overlap_as_whole_compare :
+  assert property (@(posedge clk) disable iff (!rst_n) overlap == overlap_whole);
 
   // Reports and the table wait for every write response
   sbdone_after_responses :
@@ -392,5 +421,12 @@ bind ly_harq ly_harq_chk u_ly_harq_chk (
     .end_valid(end_valid),
     .end_tag(end_tag),
     .end_drop(end_valid && !end_clean),
-    .end_index(end_index)
+    .end_index(end_index),
+    .check_lo(check_lo),
+    .check_hi(u_rd.plan_last[ADDR_W-6:0]),
+    .list_valid(u_wr.list_valid),
+    .list_lo(u_wr.list_lo),
+    .list_hi(u_wr.list_hi),
+    .list_take(u_wr.aw_take),
+    .overlap(overlap)
 );

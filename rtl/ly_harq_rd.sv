@@ -16,8 +16,11 @@ module ly_harq_rd
     input logic [ADDR_W-6:0] window_hi,
     input logic stop,
 
+    // Next burst for the writer's overlap check: its first beat, and its last
+    // beat as the boundary after check_lo (check_cut) or else check_end
     output logic [ADDR_W-6:0] check_lo,
-    output logic [ADDR_W-6:0] check_hi,
+    output logic [ADDR_W-6:0] check_end,
+    output logic check_cut,
     input logic overlap,
 
     ly_rd_if.req rd,
@@ -73,7 +76,8 @@ module ly_harq_rd
   assign want = burst_planned && !ar_pending && !start && (left != '0) && !stop && !err_window && !err_read;
   assign issue = want && in_window && room && !overlap;
   assign check_lo = next_beat;
-  assign check_hi = plan_last[BEAT_ADDR_W-1:0];
+  assign check_end = last_beat[BEAT_ADDR_W-1:0];
+  assign check_cut = to_boundary_only;
 
   always_ff @(posedge clk) begin
     burst_beats <= plan_beats;

@@ -24,7 +24,8 @@ module ly_harq_wr
     output logic [5:0] free,
 
     input logic [ADDR_W-6:0] check_lo,
-    input logic [ADDR_W-6:0] check_hi,
+    input logic [ADDR_W-6:0] check_end,
+    input logic check_cut,
     output logic overlap,
 
     ly_wr_if.req wr,
@@ -299,12 +300,20 @@ module ly_harq_wr
   // A read must not pass a write to the same beats. The answer is registered, so it misses a burst
   // whose AW is taken in the same cycle, and such a cycle answers yes to stay safe. The reader's
   // plan does not change in the cycle after it asked.
+  //
+  // The read's last beat is either the 16-beat boundary after check_lo or check_end, and the choice
+  // comes late. Each entry is compared with both from flops, and the choice only selects, so that
+  // no long compare waits for it.
   logic overlap_now;
 
   always_comb begin
     overlap_now = 1'b0;
     for (int unsigned i = 0; i < LIST; i++) begin
-      if (list_valid[i] && list_lo[i] <= check_hi && check_lo <= list_hi[i]) overlap_now = 1'b1;
+      logic below_cut;
+      logic below_end;
+      below_cut = list_lo[i][BEAT_ADDR_W-1:4] <= check_lo[BEAT_ADDR_W-1:4];
+      below_end = list_lo[i] <= check_end;
+      if (list_valid[i] && (check_cut ? below_cut : below_end) && check_lo <= list_hi[i]) overlap_now = 1'b1;
     end
   end
 

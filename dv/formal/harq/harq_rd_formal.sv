@@ -24,7 +24,8 @@ module harq_rd_formal
 
   logic rst_n;
   logic [ADDR_W-6:0] check_lo;
-  logic [ADDR_W-6:0] check_hi;
+  logic [ADDR_W-6:0] check_end;
+  logic check_cut;
   logic [8:0] ready_beats;
   logic [DATA_W-1:0] pop_data;
   logic err_read;
@@ -41,7 +42,8 @@ module harq_rd_formal
       .window_hi(window_hi),
       .stop(stop),
       .check_lo(check_lo),
-      .check_hi(check_hi),
+      .check_end(check_end),
+      .check_cut(check_cut),
       .overlap(overlap),
       .rd(rd),
       .ready_beats(ready_beats),
