@@ -6,6 +6,7 @@ import multiprocessing
 import pathlib
 import sys
 import time
+from concurrent.futures import ThreadPoolExecutor
 
 import numpy as np
 
@@ -82,26 +83,30 @@ def main():
 
     # As in the single-transmission run: common seeds over a case's points, a point ends at the batch that
     # brings every kind to the error count, a case once every upper bound is below the target
-    counts = []
-    with multiprocessing.Pool(args.jobs) as pool:
-        for number, (graph, zc, kp, e, low, high) in enumerate(CASES):
-            points = []
-            for snr in grid(low, high, args.step):
-                errors = [0] * len(KINDS)
-                frames = 0
-                while frames < args.frames and min(errors) < args.errors:
-                    seeds = range(frames, min(frames + BATCH, args.frames))
-                    work = [(graph, zc, kp, e, snr, 2_000_000 * (number + 1) + i) + constants for i in seeds]
-                    for outcome in pool.map(frame, work, chunksize=5):
-                        errors = [count + error for count, error in zip(errors, outcome)]
-                    frames += len(work)
-                points.append((snr, frames, *errors))
-                print(f"BG{graph} Zc {zc} E {e} SNR {snr:6.2f}: " + ", ".join(
-                    f"{kind} {count:5d}" for kind, count in zip(KINDS, errors)) +
-                    f" errors of {frames:5d}, {(time.monotonic() - started) / 60:.1f} min", file=sys.stderr, flush=True)
-                if max(wilson(count, frames)[1] for count in errors) < TARGET_BLER:
-                    break
-            counts.append(points)
+    def run_case(number, pool):
+        graph, zc, kp, e, low, high = CASES[number]
+        points = []
+        for snr in grid(low, high, args.step):
+            errors = [0] * len(KINDS)
+            frames = 0
+            while frames < args.frames and min(errors) < args.errors:
+                seeds = range(frames, min(frames + BATCH, args.frames))
+                work = [(graph, zc, kp, e, snr, 2_000_000 * (number + 1) + i) + constants for i in seeds]
+                for outcome in pool.map(frame, work, chunksize=5):
+                    errors = [count + error for count, error in zip(errors, outcome)]
+                frames += len(work)
+            points.append((snr, frames, *errors))
+            print(f"BG{graph} Zc {zc} E {e} SNR {snr:6.2f}: " + ", ".join(
+                f"{kind} {count:5d}" for kind, count in zip(KINDS, errors)) +
+                f" errors of {frames:5d}, {(time.monotonic() - started) / 60:.1f} min", file=sys.stderr, flush=True)
+            if max(wilson(count, frames)[1] for count in errors) < TARGET_BLER:
+                break
+        return points
+
+    # The cases run side by side on one pool of processes, so that the pool stays busy while one
+    # case waits for its last batch
+    with multiprocessing.Pool(args.jobs) as pool, ThreadPoolExecutor(len(CASES)) as cases:
+        counts = list(cases.map(lambda number: run_case(number, pool), range(len(CASES))))
 
     print(f"Two transmissions, RV {RVS[0]} then RV {RVS[1]} at the same SNR. Up to {args.frames} frames a point, "
           f"or {args.errors} errors of each decode, step {args.step} dB, cap {ITER_CAP}, BPSK over AWGN, SNR as Es/N0 in dB")
