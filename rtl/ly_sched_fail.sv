@@ -186,17 +186,22 @@ module ly_sched_fail
   assign fail.result.syndrome = NO_WEIGHT;
   assign fail.result.error = fail_out.err;
 
-  // Events. Deadline stops are counted as they happen and paced out one a cycle.
+  // Events. Deadline stops are counted as they happen and paced out one a
+  // cycle. A deadline record is counted a cycle after its push, which keeps
+  // the record's choice out of the counter's adder.
   logic [EVENT_W-1:0] deadline_events;
+  logic deadline_pushed;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       deadline_events  <= '0;
+      deadline_pushed  <= 1'b0;
       stat.ev_eviction <= 1'b0;
       stat.ev_mem_err  <= 1'b0;
     end else begin
       logic [EVENT_W-1:0] added;
-      added = (fail_push && fail_in_ready && fail_in.err == ERR_DEADLINE) ? EVENT_W'(1) : '0;
+      deadline_pushed <= fail_push && fail_in_ready && fail_in.err == ERR_DEADLINE;
+      added = deadline_pushed ? EVENT_W'(1) : '0;
       for (int k = 0; k < CTX_ALL; k++) begin
         logic released;
         released = 1'b0;
