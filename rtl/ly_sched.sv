@@ -43,6 +43,12 @@ module ly_sched
   logic head_ready[UES];
   logic has_job[UES];
   logic tag_expired[JOBS];
+  logic expire_valid;
+  logic [TAG_W-1:0] expire_tag;
+  logic tag_take_valid;
+  logic [TAG_W-1:0] tag_take;
+  logic tag_freed_valid;
+  logic [TAG_W-1:0] tag_freed;
   logic [TAG_W-1:0] commit_tag;
   logic [C_W-1:0] commit_cb;
   desc_t table_desc;
@@ -133,7 +139,7 @@ module ly_sched
   logic [UE_W-1:0] assign_ue;
   logic reserve_go;
   logic [UE_W-1:0] reserve_ue;
-  logic [GCTX_W-1:0] free_ctx;
+  logic [GCTX_W-1:0] reserve_ctx;
   logic [GCTX_W-1:0] evict_ctx;
   logic [$clog2(FAIL_DEPTH+1)-1:0] fail_level;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -213,7 +219,13 @@ module ly_sched
       .step_cb(step_cb),
       .head_ready(head_ready),
       .has_job(has_job),
-      .tag_expired(tag_expired)
+      .tag_expired(tag_expired),
+      .expire_valid(expire_valid),
+      .expire_tag(expire_tag),
+      .tag_take_valid(tag_take_valid),
+      .tag_take(tag_take),
+      .tag_freed_valid(tag_freed_valid),
+      .tag_freed(tag_freed)
   );
 
   ly_sched_dispatch #(
@@ -334,7 +346,12 @@ module ly_sched
       .clk(clk),
       .rst_n(rst_n),
       .in_credit(in_credit),
-      .tag_expired(tag_expired),
+      .expire_valid(expire_valid),
+      .expire_tag(expire_tag),
+      .tag_take_valid(tag_take_valid),
+      .tag_take(tag_take),
+      .tag_freed_valid(tag_freed_valid),
+      .tag_freed(tag_freed),
       .commit_try(commit_try),
       .commit(commit),
       .commit_ue(commit_ue),
@@ -386,7 +403,7 @@ module ly_sched
       .assign_ue(assign_ue),
       .reserve_go(reserve_go),
       .reserve_ue(reserve_ue),
-      .free_ctx(free_ctx),
+      .reserve_ctx(reserve_ctx),
       .evict_go(evict_go),
       .evict_ctx(evict_ctx)
   );

@@ -41,6 +41,11 @@ module ly_sched_chk
     input logic [UE_W-1:0] ctx_ue[CTX_ALL],
     input logic ctx_evict[CTX_ALL],
     input logic pool_valid[CTX_ALL],
+    input logic tag_expired[JOBS],
+    input cb_t ctx_rec[CTX_ALL],
+    input logic ctx_expired[CTX_ALL],
+    input cb_t pool_rec[CTX_ALL],
+    input logic pool_expired[CTX_ALL],
     input logic assign_go,
     input logic [GCTX_W-1:0] assign_ctx,
     input logic [UE_W-1:0] assign_ue,
@@ -117,6 +122,34 @@ module ly_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n) reserve_go |-> ctx_state[reserve_ctx] == CTX_FREE);
   assign_or_reserve :
   assert property (@(posedge clk) disable iff (!rst_n) !(assign_go && reserve_go));
+
+  // The expired flag kept with every context and pool entry equals the job
+  // unit's flag of the stored tag, from the cycle the record is first
+  // written. A context's record is written as it starts loading, and a pool
+  // entry's as it becomes valid.
+  logic ctx_written[CTX_ALL];
+  logic pool_written[CTX_ALL];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int k = 0; k < CTX_ALL; k++) ctx_written[k] <= 1'b0;
+      for (int r = 0; r < CTX_ALL; r++) pool_written[r] <= 1'b0;
+    end else begin
+      for (int k = 0; k < CTX_ALL; k++) if (ctx_state[k] == CTX_LOADING) ctx_written[k] <= 1'b1;
+      for (int r = 0; r < CTX_ALL; r++) if (pool_valid[r]) pool_written[r] <= 1'b1;
+    end
+  end
+
+  generate
+    for (genvar k = 0; k < CTX_ALL; k++) begin : g_ctx_expired
+      ctx_expired_exact :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        ctx_written[k] || ctx_state[k] == CTX_LOADING |-> ctx_expired[k] == tag_expired[ctx_rec[k].tag]);
+      pool_expired_exact :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        pool_written[k] || pool_valid[k] |-> pool_expired[k] == tag_expired[pool_rec[k].tag]);
+    end
+  endgenerate
 
   // Every evicted block finds a pool entry, also when both slices release
   // an evicted block in one cycle
@@ -302,11 +335,16 @@ bind ly_sched ly_sched_chk u_ly_sched_chk (
     .ctx_ue(ctx_ue),
     .ctx_evict(ctx_evict),
     .pool_valid(pool_valid),
+    .tag_expired(tag_expired),
+    .ctx_rec(ctx_rec),
+    .ctx_expired(ctx_expired),
+    .pool_rec(pool_rec),
+    .pool_expired(pool_expired),
     .assign_go(assign_go),
     .assign_ctx(assign_ctx),
     .assign_ue(assign_ue),
     .reserve_go(reserve_go),
-    .reserve_ctx(free_ctx),
+    .reserve_ctx(reserve_ctx),
     .waiting_q(waiting_q),
     .fresh_q(fresh_q),
     .in_credit(in_credit),

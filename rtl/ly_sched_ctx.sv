@@ -5,6 +5,8 @@
 // use, and credit orders the candidates. When every staging buffer is stuck
 // behind the waiting rule while a UE waits for a buffer, one staged block
 // takes a free context anyway and its buffer is owed to the waiting UEs.
+// Starts, reservations and evictions are picked in one cycle and committed
+// in the next.
 module ly_sched_ctx
   import ly_pkg::*;
 #(
@@ -15,7 +17,12 @@ module ly_sched_ctx
     input logic rst_n,
 
     input logic in_credit[UES],
-    input logic tag_expired[JOBS],
+    input logic expire_valid,
+    input logic [TAG_W-1:0] expire_tag,
+    input logic tag_take_valid,
+    input logic [TAG_W-1:0] tag_take,
+    input logic tag_freed_valid,
+    input logic [TAG_W-1:0] tag_freed,
     input logic commit_try,
     input logic commit,
     input logic [UE_W-1:0] commit_ue,
@@ -74,7 +81,7 @@ module ly_sched_ctx
     output logic [UE_W-1:0] assign_ue,
     output logic reserve_go,
     output logic [UE_W-1:0] reserve_ue,
-    output logic [GCTX_W-1:0] free_ctx,
+    output logic [GCTX_W-1:0] reserve_ctx,
     output logic evict_go,
     output logic [GCTX_W-1:0] evict_ctx
 );
@@ -104,15 +111,21 @@ module ly_sched_ctx
   endfunction
 
   always_comb begin
-    for (int k = 0; k < CTX_ALL; k++) begin
-      ctx_expired[k] = tag_expired[ctx_rec[k].tag];
-      ctx_state_bits[k] = ctx_state[k];
-    end
-    for (int r = 0; r < RELOADS; r++) begin
-      pool_expired[r] = tag_expired[pool_rec[r].tag];
-      pool_ue[r] = pool_rec[r].ue;
-    end
+    for (int k = 0; k < CTX_ALL; k++) ctx_state_bits[k] = ctx_state[k];
+    for (int r = 0; r < RELOADS; r++) pool_ue[r] = pool_rec[r].ue;
   end
+
+  // The expired flag of each context and pool entry is a register that
+  // follows the job unit's flag of its tag, because a lookup by the stored
+  // tag was too slow for the decisions behind it. The flag changes in the
+  // job unit's order: a new job clears it, then the deadline scan sets it,
+  // then a freed tag clears it.
+  function automatic logic expired_next(input logic now, input logic [TAG_W-1:0] tag);
+    if (tag_take_valid && tag_take == tag) return 1'b0;
+    if (expire_valid && expire_tag == tag) return 1'b1;
+    if (tag_freed_valid && tag_freed == tag) return 1'b0;
+    return now;
+  endfunction
 
   // Free context on the slice with fewer contexts in use, and on a tie the
   // slice not picked last. A reservation counts as in use because it is the
@@ -120,6 +133,7 @@ module ly_sched_ctx
   // picked slice has a free context whenever any slice has one.
   logic any_free_ctx;
   logic [SLICE_W-1:0] free_slice;
+  logic [GCTX_W-1:0] free_ctx;
 
   always_comb begin
     logic slice_free[ENGINES];
@@ -147,6 +161,12 @@ module ly_sched_ctx
     free_ctx = (ENGINES > 1) ? GCTX_W'({free_slice, slice_bank[free_slice]}) : GCTX_W'(slice_bank[0]);
   end
 
+  // Registered search result and pick of the reservation below
+  logic [UE_W-1:0] reserve_cand;
+  logic reserve_pick;
+  logic reserve_wait_q;
+  logic evict_wait_q;
+
   // Contexts held by the UEs that the decisions below look at, from the current state
   logic [COUNT_W-1:0] reserve_held;
   logic [COUNT_W-1:0] victim_held;
@@ -160,7 +180,7 @@ module ly_sched_ctx
     for (int b = 0; b < STAGE_BUFFERS; b++) buf_holds[b] = '0;
     for (int k = 0; k < CTX_ALL; k++) begin
       if (ctx_state[k] != CTX_FREE) begin
-        if (ctx_ue[k] == reserve_ue) reserve_held = reserve_held + 1'b1;
+        if (ctx_ue[k] == reserve_cand) reserve_held = reserve_held + 1'b1;
         if (ctx_ue[k] == victim_ue_q) victim_held = victim_held + 1'b1;
         for (int r = 0; r < RELOADS; r++) if (ctx_ue[k] == pool_rec[r].ue) pool_held[r] = 1'b1;
         for (int b = 0; b < STAGE_BUFFERS; b++) if (ctx_ue[k] == buf_rec[b].ue) buf_holds[b] = buf_holds[b] + 1'b1;
@@ -175,8 +195,17 @@ module ly_sched_ctx
   cb_t phase2_cb_q;
   logic [BUF_W-1:0] phase2_buf_q;
   logic [GCTX_W-1:0] phase2_ctx_q;
+  logic swap_go;
   logic [POOL_W-1:0] assign_pool;
   cb_t assign_rec;
+  logic start_wait_q;
+  logic start_swap_q;
+  logic start_from_pool_q;
+  logic [POOL_W-1:0] start_pool_q;
+  logic [GCTX_W-1:0] start_ctx_q;
+  logic [BUF_W-1:0] start_buf_q;
+  logic [UE_W-1:0] start_owner_q;
+  logic [UE_W-1:0] start_ue_q;
   logic [UE_W-1:0] reserve_next;
   logic evict_pending;
   logic [POOL_W:0] pool_count;
@@ -245,19 +274,22 @@ module ly_sched_ctx
   // needs room in the pool and only young waits.
   logic stuck;
   logic [BUF_W-1:0] stuck_buf;
-  cb_t stuck_rec;
+  logic [UE_W-1:0] stuck_ue;
   logic stuck_idle;
   logic [GCTX_W-1:0] stuck_ctx;
+  logic [UE_W-1:0] stuck_owner;
 
   always_comb begin
     pool_count = '0;
     for (int r = 0; r < RELOADS; r++) if (pool_valid[r]) pool_count = pool_count + 1'b1;
     stuck_idle = any_free_ctx;
     stuck_ctx  = free_ctx;
+    stuck_owner = '0;
     for (int k = CTX_ALL - 1; k >= 0; k--) begin
       if (!any_free_ctx && ctx_state[k] == CTX_RESERVED && starved_q[ctx_ue[k]]) begin
         stuck_idle = 1'b1;
         stuck_ctx  = GCTX_W'(k);
+        stuck_owner = ctx_ue[k];
       end
     end
     stuck = stuck_idle && any_starved_q && !any_old_wait_q && !owed_q && (pool_count < (POOL_W + 1)'(RELOADS));
@@ -267,9 +299,9 @@ module ly_sched_ctx
       if (buf_holds[b] < buf_holds[stuck_buf] || (buf_holds[b] == buf_holds[stuck_buf] && buf_newer[stuck_buf][b])) stuck_buf = BUF_W'(b);
     end
 
-    // Record by compare, as a two-bit number can name a fourth buffer
-    stuck_rec = '0;
-    for (int b = 0; b < STAGE_BUFFERS; b++) if (stuck_buf == BUF_W'(b)) stuck_rec = buf_rec[b];
+    // UE by compare, as a two-bit number can name a fourth buffer
+    stuck_ue = '0;
+    for (int b = 0; b < STAGE_BUFFERS; b++) if (stuck_buf == BUF_W'(b)) stuck_ue = buf_rec[b].ue;
   end
 
   // Lowest rank wins, the pool wins ties in its own order, and the older
@@ -278,13 +310,12 @@ module ly_sched_ctx
   // the candidates was too slow for the context writes behind it.
   localparam int unsigned CANDIDATES = RELOADS + STAGE_BUFFERS;
 
-  logic swap_go;
   logic [CANDIDATES-1:0] cand_valid;
   logic [CANDIDATES-1:0] cand_win;
   logic [RANK_W-1:0] cand_rank[CANDIDATES];
   logic [GCTX_W-1:0] cand_ctx[CANDIDATES];
   logic [BUF_W-1:0] cand_buf[CANDIDATES];
-  cb_t cand_rec[CANDIDATES];
+  logic [UE_W-1:0] cand_ue[CANDIDATES];
   logic cand_before[CANDIDATES][CANDIDATES];
 
   always_comb begin
@@ -293,14 +324,14 @@ module ly_sched_ctx
       cand_rank[r] = pool_rank[r];
       cand_ctx[r] = pool_reserved[r] ? pool_reserved_ctx[r] : free_ctx;
       cand_buf[r] = '0;
-      cand_rec[r] = pool_rec[r];
+      cand_ue[r] = pool_rec[r].ue;
     end
     for (int b = 0; b < STAGE_BUFFERS; b++) begin
       cand_valid[RELOADS+b] = buf_state_bits[b] == BUF_STAGED && !buf_expired[b] && rank_allowed[buf_rank[b]];
       cand_rank[RELOADS+b] = buf_rank[b];
       cand_ctx[RELOADS+b] = buf_reserved[b] ? buf_reserved_ctx[b] : free_ctx;
       cand_buf[RELOADS+b] = BUF_W'(b);
-      cand_rec[RELOADS+b] = buf_rec[b];
+      cand_ue[RELOADS+b] = buf_rec[b].ue;
     end
     for (int i = 0; i < CANDIDATES; i++) begin
       for (int j = 0; j < CANDIDATES; j++) begin
@@ -316,52 +347,90 @@ module ly_sched_ctx
     end
   end
 
+  // Start, stage 1: the winner from the current state, or else a stuck
+  // buffer, held in registers for a cycle. Only its numbers are held, and
+  // stage 2 reads the record from its pool entry or buffer, which cannot
+  // change while the pick waits. No winner leaves the free context and
+  // buffer 0 in the pick.
+  logic start_pick;
+  logic start_swap;
+  logic start_from_pool;
+  logic [POOL_W-1:0] start_pool;
+  logic [GCTX_W-1:0] start_ctx;
+  logic [BUF_W-1:0] start_buf;
+  logic [UE_W-1:0] start_ue;
+
   always_comb begin
     logic any_win;
-    logic pool_flushed;
     logic [GCTX_W-1:0] win_ctx;
     logic [BUF_W-1:0] win_buf;
-    logic [$bits(cb_t)-1:0] win_rec;
+    logic [UE_W-1:0] win_ue;
     any_win = |cand_win;
-    swap_go = !any_win && stuck;
-    assign_from_pool = 1'b0;
-    assign_pool = '0;
-    pool_flushed = 1'b0;
+    start_swap = !any_win && stuck;
+    start_from_pool = 1'b0;
+    start_pool = '0;
     win_ctx = '0;
     win_buf = '0;
-    win_rec = '0;
+    win_ue = '0;
     for (int i = 0; i < CANDIDATES; i++) begin
       win_ctx = win_ctx | (cand_win[i] ? cand_ctx[i] : '0);
       win_buf = win_buf | (cand_win[i] ? cand_buf[i] : '0);
-      win_rec = win_rec | (cand_win[i] ? cand_rec[i] : '0);
+      win_ue = win_ue | (cand_win[i] ? cand_ue[i] : '0);
     end
     for (int r = 0; r < RELOADS; r++) begin
-      assign_from_pool = assign_from_pool || cand_win[r];
-      assign_pool = assign_pool | (cand_win[r] ? POOL_W'(r) : '0);
-      pool_flushed = pool_flushed || (cand_win[r] && pool_flush && flush_index == GCTX_W'(r));
+      start_from_pool = start_from_pool || cand_win[r];
+      start_pool = start_pool | (cand_win[r] ? POOL_W'(r) : '0);
     end
 
-    // No winner leaves the free context and buffer 0 on the outputs
-    if (swap_go) begin
-      assign_buf = stuck_buf;
-      assign_ctx = stuck_ctx;
-      assign_rec = stuck_rec;
+    if (start_swap) begin
+      start_buf = stuck_buf;
+      start_ctx = stuck_ctx;
+      start_ue = stuck_ue;
     end else if (any_win) begin
-      assign_buf = win_buf;
-      assign_ctx = win_ctx;
-      assign_rec = cb_t'(win_rec);
+      start_buf = win_buf;
+      start_ctx = win_ctx;
+      start_ue = win_ue;
     end else begin
-      assign_buf = '0;
-      assign_ctx = free_ctx;
-      assign_rec = buf_rec[0];
+      start_buf = '0;
+      start_ctx = free_ctx;
+      start_ue = buf_rec[0].ue;
     end
-    assign_go = (any_win || swap_go) && !phase2_valid_q && !pool_flushed;
-    swap_go = swap_go && assign_go;
-    // A refill that went through phase 1 again stays a reload
-    assign_rec.reload = assign_from_pool || assign_rec.reload;
+    start_pick = (any_win || stuck) && !phase2_valid_q && !start_wait_q && !reserve_wait_q && !evict_wait_q;
   end
 
-  assign assign_ue = assign_rec.ue;
+  // Start, stage 2: the pick is committed if its pool entry or staged buffer
+  // is still there and unexpired, and its context is still free or still
+  // reserved for the same UE. Nothing else is picked, reserved or evicted
+  // while a pick waits, so only an expiry drops it in practice.
+  always_comb begin
+    logic source_ok;
+    logic buf_ok;
+    logic ctx_ok;
+    cb_t staged_rec;
+    buf_ok = 1'b0;
+    staged_rec = buf_rec[0];
+    for (int b = 0; b < STAGE_BUFFERS; b++) begin
+      if (start_buf_q == BUF_W'(b)) begin
+        buf_ok = buf_state_bits[b] == BUF_STAGED && !buf_expired[b];
+        staged_rec = buf_rec[b];
+      end
+    end
+    source_ok = start_from_pool_q ? pool_valid[start_pool_q] && !pool_expired[start_pool_q] : buf_ok;
+    ctx_ok = ctx_state[start_ctx_q] == CTX_FREE ||
+        (ctx_state[start_ctx_q] == CTX_RESERVED && (start_swap_q ? starved_q[start_owner_q] : ctx_ue[start_ctx_q] == start_ue_q));
+    assign_go = start_wait_q && source_ok && ctx_ok;
+
+    // A refill that went through phase 1 again stays a reload
+    assign_rec = start_from_pool_q ? pool_rec[start_pool_q] : staged_rec;
+    assign_rec.reload = start_from_pool_q || assign_rec.reload;
+  end
+
+  assign swap_go = assign_go && start_swap_q;
+  assign assign_from_pool = start_from_pool_q;
+  assign assign_pool = start_pool_q;
+  assign assign_ctx = start_ctx_q;
+  assign assign_buf = start_buf_q;
+  assign assign_ue = start_ue_q;
 
   // Reservation for a UE that has something to load and no context,
   // round-robin, and first among UEs in credit whose code block is already on
@@ -369,14 +438,15 @@ module ly_sched_ctx
   // when no UE in credit waits, since the context would otherwise stay idle
   // and its wait would evict another UE's work. A UE whose only code block is
   // still in phase 1 gets one too, so that the context does not go back to a
-  // UE holding several and get evicted again. The search is registered, and
-  // the reservation checks the candidate again.
+  // UE holding several and get evicted again. The search is registered, the
+  // free context is picked a cycle later, and the reservation is made in the
+  // cycle after that if the context is still free and the UE still waits.
   logic reserve_found;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       reserve_found <= 1'b0;
-      reserve_ue <= '0;
+      reserve_cand <= '0;
     end else begin
       logic found_high;
       logic found_low;
@@ -397,15 +467,22 @@ module ly_sched_ctx
         end
       end
       reserve_found <= (found_high || found_low) && !reserve_go;
-      reserve_ue <= found_high ? high_ue : low_ue;
+      reserve_cand <= found_high ? high_ue : low_ue;
     end
   end
 
-  assign reserve_go = reserve_found && !assign_go && any_free_ctx && pending_q[reserve_ue] && (reserve_held == '0);
+  assign reserve_pick = reserve_found && !start_pick && !start_wait_q && !reserve_wait_q && !evict_wait_q && any_free_ctx && pending_q[reserve_cand] &&
+      (reserve_held == '0);
+  assign reserve_go = reserve_wait_q && ctx_state[reserve_ctx] == CTX_FREE && pending_q[reserve_ue];
 
-  // Eviction of the newest resident context of the UE holding the most
+  // Eviction of the newest resident context of the UE holding the most. It
+  // is picked and committed like a start, and dropped if the context was
+  // released or stopped meanwhile or its UE no longer holds two.
   logic victim_ctx  [CTX_ALL];
   logic evict_found;
+  logic [GCTX_W-1:0] evict_cand;
+  logic evict_pick;
+  logic [UE_W-1:0] evict_ue_q;
 
   always_comb begin
     evict_pending = 1'b0;
@@ -414,18 +491,33 @@ module ly_sched_ctx
       victim_ctx[k] = (ctx_state[k] == CTX_RESIDENT) && (ctx_ue[k] == victim_ue_q) && !ctx_abort[k] && !ctx_expired[k];
     end
     evict_found = 1'b0;
-    evict_ctx   = '0;
+    evict_cand  = '0;
     for (int k = 0; k < CTX_ALL; k++) begin
       logic newest;
       newest = victim_ctx[k];
       for (int j = 0; j < CTX_ALL; j++) if (j != k && victim_ctx[j] && ctx_newer[j][k]) newest = 1'b0;
       if (newest) begin
         evict_found = 1'b1;
-        evict_ctx   = GCTX_W'(k);
+        evict_cand  = GCTX_W'(k);
       end
     end
-    evict_go = (evict_hold == '0) && ((any_unserved_q && !any_free_ctx) || wait_aged) && !assign_go && !reserve_go && !evict_pending &&
-        (pool_count < (POOL_W + 1)'(RELOADS)) && (victim_count_q > COUNT_W'(1)) && (victim_held > COUNT_W'(1)) && evict_found;
+    evict_pick = (evict_hold == '0) && ((any_unserved_q && !any_free_ctx) || wait_aged) && !start_pick && !reserve_pick && !start_wait_q &&
+        !reserve_wait_q && !evict_wait_q && !evict_pending && (pool_count < (POOL_W + 1)'(RELOADS)) && (victim_count_q > COUNT_W'(1)) &&
+        (victim_held > COUNT_W'(1)) && evict_found;
+  end
+
+  always_comb begin
+    logic one_loaded;
+    logic two_loaded;
+    one_loaded = 1'b0;
+    two_loaded = 1'b0;
+    for (int k = 0; k < CTX_ALL; k++) begin
+      if ((ctx_state[k] == CTX_LOADING || ctx_state[k] == CTX_RESIDENT) && ctx_ue[k] == evict_ue_q) begin
+        two_loaded = two_loaded || one_loaded;
+        one_loaded = 1'b1;
+      end
+    end
+    evict_go = evict_wait_q && ctx_state[evict_ctx] == CTX_RESIDENT && !ctx_abort[evict_ctx] && !ctx_expired[evict_ctx] && two_loaded;
   end
 
   assign phase2.valid = phase2_valid_q;
@@ -444,17 +536,23 @@ module ly_sched_ctx
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       phase2_valid_q <= 1'b0;
+      start_wait_q <= 1'b0;
+      reserve_wait_q <= 1'b0;
+      evict_wait_q <= 1'b0;
       reserve_next <= '0;
       owed_q <= 1'b0;
       evict_hold <= '0;
       last_slice <= '0;
     end else begin
+      start_wait_q <= start_pick;
+      reserve_wait_q <= reserve_pick;
+      evict_wait_q <= evict_pick;
       if (assign_go) phase2_valid_q <= 1'b1;
       else if (phase2.ready) phase2_valid_q <= 1'b0;
       if (reserve_go) reserve_next <= reserve_ue + 1'b1;
       if (swap_go) owed_q <= 1'b1;
       else if (commit || !any_starved_q) owed_q <= 1'b0;
-      if (reserve_go) last_slice <= free_slice;
+      if (reserve_go) last_slice <= slice_of(reserve_ctx);
       else if (assign_go && ctx_state[assign_ctx] == CTX_FREE) last_slice <= slice_of(assign_ctx);
 
       // The per-UE view lags by two cycles, so give it time to see a new
@@ -464,7 +562,26 @@ module ly_sched_ctx
     end
   end
 
+  // The picks are loaded in every cycle without one waiting, which keeps the
+  // long pick logic off their enables
   always_ff @(posedge clk) begin
+    if (!start_wait_q) begin
+      start_swap_q <= start_swap;
+      start_from_pool_q <= start_from_pool;
+      start_pool_q <= start_pool;
+      start_ctx_q <= start_ctx;
+      start_buf_q <= start_buf;
+      start_owner_q <= stuck_owner;
+      start_ue_q <= start_ue;
+    end
+    if (!reserve_wait_q) begin
+      reserve_ue <= reserve_cand;
+      reserve_ctx <= free_ctx;
+    end
+    if (!evict_wait_q) begin
+      evict_ue_q <= victim_ue_q;
+      evict_ctx <= evict_cand;
+    end
     if (assign_go) begin
       phase2_cb_q  <= assign_rec;
       phase2_buf_q <= assign_buf;
@@ -476,23 +593,21 @@ module ly_sched_ctx
   // Contexts and pool
   //--------------------------------------------------------------------------
 
-  // Pool entries for evicted releases, one a slice, lowest free entries first
-  logic pool_slot_found[ENGINES];
+  // Pool entries for evicted releases: slice 0 takes the lowest free entry
+  // and slice 1 the highest. The picks come from the registered entries
+  // alone, which keeps the releases out of the search before the wide record
+  // writes. Only one eviction is asked for at a time, and the two picks
+  // differ whenever two entries are free.
   logic [POOL_W-1:0] pool_slot[ENGINES];
 
   always_comb begin
-    logic [RELOADS-1:0] taken;
-    for (int r = 0; r < RELOADS; r++) taken[r] = pool_valid[r];
     for (int e = 0; e < ENGINES; e++) begin
-      pool_slot_found[e] = 1'b0;
       pool_slot[e] = '0;
-      for (int r = RELOADS - 1; r >= 0; r--) begin
-        if (!taken[r]) begin
-          pool_slot_found[e] = 1'b1;
-          pool_slot[e] = POOL_W'(r);
-        end
+      if (e == 0) begin
+        for (int r = RELOADS - 1; r >= 0; r--) if (!pool_valid[r]) pool_slot[e] = POOL_W'(r);
+      end else begin
+        for (int r = 0; r < RELOADS; r++) if (!pool_valid[r]) pool_slot[e] = POOL_W'(r);
       end
-      if (release_valid[e] && release_evicted[e] && pool_slot_found[e]) taken[pool_slot[e]] = 1'b1;
     end
   end
 
@@ -502,15 +617,23 @@ module ly_sched_ctx
         ctx_state[k] <= CTX_FREE;
         ctx_evict[k] <= 1'b0;
         ctx_abort[k] <= 1'b0;
+        ctx_expired[k] <= 1'b0;
         for (int j = 0; j < CTX_ALL; j++) ctx_newer[k][j] <= 1'b0;
       end
-      for (int r = 0; r < RELOADS; r++) pool_valid[r] <= 1'b0;
+      for (int r = 0; r < RELOADS; r++) begin
+        pool_valid[r] <= 1'b0;
+        pool_expired[r] <= 1'b0;
+      end
     end else begin
-      // Start of phase 2
+      for (int k = 0; k < CTX_ALL; k++) ctx_expired[k] <= expired_next(ctx_expired[k], ctx_rec[k].tag);
+      for (int r = 0; r < RELOADS; r++) pool_expired[r] <= expired_next(pool_expired[r], pool_rec[r].tag);
+
+      // Start of phase 2, of a code block that stage 2 found unexpired
       if (assign_go) begin
         ctx_state[assign_ctx] <= CTX_LOADING;
         ctx_ue[assign_ctx] <= assign_rec.ue;
         ctx_rec[assign_ctx] <= assign_rec;
+        ctx_expired[assign_ctx] <= expired_next(1'b0, assign_rec.tag);
         for (int j = 0; j < CTX_ALL; j++) begin
           ctx_newer[assign_ctx][j] <= (GCTX_W'(j) != assign_ctx);
           ctx_newer[j][assign_ctx] <= 1'b0;
@@ -518,8 +641,8 @@ module ly_sched_ctx
         if (assign_from_pool) pool_valid[assign_pool] <= 1'b0;
       end
       if (reserve_go) begin
-        ctx_state[free_ctx] <= CTX_RESERVED;
-        ctx_ue[free_ctx] <= reserve_ue;
+        ctx_state[reserve_ctx] <= CTX_RESERVED;
+        ctx_ue[reserve_ctx] <= reserve_ue;
       end
 
       // End of phase 2. The combined flag comes from phase 2 and decides how an eviction reloads.
@@ -550,6 +673,7 @@ module ly_sched_ctx
           if (release_evicted[e]) begin
             pool_valid[pool_slot[e]] <= 1'b1;
             pool_rec[pool_slot[e]]   <= ctx_rec[release_ctx[e]];
+            pool_expired[pool_slot[e]] <= expired_next(ctx_expired[release_ctx[e]], ctx_rec[release_ctx[e]].tag);
           end
         end
       end

@@ -16,6 +16,14 @@ module ly_sched_ctx_chk
     input logic any_free_ctx,
     input logic [GCTX_W-1:0] free_ctx,
     input logic [SLICE_W-1:0] last_slice,
+    input logic start_pick,
+    input logic [GCTX_W-1:0] start_ctx,
+    input logic [UE_W-1:0] start_ue,
+    input logic start_wait,
+    input logic reserve_pick,
+    input logic reserve_wait,
+    input logic evict_pick,
+    input logic evict_wait,
     input logic assign_go,
     input logic assign_from_pool,
     input cb_t assign_rec,
@@ -51,23 +59,28 @@ module ly_sched_ctx_chk
 
   // Counts taken before the clock edge, since the assertions sample them
   int reserve_holds;
-  int assign_holds;
+  int start_holds;
   int evict_holds;
   int free_used;
   int other_used;
 
   always_comb begin
     reserve_holds = held(reserve_ue, 1'b0);
-    assign_holds = held(assign_ue, 1'b0);
+    start_holds = held(start_ue, 1'b0);
     evict_holds = held(ctx_ue[evict_ctx], 1'b1);
     free_used = used_on(int'(free_ctx >> CTX_W));
     other_used = (ENGINES > 1) ? used_on(1 - int'(free_ctx >> CTX_W)) : free_used;
   end
 
   // One decision a cycle, one winner among the candidates, and none while
-  // phase 2 still holds the last one
+  // phase 2 still holds the last one. A start or reservation picked in one
+  // cycle waits alone for its commit in the next.
   one_decision :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({assign_go, reserve_go, evict_go}));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({start_pick, reserve_pick, evict_pick, start_wait, reserve_wait, evict_wait}));
+  commit_after_pick :
+  assert property (@(posedge clk) disable iff (!rst_n) (assign_go |-> start_wait) and (reserve_go |-> reserve_wait) and (evict_go |-> evict_wait));
+  pick_waits_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) start_pick || reserve_pick || evict_pick |=> !start_pick && !reserve_pick && !evict_pick);
   one_winner :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cand_win));
   assign_after_handoff :
@@ -95,11 +108,11 @@ module ly_sched_ctx_chk
   evict_multi_holder :
   assert property (@(posedge clk) disable iff (!rst_n) evict_go |-> ctx_state_bits[evict_ctx] == CTX_RESIDENT && !ctx_abort[evict_ctx] && evict_holds > 1);
 
-  // A UE out of credit and without a context takes a free one only while no
+  // A UE out of credit and without a context picks a free one only while no
   // UE in credit has a code block on its way to a context
   debt_stands_back :
   assert property (@(posedge clk) disable iff (!rst_n)
-    assign_go && ctx_state_bits[assign_ctx] == CTX_FREE && !in_credit[assign_ue] && assign_holds == 0 |-> !any_claim_q);
+    start_pick && ctx_state_bits[start_ctx] == CTX_FREE && !in_credit[start_ue] && start_holds == 0 |-> !any_claim_q);
 
   generate
     for (genvar k = 0; k < CTX_ALL; k++) begin : g_ctx
@@ -125,6 +138,14 @@ bind ly_sched_ctx ly_sched_ctx_chk #(
     .any_free_ctx(any_free_ctx),
     .free_ctx(free_ctx),
     .last_slice(last_slice),
+    .start_pick(start_pick),
+    .start_ctx(start_ctx),
+    .start_ue(start_ue),
+    .start_wait(start_wait_q),
+    .reserve_pick(reserve_pick),
+    .reserve_wait(reserve_wait_q),
+    .evict_pick(evict_pick),
+    .evict_wait(evict_wait_q),
     .assign_go(assign_go),
     .assign_from_pool(assign_from_pool),
     .assign_rec(assign_rec),

@@ -28,7 +28,13 @@ module ly_sched_jobs
 
     output logic head_ready[UES],
     output logic has_job[UES],
-    output logic tag_expired[JOBS]
+    output logic tag_expired[JOBS],
+    output logic expire_valid,
+    output logic [TAG_W-1:0] expire_tag,
+    output logic tag_take_valid,
+    output logic [TAG_W-1:0] tag_take,
+    output logic tag_freed_valid,
+    output logic [TAG_W-1:0] tag_freed
 );
 
   localparam int unsigned QUEUE_W = $clog2(TAGS_PER_UE);
@@ -188,6 +194,14 @@ module ly_sched_jobs
   end
 
   assign scan_hit = scan_valid_q && !(tag_free.valid && tag_free.tag == scan_tag_q) && ($signed(scan_deadline_q - cycle) < 0);
+
+  // Changes of the expired flags, for the copies kept with the contexts and the pool
+  assign expire_valid = scan_hit;
+  assign expire_tag = scan_tag_q;
+  assign tag_take_valid = job_take;
+  assign tag_take = job.job.tag;
+  assign tag_freed_valid = tag_free.valid;
+  assign tag_freed = tag_free.tag;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
