@@ -588,6 +588,29 @@ registered step per UE, so the counter update is one add and its clamp. A
 charge then reaches the counter three cycles after the slice reports its
 layer.
 
+ly_sched_ctx takes its decisions in two stages, because the pick over every
+candidate and context is too long to also drive the context writes. In the
+first cycle the phase-2 start picks its winner (candidate, context, buffer
+and record) from the current state, or a reservation picks its free context,
+and the pick is registered. In the next cycle the pick is committed if its pool
+entry or staged buffer is still there and unexpired and its context is still
+free or still reserved for the same UE, and dropped otherwise. An eviction is
+picked and committed the same way, and dropped if its context was released or
+stopped meanwhile or its UE no longer holds two loaded contexts. While a pick
+waits, no other pick is made, so only an expiry can drop a start in practice,
+and a release never delays it. Each start therefore
+costs one cycle more, which is small against a second load phase of hundreds
+of cycles.
+
+The expired flag of every context and pool entry is a register of its own
+instead of a lookup of the job unit's per-tag flag by the stored tag. It is
+loaded with the record and follows the job unit's changes of that tag: a new
+job clears it, the deadline scan sets it and a freed tag clears it. A record
+written in the cycle its tag expires therefore starts out expired. The
+scheduler's checker compares every flag with the lookup it replaces. The fail
+queue also counts a deadline record in the cycle after its push, which keeps
+the record's choice out of the counter's adder.
+
 Budgets
 -------
 
