@@ -118,6 +118,8 @@ module ly_ldpc
   logic [BG_EDGE_W-1:0] gen_row_end;
   logic [FOLD_W-1:0] gen_fold;
   logic gen_bg2;
+  logic gen_edge_last;
+  logic gen_row_single;
   logic gen_emit_last;
 
   // Front-end stages
@@ -228,7 +230,9 @@ module ly_ldpc
     end
   end
 
-  assign gen_emit_last = gen_busy && gen_edge + 1'b1 == gen_row_end && gen_tag.pass == gen_fold;
+  // The end of a pass comes from flags registered with the edge, because the
+  // edge's own compare was too slow for the pick and the end search behind it
+  assign gen_emit_last = gen_busy && gen_edge_last && gen_tag.pass_last;
   assign decide = advance && pick_valid && (!gen_busy || gen_emit_last);
 
   // Next-layer rows and stall prediction
@@ -372,6 +376,8 @@ module ly_ldpc
     if (advance) begin
       if (decide) begin
         gen_edge <= row_start[pick];
+        gen_edge_last <= row_start[pick] + 1'b1 == row_end[pick];
+        gen_row_single <= row_start[pick] + 1'b1 == row_end[pick];
         gen_row_start <= row_start[pick];
         gen_row_end <= row_end[pick];
         gen_fold <= fold[pick];
@@ -389,8 +395,9 @@ module ly_ldpc
         gen_tag.iter_first <= layer[pick] == '0;
         gen_tag.iter_last <= layer[pick] == layers[pick] - 1'b1;
       end else if (gen_busy) begin
-        if (gen_edge + 1'b1 == gen_row_end) begin
+        if (gen_edge_last) begin
           gen_edge <= gen_row_start;
+          gen_edge_last <= gen_row_single;
           gen_tag.pass <= gen_tag.pass + 1'b1;
           gen_tag.pos <= '0;
           gen_tag.edge_first <= 1'b1;
@@ -398,6 +405,7 @@ module ly_ldpc
           gen_tag.pass_last <= gen_tag.pass + 1'b1 == gen_fold;
         end else begin
           gen_edge <= gen_edge + 1'b1;
+          gen_edge_last <= gen_edge + BG_EDGE_W'(2) == gen_row_end;
           gen_tag.pos <= gen_tag.pos + 1'b1;
           gen_tag.edge_first <= 1'b0;
         end
@@ -409,7 +417,7 @@ module ly_ldpc
   edge_tag_t gen_out;
   always_comb begin
     gen_out = gen_tag;
-    gen_out.edge_last = gen_edge + 1'b1 == gen_row_end;
+    gen_out.edge_last = gen_edge_last;
   end
 
   // Stages A to C

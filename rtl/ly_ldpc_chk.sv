@@ -26,8 +26,21 @@ module ly_ldpc_chk
     input logic hold[CONTEXTS],
     input logic record_push,
     input logic wb_edge_read,
-    input logic wb_pass_read
+    input logic wb_pass_read,
+    input logic gen_busy,
+    input logic gen_edge_last,
+    input logic [ly_bg_pkg::BG_EDGE_W-1:0] gen_edge,
+    input logic [ly_bg_pkg::BG_EDGE_W-1:0] gen_row_end,
+    input logic gen_pass_last,
+    input logic [FOLD_W-1:0] gen_pass,
+    input logic [FOLD_W-1:0] gen_fold
 );
+
+  // Registered end-of-pass flags of the generator
+  gen_edge_last_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) gen_busy |-> gen_edge_last == (gen_edge + 1'b1 == gen_row_end));
+  gen_pass_last_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) gen_busy |-> gen_pass_last == (gen_pass == gen_fold));
 
   // Every value of an APP address has a count, as in the engine's scoreboard
   localparam int unsigned APP_SLOTS = 1 << APP_ADDR_W;
@@ -170,5 +183,12 @@ bind ly_ldpc ly_ldpc_chk u_ly_ldpc_chk (
     .hold(ctl.hold),
     .record_push(u_cnu.record_push),
     .wb_edge_read(wb_edge_read),
-    .wb_pass_read(wb_pass_read)
+    .wb_pass_read(wb_pass_read),
+    .gen_busy(gen_busy),
+    .gen_edge_last(gen_edge_last),
+    .gen_edge(gen_edge),
+    .gen_row_end(gen_row_end),
+    .gen_pass_last(gen_tag.pass_last),
+    .gen_pass(gen_tag.pass),
+    .gen_fold(gen_fold)
 );
