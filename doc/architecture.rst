@@ -371,7 +371,12 @@ still ahead of its layer in the front end and comes out early when they back up
 the write-back, a layer three back is not tracked, and with passes (the small build) the earlier layer's last pass is
 taken against the next layer's first, since which word a pass reads depends on
 the shift. A wrong prediction costs cycles, not results, because the
-scoreboard still holds back every read of a pending word.
+scoreboard still holds back every read of a pending word. The engine's checker
+asserts the part that is exact in every simulation. The exact count replaces a
+tracked layer's estimate in the cycle after its last edge issues, and a layer
+picked with its flag clear once both tracked layers have their exact counts
+never stalls. It also asserts that a context keeps the engine for a second
+layer only when that layer shares no column with the one before.
 
 A held context (see below) gets a turn only when no context that isn't held is
 ready, or when every such context's next layer would stall and its own would

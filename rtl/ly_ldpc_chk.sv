@@ -2,6 +2,7 @@
 module ly_ldpc_chk
   import ly_pkg::*;
   import ly_ldpc_pkg::*;
+  import ly_bg_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -23,6 +24,16 @@ module ly_ldpc_chk
     input logic [CTX_W-1:0] pick,
     input logic [CONTEXTS-1:0] ready,
     input logic [CONTEXTS-1:0] waits,
+    input logic pick_again,
+    input logic bg2[CONTEXTS],
+    input logic [ROW_W-1:0] layers[CONTEXTS],
+    input logic [ROW_W-1:0] layer[CONTEXTS],
+    input logic d_valid,
+    input logic advance,
+    input logic [ROW_W-1:0] lag_layer[CONTEXTS],
+    input logic [ROW_W-1:0] lag2_layer[CONTEXTS],
+    input logic lag_known[CONTEXTS],
+    input logic lag2_known[CONTEXTS],
     input logic hold[CONTEXTS],
     input logic record_push,
     input logic wb_edge_read,
@@ -137,6 +148,80 @@ module ly_ldpc_chk
   turn_to_ready_context :
   assert property (@(posedge clk) disable iff (!rst_n) decide |-> ready[pick]);
 
+  // A context keeps the engine for a second layer only when that layer shares
+  // no column with the one it just took. Layer 0 follows the last layer.
+  function automatic logic rows_share(input logic graph, input logic [ROW_W-1:0] row, input logic [ROW_W-1:0] earlier);
+    int unsigned first;
+    int unsigned stop;
+    int unsigned earlier_first;
+    int unsigned earlier_stop;
+    logic shared;
+    first = graph ? int'(BG2_ROW_START[row]) : int'(BG1_ROW_START[row]);
+    stop = graph ? int'(BG2_ROW_START[row+1]) : int'(BG1_ROW_START[row+1]);
+    earlier_first = graph ? int'(BG2_ROW_START[earlier]) : int'(BG1_ROW_START[earlier]);
+    earlier_stop = graph ? int'(BG2_ROW_START[earlier+1]) : int'(BG1_ROW_START[earlier+1]);
+    shared = 1'b0;
+    for (int unsigned k = first; k < stop; k++) begin
+      for (int unsigned j = earlier_first; j < earlier_stop; j++) begin
+        if ((graph ? BG2_COL[k] : BG1_COL[k]) == (graph ? BG2_COL[j] : BG1_COL[j])) shared = 1'b1;
+      end
+    end
+    return shared;
+  endfunction
+
+  logic repeat_shares;
+  always_comb begin
+    logic [ROW_W-1:0] row;
+    logic [ROW_W-1:0] earlier;
+    row = layer[ctx_slot(pick)];
+    earlier = (row == '0) ? layers[ctx_slot(pick)] - 1'b1 : row - 1'b1;
+    repeat_shares = 1'b0;
+    if (decide && pick_again) repeat_shares = rows_share(bg2[ctx_slot(pick)], row, earlier);
+  end
+
+  repeat_only_independent :
+  assert property (@(posedge clk) disable iff (!rst_n) !repeat_shares);
+
+  // Stall prediction. Once the last edges of a context's two newest layers have
+  // issued, the write-back's timing behind its waits flag is exact, so a layer
+  // picked then with the flag clear never stalls in stage D. A flag that rests on
+  // an estimate can be wrong, which costs only cycles and is not checked. The
+  // flag is kept by context and layer, because a context takes at least
+  // LAYERS_MIN layers of three or more edges before it repeats one, while the
+  // front end holds fewer edges.
+  localparam int unsigned LAYER_SLOTS = 1 << ROW_W;
+
+  logic clear_exact[CONTEXTS][LAYER_SLOTS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CONTEXTS; c++) for (int l = 0; l < LAYER_SLOTS; l++) clear_exact[c][l] <= 1'b0;
+    end else if (decide) begin
+      clear_exact[ctx_slot(pick)][layer[ctx_slot(pick)]] <=
+          !waits[ctx_slot(pick)] && lag_known[ctx_slot(pick)] && lag2_known[ctx_slot(pick)];
+    end
+  end
+
+  stall_only_where_predicted :
+  assert property (@(posedge clk) disable iff (!rst_n) d_valid && !advance |-> !clear_exact[ctx_slot(d_tag.ctx)][d_tag.layer]);
+
+  // The exact count replaces a tracked layer's estimate once its last edge issues
+  logic last_edge_issued;
+  logic [CTX_W-1:0] last_edge_ctx;
+  logic [ROW_W-1:0] last_edge_layer;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) last_edge_issued <= 1'b0;
+    else last_edge_issued <= issue && !d_tag.readonly && d_tag.pass_last && d_tag.edge_last;
+    last_edge_ctx <= ctx_slot(d_tag.ctx);
+    last_edge_layer <= d_tag.layer;
+  end
+
+  lag_exact_after_last_edge :
+  assert property (@(posedge clk) disable iff (!rst_n) last_edge_issued |->
+      (lag_layer[last_edge_ctx] != last_edge_layer || lag_known[last_edge_ctx])
+      && (lag2_layer[last_edge_ctx] != last_edge_layer || lag2_known[last_edge_ctx]));
+
   // Symmetric saturation never gives -128
   logic write_wrapped;
   always_comb begin
@@ -167,6 +252,16 @@ bind ly_ldpc ly_ldpc_chk u_ly_ldpc_chk (
     .pick(pick),
     .ready(ready),
     .waits(waits),
+    .pick_again(pick_again),
+    .bg2(bg2),
+    .layers(layers),
+    .layer(layer),
+    .d_valid(d_valid),
+    .advance(advance),
+    .lag_layer(u_stall.lag_layer),
+    .lag2_layer(u_stall.lag2_layer),
+    .lag_known(u_stall.lag_known),
+    .lag2_known(u_stall.lag2_known),
     .hold(ctl.hold),
     .record_push(u_cnu.record_push),
     .wb_edge_read(wb_edge_read),
