@@ -439,6 +439,40 @@ module tb_core;
     end
   end
 
+  // Stall prediction of each layer: whether its flag was clear when it was
+  // picked, whether both tracked layers had exact counts then, and whether it
+  // stalled in stage D. The checker asserts that a clear flag from exact counts
+  // never stalls, and here we count how often one from an estimate does.
+  localparam int unsigned LAYER_SLOTS = 1 << ROW_W;
+  bit picked_clear[CONTEXTS][LAYER_SLOTS];
+  bit picked_exact[CONTEXTS][LAYER_SLOTS];
+  bit layer_stalled[CONTEXTS][LAYER_SLOTS];
+  int clear_layers[2] = '{0, 0};
+  int clear_stalled[2] = '{0, 0};
+  int repeated_picks = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      int c;
+      int l;
+      c = int'(u_slice.u_ldpc.d_tag.ctx);
+      l = int'(u_slice.u_ldpc.d_tag.layer);
+      if (u_slice.u_ldpc.d_valid && !u_slice.u_ldpc.advance) layer_stalled[c][l] = 1'b1;
+      if (u_slice.u_ldpc.issue && u_slice.u_ldpc.d_tag.pass_last && u_slice.u_ldpc.d_tag.edge_last && picked_clear[c][l]) begin
+        clear_layers[picked_exact[c][l]]++;
+        if (layer_stalled[c][l]) clear_stalled[picked_exact[c][l]]++;
+      end
+      if (u_slice.u_ldpc.decide) begin
+        c = int'(u_slice.u_ldpc.pick);
+        l = int'(u_slice.u_ldpc.layer[c]);
+        picked_clear[c][l] = !u_slice.u_ldpc.waits[c];
+        picked_exact[c][l] = u_slice.u_ldpc.u_stall.lag_known[c] && u_slice.u_ldpc.u_stall.lag2_known[c];
+        layer_stalled[c][l] = 1'b0;
+        if (u_slice.u_ldpc.pick_again) repeated_picks++;
+      end
+    end
+  end
+
   zero_switch_seen :
   cover property (@(posedge clk) rst_n && u_slice.core_synd.layer_valid && u_slice.u_term.good && u_slice.u_term.run_next == u_slice.core_unload.cfg[u_slice.core_synd.layer_ctx].layers
       && u_slice.u_ldpc.decide && u_slice.u_ldpc.pick != u_slice.core_synd.layer_ctx);
@@ -745,11 +779,16 @@ module tb_core;
     $display("layer boundaries that switched context as a layer finished: %0d", early_switches);
     $display("context switches in the cycle a syndrome reached zero: %0d, in %0d blocks that matched the model", zero_switches, zero_switch_blocks);
     $display("blocks ending at the first possible layer: %0d, blocks failing at the cap after a late flip: %0d", first_blocks, cap_flip_blocks);
+    $display("layers picked with a clear stall flag that stalled: %0d of %0d with exact counts, %0d of %0d with an estimate (no target)",
+             clear_stalled[1], clear_layers[1], clear_stalled[0], clear_layers[0]);
+    $display("layers taken by a context that kept the engine: %0d", repeated_picks);
     // Every directed case has run unless a single case was picked
     if (!$test$plusargs("only=")) begin
       if (zero_switch_blocks == 0) fail("no block saw a context switch in the cycle its syndrome reached zero");
       if (first_blocks == 0) fail("no block ended at the first possible layer");
       if (cap_flip_blocks == 0) fail("no block failed at the cap after a late flip");
+      if (clear_layers[1] == 0) fail("no layer was picked with a clear stall flag from exact counts");
+      if (repeated_picks == 0) fail("no context kept the engine for a second layer");
     end
     if (errors == 0) $display("PASS tb_core: %0d blocks, %0d cycles", finished, cycle);
     else begin
