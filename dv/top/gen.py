@@ -2141,6 +2141,136 @@ def sb4_window_move(case):
         raise RuntimeError(f"records {flags}")
 
 
+SB4_MIX_ROUNDS = 4
+SB4_MIX_CHAIN = (0, 2, 3, 1)
+
+
+def sb4_random_mix(case):
+    """Both soft-buffer formats at once: retransmission chains on several processes, NDI toggles, format changes
+    between transmissions and evictions, under random latency and backpressure.
+
+    Each round a hog UE posts one transmission of its chain with a code block for every context, and once it has
+    loaded them the other UEs post theirs, so that they wait and evict the hog's code blocks. The hog sends RV 0 in
+    8 bits, RV 2 in 4 bits (flushed, so an evicted block reloads from its LLRs), RV 3 in 4 bits (combined, so an
+    evicted block reloads from its nibbles) and RV 1 in 8 bits (flushed again). The format is set back to 8 bits
+    once RV 2 and RV 3 are fetched, which their reloads must not follow.
+    """
+    case.watchdog = 6_000_000
+    case.start()
+    rng = case.rng
+    numbers = [int(n) for n in rng.choice(case.ue_count, 5, replace=False)]
+    hog = case.add_ue(numbers[0], ring=8, cpl=8, weight=1)
+    others = [case.add_ue(n, ring=16, cpl=16, scale=int(rng.integers(0, 2)), weight=int(rng.integers(0, 3)), form=k % 2)
+              for k, n in enumerate(numbers[1:])]
+    hog_tb = case.new_tb(1, 64, 1376, c=case.contexts)
+    hog_g = case.contexts * 1376 * 5 // 4
+    # A short odd Ncb, so that every transmission wraps and ends on a lone nibble, and the layer count stays low
+    hog_ncb = int(rng.integers(800, 1000)) * 2 + 1
+    hog_harq = int(rng.integers(0, block.HARQ_PROCESSES))
+    # The same decoding per slice in every build, so that the hog still holds its contexts when the others arrive
+    hog_cap = min(31, 64 // block.BUILDS[case.build]["contexts"])
+    flipped = others[int(rng.integers(0, len(others)))]
+
+    def new_chain():
+        graph = int(rng.choice([1, 2]))
+        zc = int(rng.choice([16, 24, 32]) if graph == 1 else rng.choice([20, 36, 52, 64]))
+        info = GRAPH_INFO[graph] * zc
+        c = int(rng.choice([1, 1, 2, 3]))
+        kp = (info - int(rng.integers(0, info // 8))) // 8 * 8
+        kp = max(kp, ((2 * zc + 7) // 8) * 8 + (24 if c > 1 else 0))
+        tb = case.new_tb(graph, zc, kp, c=c)
+        n_full = GRAPH_COLUMNS[graph] * zc
+        ncb = n_full if rng.random() < 0.7 else max(int(n_full * rng.uniform(0.6, 0.95)), (info + 2) * zc)
+        qm = int(rng.choice([2, 4, 6]))
+        layers = int(rng.choice([1, 1, 2]))
+        unit = qm * layers
+        g = max(int(c * kp * rng.uniform(1.1, 1.6)) // (unit * c) * unit * c, unit * c)
+        return {"tb": tb, "ncb": ncb, "qm": qm, "layers": layers, "g": g, "sent": 0, "tag": None}
+
+    def send(ue, harq, chain, ndi=None):
+        rv = SB4_MIX_CHAIN[chain["sent"] % len(SB4_MIX_CHAIN)]
+        descriptor = case.post(ue, chain["tb"], qm=chain["qm"], rv=rv, layers=chain["layers"], g=chain["g"],
+                               ncb=chain["ncb"], harq=harq, ndi=ndi, snr=float(rng.uniform(0, 4)),
+                               iter_cap=int(rng.integers(6, 13)))
+        chain["sent"] += 1
+        chain["tag"] = descriptor.sw_tag
+
+    # Chains per UE and process
+    chains = {}
+    for ue in others:
+        for harq in rng.choice(block.HARQ_PROCESSES, int(rng.integers(2, 4)), replace=False):
+            chains[(ue.number, int(harq))] = None
+
+    for turn in range(SB4_MIX_ROUNDS):
+        case.cmd(f"lat 0 {int(rng.integers(100, 400))}")
+        case.cmd("stall {} {} {} {} {}".format(*(int(rng.integers(5, 30)) for _ in range(5))))
+
+        # The hog first, on every context
+        case.write(0x5C, 0)
+        if turn in (1, 2):
+            case.set_format(hog, FOUR)
+        case.post(hog, hog_tb, qm=2, rv=SB4_MIX_CHAIN[turn], g=hog_g, ncb=hog_ncb, harq=hog_harq, ndi=0, snr=-2.0,
+                  iter_cap=hog_cap)
+        case.doorbell(hog)
+        case.sync(wait=False)
+        case.cmd(f"poll {ue_reg(hog.number, 0x18):04x} {hog.slot:08x} 0000ffff 20000")
+        if turn in (1, 2):
+            case.set_format(hog, 0)
+        case.cmd(f"idle {250 * case.contexts + int(rng.integers(1500, 2300))}")
+
+        # One UE changes format between rounds, and its chains go on, so they flush
+        if turn == 2:
+            case.set_format(flipped, 1 - (flipped.cfg >> 16 & 1))
+
+        order = list(others)
+        rng.shuffle(order)
+        for ue in order:
+            for (number, harq), chain in chains.items():
+                if number != ue.number:
+                    continue
+                keep = ue is flipped and turn == 2
+                if chain is None:
+                    chain = chains[(number, harq)] = new_chain()
+                    send(ue, harq, chain)
+                    continue
+                done = next(entry for entry in case.model.completions if entry.ue == number and entry.sw_tag == chain["tag"])
+                draw = rng.random()
+                if keep or not (done.tb_pass or chain["sent"] >= len(SB4_MIX_CHAIN) or draw < 0.25):
+                    # A retransmission, now and then with the next one right behind it on the process
+                    send(ue, harq, chain)
+                    if chain["sent"] < len(SB4_MIX_CHAIN) and rng.random() < 0.25:
+                        send(ue, harq, chain)
+                elif draw < 0.1:
+                    # Another shape under the same NDI, which flushes
+                    chain = chains[(number, harq)] = new_chain()
+                    send(ue, harq, chain, ndi=ue.ndi[harq][1])
+                else:
+                    chain = chains[(number, harq)] = new_chain()
+                    send(ue, harq, chain)
+            case.doorbell(ue)
+            case.cmd(f"idle {int(rng.integers(0, 600))}")
+        case.sync()
+        case.cmd(f"atleast {0x5C:04x} 1")
+    case.finish()
+    case.cmd("reloads 1")
+
+    # The mix must be what it claims
+    hog_records = [case.model.records[(hog.number, sequence)] for sequence in range(SB4_MIX_ROUNDS)]
+    flags = [{(r.combined, r.flushed) for r in records} for records in hog_records]
+    if flags != [{(False, False)}, {(False, True)}, {(True, False)}, {(False, True)}]:
+        raise RuntimeError(f"hog records {flags}")
+    if any(r.iterations != hog_cap for records in hog_records for r in records):
+        raise RuntimeError("a hog code block ended before its cap")
+    records = [r for (number, _), job in case.model.records.items() if number != hog.number for r in job]
+    combined = sum(r.combined for r in records)
+    flushed = sum(r.flushed for r in records)
+    forms = {ue.number: ue.cfg >> 16 & 1 for ue in others}
+    if not combined or not flushed or len(set(forms.values())) != 2:
+        raise RuntimeError(f"{combined} combined and {flushed} flushed code blocks of the other UEs, formats {forms}")
+    print(f"other UEs: {len(records)} code blocks, {combined} combined, {flushed} flushed, "
+          f"{sum(r.passed for r in records)} passed")
+
+
 def throughput_retx_sb4(case):
     throughput_retx(case, form=FOUR)
 
@@ -2217,6 +2347,7 @@ CASES = {
     "sb4_back_to_back": sb4_back_to_back,
     "sb4_ndi_resident": sb4_ndi_resident,
     "sb4_window_move": sb4_window_move,
+    "sb4_random_mix": sb4_random_mix,
     "throughput_retx_sb4": throughput_retx_sb4,
 }
 
