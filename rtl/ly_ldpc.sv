@@ -46,6 +46,7 @@ module ly_ldpc
   logic [INFLIGHT_W-1:0] inflight_ro[CONTEXTS];
   logic [BG_EDGE_W-1:0] row_start[CONTEXTS];
   logic [BG_EDGE_W-1:0] row_end[CONTEXTS];
+  logic row_single[CONTEXTS];
   logic independent[CONTEXTS];
   logic [SCOREBOARD_DEPTH-1:0] pending[CONTEXTS];
   logic [1:0] settle[CONTEXTS];
@@ -255,6 +256,7 @@ module ly_ldpc
       .started_cost(started_cost),
       .row_start(row_start),
       .row_end(row_end),
+      .row_single(row_single),
       .independent(independent),
       .waits(waits)
   );
@@ -376,8 +378,8 @@ module ly_ldpc
     if (advance) begin
       if (decide) begin
         gen_edge <= row_start[pick];
-        gen_edge_last <= row_start[pick] + 1'b1 == row_end[pick];
-        gen_row_single <= row_start[pick] + 1'b1 == row_end[pick];
+        gen_edge_last <= row_single[pick];
+        gen_row_single <= row_single[pick];
         gen_row_start <= row_start[pick];
         gen_row_end <= row_end[pick];
         gen_fold <= fold[pick];

@@ -28,6 +28,7 @@ module ly_ldpc_stall
     input logic [LAYER_COST_W-1:0] started_cost,
     output logic [BG_EDGE_W-1:0] row_start[CONTEXTS],
     output logic [BG_EDGE_W-1:0] row_end[CONTEXTS],
+    output logic row_single[CONTEXTS],
     output logic independent[CONTEXTS],
     output logic [CONTEXTS-1:0] waits
 );
@@ -130,6 +131,7 @@ module ly_ldpc_stall
       graph = bg2[c];
       row_start[c] <= ROW_FIRST[graph][layer[c]];
       row_end[c]   <= ROW_END[graph][layer[c]];
+      row_single[c] <= ROW_FIRST[graph][layer[c]] + 1'b1 == ROW_END[graph][layer[c]];
       if (layer[c] == '0) begin
         gap[c]  <= GAP_FIRST[graph][last];
         gap2[c] <= GAP_FIRST[graph][last-1'b1];
