@@ -616,6 +616,21 @@ scheduler's checker compares every flag with the lookup it replaces. The fail
 queue also counts a deadline record in the cycle after its push, which keeps
 the record's choice out of the counter's adder.
 
+The dispatch commit drives the head, tag and staging-buffer writes of every
+UE, so it is decided on registered state only. In the pick cycle
+ly_sched_dispatch works out for the picked UE whether its head is ready and
+in the deadline scan, which staging buffers hold its blocks, its first
+unexpired refill entry in the reload pool, and whether any other pool entry or
+an eviction written in that cycle holds it back. The commit then checks only
+that the scan did not expire the head, that the refill entry is still valid
+and unexpired, that no other refill entry of the UE expired, and the buffer
+states. A change since the pick can only drop the commit, and the UE is then
+picked again a few cycles later, so a commit that does take place agrees with
+a search of the pool and buffers in its own cycle. The dispatch checker
+compares every commit with that search. The pick itself finds the lowest
+matching UE at or above the round-robin pointer with a tree of lowest-set-bit
+steps, six levels deep for 64 UEs, instead of a scan over the UEs.
+
 Budgets
 -------
 

@@ -41,6 +41,8 @@ module ly_sched
 
   // Jobs and heads
   logic head_ready[UES];
+  logic head_scan[UES];
+  logic head_expire_q;
   logic has_job[UES];
   logic tag_expired[JOBS];
   logic expire_valid;
@@ -150,6 +152,7 @@ module ly_sched
   logic release_valid[ENGINES];
   logic [GCTX_W-1:0] release_ctx[ENGINES];
   logic release_evicted[ENGINES];
+  logic [UE_W-1:0] release_ue[ENGINES];
   logic layer_valid[ENGINES];
   logic [GCTX_W-1:0] layer_ctx[ENGINES];
   logic [LAYER_COST_W-1:0] layer_cost[ENGINES];
@@ -186,6 +189,7 @@ module ly_sched
       release_valid[e] = ctl.release_valid[e];
       release_ctx[e] = ctl.release_ctx[e];
       release_evicted[e] = ctl.release_evicted[e];
+      release_ue[e] = ctx_rec[ctl.release_ctx[e]].ue;
       layer_valid[e] = ctl.layer_valid[e];
       layer_ctx[e] = ctl.layer_ctx[e];
       layer_cost[e] = ctl.layer_cost[e];
@@ -218,6 +222,8 @@ module ly_sched
       .step_tag(step_tag),
       .step_cb(step_cb),
       .head_ready(head_ready),
+      .head_scan(head_scan),
+      .head_expire_q(head_expire_q),
       .has_job(has_job),
       .tag_expired(tag_expired),
       .expire_valid(expire_valid),
@@ -238,6 +244,8 @@ module ly_sched
       .key_q(key_q),
       .eligible_q(eligible_q),
       .head_ready(head_ready),
+      .head_scan(head_scan),
+      .head_expire_q(head_expire_q),
       .buf_state_bits(buf_state_bits),
       .buf_ue(buf_ue),
       .pool_valid(pool_valid),
@@ -245,6 +253,9 @@ module ly_sched
       .pool_refill(pool_refill),
       .pool_expired(pool_expired),
       .pool_rec(pool_rec),
+      .release_valid(release_valid),
+      .release_evicted(release_evicted),
+      .release_ue(release_ue),
       .any_free_buf(any_free_buf),
       .free_buf(free_buf),
       .commit_try(commit_try),

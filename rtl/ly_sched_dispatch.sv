@@ -17,6 +17,8 @@ module ly_sched_dispatch
     input logic [KEY_W-1:0] key_q[UES],
     input logic eligible_q[UES],
     input logic head_ready[UES],
+    input logic head_scan[UES],
+    input logic head_expire_q,
     input logic [2:0] buf_state_bits[STAGE_BUFFERS],
     input logic [UE_W-1:0] buf_ue[STAGE_BUFFERS],
     input logic pool_valid[RELOADS],
@@ -24,6 +26,9 @@ module ly_sched_dispatch
     input logic pool_refill[RELOADS],
     input logic pool_expired[RELOADS],
     input cb_t pool_rec[RELOADS],
+    input logic release_valid[ENGINES],
+    input logic release_evicted[ENGINES],
+    input logic [UE_W-1:0] release_ue[ENGINES],
     input logic any_free_buf,
     input logic [BUF_W-1:0] free_buf,
 
@@ -71,38 +76,47 @@ module ly_sched_dispatch
     end
   end
 
+  // Lowest set bit of a UE vector, searched as a tree so that the pick's depth
+  // grows with the log of the UE count, not with the count
+  localparam int unsigned LEAVES = 1 << UE_W;
+
+  function automatic logic [UE_W:0] lowest_set(input logic [UES-1:0] bits);
+    logic [LEAVES-1:0] padded;
+    logic found[1:2*LEAVES-1];
+    logic [UE_W-1:0] index[1:2*LEAVES-1];
+    padded = LEAVES'(bits);
+    for (int n = 0; n < LEAVES; n++) begin
+      found[LEAVES+n] = padded[n];
+      index[LEAVES+n] = UE_W'(n);
+    end
+    for (int n = LEAVES - 1; n >= 1; n--) begin
+      found[n] = found[2*n] || found[2*n+1];
+      index[n] = found[2*n] ? index[2*n] : index[2*n+1];
+    end
+    return {found[1], index[1]};
+  endfunction
+
   always_comb begin
     logic [UES-1:0] match;
+    logic [UES-1:0] upper;
     logic found_high;
     logic found_low;
     logic [UE_W-1:0] high_ue;
     logic [UE_W-1:0] low_ue;
-    for (int u = 0; u < UES; u++) match[u] = eligible_q[u] && (key_q[u] == best_key_q);
-    found_high = 1'b0;
-    found_low = 1'b0;
-    high_ue = '0;
-    low_ue = '0;
-    for (int u = UES - 1; u >= 0; u--) begin
-      if (match[u]) begin
-        found_low = 1'b1;
-        low_ue = UE_W'(u);
-        if (UE_W'(u) >= rr_next) begin
-          found_high = 1'b1;
-          high_ue = UE_W'(u);
-        end
-      end
+    for (int u = 0; u < UES; u++) begin
+      match[u] = eligible_q[u] && (key_q[u] == best_key_q);
+      upper[u] = match[u] && (UE_W'(u) >= rr_next);
     end
+    {found_high, high_ue} = lowest_set(upper);
+    {found_low, low_ue} = lowest_set(match);
     pick_ue = found_high ? high_ue : low_ue;
-    pick = (found_high || found_low) && !dispatch_busy && any_free_buf;
+    pick = found_low && !dispatch_busy && any_free_buf;
   end
 
   //--------------------------------------------------------------------------
   // Commit, one cycle after the pick
   //--------------------------------------------------------------------------
   logic commit_q;
-  logic commit_reload;
-  logic [COUNT_W-1:0] commit_buffers;
-  logic commit_phase2_only;
   logic read_q;
   logic [C_W-1:0] read_cb_q;
   logic [BUF_W-1:0] read_buf_q;
@@ -112,35 +126,87 @@ module ly_sched_dispatch
   cb_t dispatch_cb_q;
   logic [BUF_W-1:0] dispatch_buf_q;
 
-  // A pool entry that reloads from its soft buffer holds the UE back, a refill goes first
-  logic refill_here;
+  // Pool summary of the picked UE, worked out in the pick cycle. A pool entry
+  // that reloads from its soft buffer holds the UE back, and a refill goes
+  // first. An eviction that writes the pool in the pick cycle holds the UE
+  // too, so the commit sees the same pool as a search of its own cycle would.
+  logic pick_refill;
+  logic [RELOADS-1:0] pick_refill_sel;
+  logic [RELOADS-1:0] pick_refill_other;
+  logic [GCTX_W-1:0] pick_refill_pool;
+  logic pick_hold;
+  logic pick_buf_match[STAGE_BUFFERS];
 
   always_comb begin
-    commit_reload = 1'b0;
-    refill_here = 1'b0;
-    refill_pool = '0;
+    pick_refill = 1'b0;
+    pick_refill_sel = '0;
+    pick_refill_other = '0;
+    pick_refill_pool = '0;
+    pick_hold = 1'b0;
     for (int r = RELOADS - 1; r >= 0; r--) begin
-      if (pool_valid[r] && pool_ue[r] == commit_ue) begin
+      if (pool_valid[r] && pool_ue[r] == pick_ue) begin
         if (pool_refill[r] && !pool_expired[r]) begin
-          refill_here = 1'b1;
-          refill_pool = GCTX_W'(r);
+          pick_refill_other = pick_refill_other | pick_refill_sel;
+          pick_refill = 1'b1;
+          pick_refill_sel = RELOADS'(1) << r;
+          pick_refill_pool = GCTX_W'(r);
         end else begin
-          commit_reload = 1'b1;
+          pick_hold = 1'b1;
         end
       end
     end
-    commit_buffers = '0;
-    commit_phase2_only = 1'b1;
+    for (int e = 0; e < ENGINES; e++) if (release_valid[e] && release_evicted[e] && release_ue[e] == pick_ue) pick_hold = 1'b1;
+    for (int b = 0; b < STAGE_BUFFERS; b++) pick_buf_match[b] = (buf_ue[b] == pick_ue);
+  end
+
+  logic refill_found_q;
+  logic [RELOADS-1:0] refill_sel_q;
+  logic [RELOADS-1:0] refill_other_q;
+  logic [GCTX_W-1:0] refill_pool_q;
+  logic hold_q;
+  logic ready_q;
+  logic scan_q;
+  logic buf_match_q[STAGE_BUFFERS];
+
+  always_ff @(posedge clk) begin
+    if (pick) begin
+      refill_found_q <= pick_refill;
+      refill_sel_q <= pick_refill_sel;
+      refill_other_q <= pick_refill_other;
+      refill_pool_q <= pick_refill_pool;
+      hold_q <= pick_hold;
+      ready_q <= head_ready[pick_ue];
+      scan_q <= head_scan[pick_ue];
+      for (int b = 0; b < STAGE_BUFFERS; b++) buf_match_q[b] <= pick_buf_match[b];
+    end
+  end
+
+  // Commit checks on registered state only. A refill whose entry was taken,
+  // flushed or expired since the pick, or beside another entry of its UE that
+  // expired, waits for the next pick.
+  logic refill_ok;
+  logic buffers_ok;
+
+  always_comb begin
+    logic busy_other;
+    logic phase2_seen;
+    refill_ok = 1'b0;
+    for (int r = 0; r < RELOADS; r++) if (refill_sel_q[r] && pool_valid[r] && !pool_expired[r]) refill_ok = 1'b1;
+    for (int r = 0; r < RELOADS; r++) if (refill_other_q[r] && pool_valid[r] && pool_expired[r]) refill_ok = 1'b0;
+    busy_other = 1'b0;
+    phase2_seen = 1'b0;
     for (int b = 0; b < STAGE_BUFFERS; b++) begin
-      if (buf_state_bits[b] != BUF_FREE && buf_ue[b] == commit_ue) begin
-        commit_buffers = commit_buffers + 1'b1;
-        if (buf_state_bits[b] != BUF_PHASE2) commit_phase2_only = 1'b0;
+      if (buf_match_q[b] && buf_state_bits[b] != BUF_FREE) begin
+        if (buf_state_bits[b] == BUF_PHASE2 && !phase2_seen) phase2_seen = 1'b1;
+        else busy_other = 1'b1;
       end
     end
-    commit = commit_q && (head_ready[commit_ue] || refill_here) && !commit_reload && any_free_buf &&
-        (commit_buffers == '0 || (commit_buffers == COUNT_W'(1) && commit_phase2_only));
-    commit_refill = refill_here;
+    buffers_ok = !busy_other;
+    commit = commit_q && !hold_q && (refill_found_q ? refill_ok : ready_q && !(scan_q && head_expire_q)) && any_free_buf && buffers_ok;
   end
+
+  assign commit_refill = refill_found_q;
+  assign refill_pool = refill_pool_q;
 
   assign commit_try = commit_q;
   assign dispatch_busy = commit_q || read_q || build_busy[0] || build_busy[1] || build_busy[2] || dispatch_valid_q;

@@ -10,10 +10,10 @@ module ly_sched_dispatch_chk
     input logic [KEY_W-1:0] key_q[UES],
     input logic [KEY_W-1:0] best_key_q,
     input logic eligible_q[UES],
-    input logic head_ready[UES],
     input logic any_free_buf,
     input logic pick,
     input logic [UE_W-1:0] pick_ue,
+    input logic [UE_W-1:0] rr_next,
     input logic commit_q,
     input logic commit,
     input logic commit_refill,
@@ -23,6 +23,10 @@ module ly_sched_dispatch_chk
     input logic pool_refill[RELOADS],
     input logic pool_expired[RELOADS],
     input logic [UE_W-1:0] commit_ue,
+    input logic hold_q,
+    input logic buf_match_q[STAGE_BUFFERS],
+    input logic [2:0] buf_state_bits[STAGE_BUFFERS],
+    input logic [UE_W-1:0] buf_ue[STAGE_BUFFERS],
     input logic read_q,
     input logic build_busy[3],
     input logic build_valid,
@@ -43,14 +47,86 @@ module ly_sched_dispatch_chk
   // checks it again. A refill commits the UE's evicted 4-bit block of new data instead of its next one.
   pick_lowest :
   assert property (@(posedge clk) disable iff (!rst_n) pick |-> eligible_q[pick_ue] && key_q[pick_ue] == best_key_q && any_free_buf);
+  // The pick's tree search against the plain round-robin scan
+  logic [UE_W-1:0] scan_ue;
+
+  always_comb begin
+    logic found_high;
+    logic [UE_W-1:0] high_ue;
+    logic [UE_W-1:0] low_ue;
+    found_high = 1'b0;
+    high_ue = '0;
+    low_ue = '0;
+    for (int u = UES - 1; u >= 0; u--) begin
+      if (eligible_q[u] && key_q[u] == best_key_q) begin
+        low_ue = UE_W'(u);
+        if (UE_W'(u) >= rr_next) begin
+          found_high = 1'b1;
+          high_ue = UE_W'(u);
+        end
+      end
+    end
+    scan_ue = found_high ? high_ue : low_ue;
+  end
+
+  pick_matches_scan :
+  assert property (@(posedge clk) disable iff (!rst_n) pick |-> pick_ue == scan_ue);
   commit_checked :
-  assert property (@(posedge clk) disable iff (!rst_n) commit |-> commit_q && (head_ready[commit_ue] || commit_refill) && any_free_buf);
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> commit_q && any_free_buf);
   refill_from_pool :
   assert property (@(posedge clk) disable iff (!rst_n) commit && commit_refill |->
       pool_valid[refill_pool] && pool_refill[refill_pool] && !pool_expired[refill_pool] && pool_ue[refill_pool] == commit_ue);
   refill_dispatched_as_reload :
   assert property (@(posedge clk) disable iff (!rst_n) dispatch_valid && dispatch_cb.reload |->
       dispatch_cb.sb_format == SB_FORMAT_4 && !dispatch_cb.combined);
+
+  // The commit decides on a pool summary and buffer matches registered at the
+  // pick. Whenever it commits, a search of the current pool and buffers must
+  // agree: no entry of the UE that holds it back, the same refill entry, and
+  // at most one buffer of the UE, in phase 2.
+  logic now_reload;
+  logic now_refill;
+  logic [GCTX_W-1:0] now_refill_pool;
+  logic now_buffers_ok;
+
+  always_comb begin
+    int busy;
+    logic phase2_only;
+    now_reload = 1'b0;
+    now_refill = 1'b0;
+    now_refill_pool = '0;
+    for (int r = RELOADS - 1; r >= 0; r--) begin
+      if (pool_valid[r] && pool_ue[r] == commit_ue) begin
+        if (pool_refill[r] && !pool_expired[r]) begin
+          now_refill = 1'b1;
+          now_refill_pool = GCTX_W'(r);
+        end else begin
+          now_reload = 1'b1;
+        end
+      end
+    end
+    busy = 0;
+    phase2_only = 1'b1;
+    for (int b = 0; b < STAGE_BUFFERS; b++) begin
+      if (buf_state_bits[b] != 3'd0 && buf_ue[b] == commit_ue) begin
+        busy++;
+        if (buf_state_bits[b] != 3'd4) phase2_only = 1'b0;
+      end
+    end
+    now_buffers_ok = (busy == 0) || (busy == 1 && phase2_only);
+  end
+
+  commit_pool_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |->
+      !now_reload && now_refill == commit_refill && (!commit_refill || now_refill_pool == refill_pool));
+  commit_buffers_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> now_buffers_ok);
+  fresh_not_past_pool :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_q && !hold_q && !commit_refill |-> !now_reload && !now_refill);
+  for (genvar b = 0; b < STAGE_BUFFERS; b++) begin : g_buf_match
+    buf_match_exact :
+    assert property (@(posedge clk) disable iff (!rst_n) commit_q && buf_state_bits[b] != 3'd0 |-> buf_match_q[b] == (buf_ue[b] == commit_ue));
+  end
 
   // The builder adds each code block's offsets to those of the UE's previous
   // one, so a UE's code blocks must leave in order with none left out. A refill
@@ -99,10 +175,10 @@ bind ly_sched_dispatch ly_sched_dispatch_chk #(
     .key_q(key_q),
     .best_key_q(best_key_q),
     .eligible_q(eligible_q),
-    .head_ready(head_ready),
     .any_free_buf(any_free_buf),
     .pick(pick),
     .pick_ue(pick_ue),
+    .rr_next(rr_next),
     .commit_q(commit_q),
     .commit(commit),
     .commit_refill(commit_refill),
@@ -112,6 +188,10 @@ bind ly_sched_dispatch ly_sched_dispatch_chk #(
     .pool_refill(pool_refill),
     .pool_expired(pool_expired),
     .commit_ue(commit_ue),
+    .hold_q(hold_q),
+    .buf_match_q(buf_match_q),
+    .buf_state_bits(buf_state_bits),
+    .buf_ue(buf_ue),
     .read_q(read_q),
     .build_busy(build_busy),
     .build_valid(build_valid),

@@ -27,6 +27,8 @@ module ly_sched_jobs
     output logic [C_W-1:0] step_cb,
 
     output logic head_ready[UES],
+    output logic head_scan[UES],
+    output logic head_expire_q,
     output logic has_job[UES],
     output logic tag_expired[JOBS],
     output logic expire_valid,
@@ -149,6 +151,8 @@ module ly_sched_jobs
   logic [TAG_W-1:0] commit_refill_tag;
   logic [TAG_W-1:0] step_refill_tag;
   logic scan_hit;
+  logic head_scanned;
+  logic head_expire;
   logic refill_q;
   logic [UE_W-1:0] refill_ue_q;
   logic [TAG_W-1:0] refill_tag_q;
@@ -194,6 +198,21 @@ module ly_sched_jobs
   end
 
   assign scan_hit = scan_valid_q && !(tag_free.valid && tag_free.tag == scan_tag_q) && ($signed(scan_deadline_q - cycle) < 0);
+  assign head_scanned = scan_valid_q && queue_count[scan_ue_q] != '0 && head_tag[scan_ue_q] == scan_tag_q;
+  assign head_expire = scan_hit && head_scanned;
+
+  // A ready head stays ready into the next cycle unless it moves or the scan
+  // expires it now. The dispatch registers head_ready and head_scan at its
+  // pick, when no head moves, and checks head_expire_q at its commit, which
+  // keeps the deadline compare off both.
+  always_comb begin
+    for (int u = 0; u < UES; u++) head_scan[u] = head_scanned && scan_ue_q == UE_W'(u);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) head_expire_q <= 1'b0;
+    else head_expire_q <= head_expire;
+  end
 
   // Changes of the expired flags, for the copies kept with the contexts and the pool
   assign expire_valid = scan_hit;
@@ -237,7 +256,7 @@ module ly_sched_jobs
       // Deadline scan
       if (scan_hit) begin
         tag_expired[scan_tag_q] <= 1'b1;
-        if (queue_count[scan_ue_q] != '0 && head_tag[scan_ue_q] == scan_tag_q) head_expired[scan_ue_q] <= 1'b1;
+        if (head_expire) head_expired[scan_ue_q] <= 1'b1;
       end
 
       // Head action

@@ -11,6 +11,9 @@ module ly_sched_jobs_chk
     input logic step,
     input logic [UE_W-1:0] step_ue,
     input logic head_ready[UES],
+    input logic head_scan[UES],
+    input logic head_expire_q,
+    input logic head_act[UES],
     input logic head_expired_ready[UES],
     input logic head_stale[UES],
     input logic has_job[UES],
@@ -29,6 +32,13 @@ module ly_sched_jobs_chk
   assert property (@(posedge clk) disable iff (!rst_n) !(commit && step));
   commit_ready_head :
   assert property (@(posedge clk) disable iff (!rst_n) commit |-> head_ready[commit_ue]);
+  // A ready head that does not move stays ready unless the scan expired it at
+  // the last edge. The dispatch commits on this from its pick, when no head moves.
+  for (genvar u = 0; u < UES; u++) begin : g_ready_next
+    ready_kept :
+    assert property (@(posedge clk) disable iff (!rst_n) head_ready[u] && !head_act[u] |=>
+        head_ready[u] == !($past(head_scan[u]) && head_expire_q));
+  end
   step_expired_head :
   assert property (@(posedge clk) disable iff (!rst_n) step |-> head_expired_ready[step_ue]);
 
@@ -59,6 +69,9 @@ bind ly_sched_jobs ly_sched_jobs_chk u_ly_sched_jobs_chk (
     .step(step),
     .step_ue(step_ue),
     .head_ready(head_ready),
+    .head_scan(head_scan),
+    .head_expire_q(head_expire_q),
+    .head_act(head_act),
     .head_expired_ready(head_expired_ready),
     .head_stale(head_stale),
     .has_job(has_job),
