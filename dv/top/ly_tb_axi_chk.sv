@@ -37,6 +37,8 @@ module ly_tb_axi_chk (
   localparam int BEATS_MAX = 16;
   localparam logic [2:0] SIZE_32B = 3'd5;
   localparam logic [1:0] BURST_INCR = 2'b01;
+  localparam logic [3:0] ID_SB_READ = 4'd2;
+  localparam logic [3:0] ID_SB_WRITE = 4'd3;
 
   // Outstanding bursts and W beat accounting
   int reads_open;
@@ -47,6 +49,14 @@ module ly_tb_axi_chk (
   int w_beats;
   int aw_lengths[$];
   int w_lengths[$];
+
+  // Soft-buffer writes from AW to B, oldest first
+  logic [39:0] sb_write_start[$];
+  logic [39:0] sb_write_end[$];
+
+  function automatic logic [39:0] burst_end(logic [39:0] addr, logic [7:0] len);
+    return {addr[39:5], 5'b0} + 40'((int'(len) + 1) * 32);
+  endfunction
 
   // Last byte of the burst stays in the 4 KB page of its first line
   function automatic bit crosses_4k(logic [39:0] addr, logic [7:0] len);
@@ -78,6 +88,8 @@ module ly_tb_axi_chk (
       w_beats = 0;
       aw_lengths.delete();
       w_lengths.delete();
+      sb_write_start.delete();
+      sb_write_end.delete();
     end else begin
       reads_open  <= reads_open + int'(m_axi_arvalid && m_axi_arready) - int'(m_axi_rvalid && m_axi_rready && m_axi_rlast);
       writes_open <= writes_open + int'(m_axi_awvalid && m_axi_awready) - int'(m_axi_bvalid && m_axi_bready);
@@ -103,6 +115,25 @@ module ly_tb_axi_chk (
           $error("memory port: W burst runs past AWLEN + 1 = %0d beats without WLAST", aw_lengths[w_lengths.size()]);
         end
       end
+
+      // A soft-buffer read waits for the response of every write it overlaps
+      // Retire this cycle's response before the compare, because a read may be issued with the response it waited for.
+      if (m_axi_bvalid && m_axi_bready && m_axi_bid == ID_SB_WRITE && sb_write_start.size() > 0) begin
+        void'(sb_write_start.pop_front());
+        void'(sb_write_end.pop_front());
+      end
+      if (m_axi_arvalid && m_axi_arid == ID_SB_READ) begin
+        foreach (sb_write_start[i]) begin
+          if (m_axi_araddr < sb_write_end[i] && sb_write_start[i] < burst_end(m_axi_araddr, m_axi_arlen))
+            $error("memory port: soft-buffer read of %0d beats at 0x%0h overlaps the write at 0x%0h to 0x%0h, which has no response yet",
+                   int'(m_axi_arlen) + 1, m_axi_araddr, sb_write_start[i], sb_write_end[i]);
+        end
+      end
+      if (m_axi_awvalid && m_axi_awready && m_axi_awid == ID_SB_WRITE) begin
+        sb_write_start.push_back(m_axi_awaddr);
+        sb_write_end.push_back(burst_end(m_axi_awaddr, m_axi_awlen));
+      end
+
       while (aw_lengths.size() > 0 && w_lengths.size() > 0) begin
         if (aw_lengths[0] != w_lengths[0]) $error("memory port: W burst of %0d beats for AWLEN + 1 = %0d", w_lengths[0], aw_lengths[0]);
         void'(aw_lengths.pop_front());
