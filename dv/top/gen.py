@@ -1821,9 +1821,9 @@ def cap8_ratio_wide(case):
 FOUR = 1
 
 
-def evict_late(case, late, snr=0.0):
+def evict_late(case, late, snr=0.0, idle=4000):
     """A late UE's job that runs to its cap, posted while another UE holds every context."""
-    case.cmd("idle 4000")
+    case.cmd(f"idle {idle}")
     case.post(late, case.new_tb(1, 64, 1376), qm=2, g=1376 * 5 // 4, snr=snr, iter_cap=25)
     case.doorbell(late)
 
@@ -1984,6 +1984,37 @@ def sb4_eviction(case):
     case.post(hog, tb, qm=2, rv=2, g=g, harq=0, ndi=0, snr=-1.0, iter_cap=25)
     case.doorbell(hog)
     evict_late(case, late)
+    case.sync()
+    case.cmd(f"atleast {0x5C:04x} 2")
+    case.finish()
+    case.cmd("reloads 1")
+    if not all(record.combined for record in case.model.records[(hog.number, 1)]):
+        raise RuntimeError("the retransmission did not combine")
+
+
+def sb4_eviction_zc384(case):
+    """The two evictions of sb4_eviction with code blocks at Zc 384, which take four passes a layer in the small
+    build."""
+    case.watchdog = 6_000_000
+    case.start()
+    hog = case.add_ue(0, form=FOUR)
+    late = case.add_ue(1, form=FOUR)
+    tb = case.new_tb(1, 384, 8416, c=case.contexts)
+    g = case.contexts * 8416 * 5 // 4
+
+    # The late job must come once every context holds a code block and before the first of them ends. With eight
+    # contexts at this Zc that is later than in sb4_eviction, and later still for the retransmission, whose loads
+    # also read its soft buffer.
+    first_idle, retx_idle = (8000, 12000) if case.contexts > 2 else (4000, 4000)
+
+    case.post(hog, tb, qm=2, g=g, harq=0, ndi=0, snr=1.5, iter_cap=25)
+    case.doorbell(hog)
+    evict_late(case, late, idle=first_idle)
+    case.sync()
+    case.cmd(f"atleast {0x5C:04x} 1")
+    case.post(hog, tb, qm=2, rv=2, g=g, harq=0, ndi=0, snr=-1.0, iter_cap=25)
+    case.doorbell(hog)
+    evict_late(case, late, idle=retx_idle)
     case.sync()
     case.cmd(f"atleast {0x5C:04x} 2")
     case.finish()
@@ -2340,6 +2371,7 @@ CASES = {
     "sb4_rv3_filler": sb4_rv3_filler,
     "sb4_window": sb4_window,
     "sb4_eviction": sb4_eviction,
+    "sb4_eviction_zc384": sb4_eviction_zc384,
     "sb4_extremes": sb4_extremes,
     "sb4_slverr": sb4_slverr,
     "sb4_reset": sb4_reset,
