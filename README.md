@@ -219,14 +219,19 @@ Proofs run by `make formal`, in the small build except the two-slice proof:
 | the scheduler environment reaches dispatch, a long wait, eviction and a refill (the covers let a decode run 32 cycles, twice the proof's bound, and the eviction cover has a time limit of 1,800 s) | ly_sched | covers reached within depth 48 |
 | the TB CRC combine equals a serial CRC over the payloads (degree-5 generator, C up to 3) | ly_tbcrc | bounded, depth 22 |
 
-The 36 deliberate test faults of `dv/mutants/mutants.tsv` (`make mutants`):
-34 are killed by their unit test, one is proved equivalent, and one of the two
-waived rows survives, with its reason in the table (the other is now killed). Four rows of the first draw left the table
-because their lines are gone (the engine's write-back credit check, a
-scheduler line rewritten in the split, and in this release a line of the
-scheduler's context pick and one of the HARQ unit's fill remainder), two later
-draws added two rows each, and a fourth draw added six rows from the result
-arbiter and the new scheduler modules.
+The 54 deliberate test faults of `dv/mutants/mutants.tsv` (`make mutants`):
+51 are killed by their unit test, two are proved equivalent, and one of the
+two waived rows survives, with its reason in the table (the other is now
+killed). Four rows of the first draw left the table because their lines are
+gone (the engine's write-back credit check, a scheduler line rewritten in the
+split, a line of the scheduler's context pick and one of the HARQ unit's fill
+remainder). Two later draws added two rows each, and a fourth draw added six
+rows from the result arbiter and the new scheduler modules. A fifth draw took
+twelve rows from the lines that the 4-bit soft buffers changed, and a sixth
+took six from the lines of the engine's stall prediction. Two scheduler rows of
+the fifth draw survived the existing tests at first and are now killed by new
+scheduler cases. Of the sixth, two that survived at first are killed by new
+assertions in the engine's checker, and one is proved equivalent.
 
 Synthesis of the whole design at the ASAP7 slow corner (RVT cells, 3.0 ns)
 with `make synth`, for the large build with two slices, the one-slice large
@@ -339,6 +344,15 @@ failing.
   context-choice rule and check that both slices' issue counters move, and
   slices_same_cycle counts second blocks whose data follows the first within 8
   cycles, which can also happen with one slice.
+- The simulator's seed (`SEED`) changes memory latency, backpressure and
+  register timing, not the generated cases, whose stimulus is seeded by the
+  case name and build. Runs of 43 case variants with other generator seeds
+  (4-bit mixes, evictions, window moves, slices) passed, from scratch files
+  outside the test list. A deadline that passes while a 4-bit code block
+  waits in the reload pool is tested only in the scheduler's unit test.
+- A dispatch commit is dropped when the reload pool or the head changed since
+  its pick cycle, and the UE is picked again later. No cover point shows such
+  a drop in a test, and a rare drop can cost a UE its round-robin turn.
 - The two-slice ownership proof runs at the large build's widths with the
   engine, the unload and the RAMs as free stand-ins, because the small build
   has one slice. It checks the write ports and indices, not bank contents.
@@ -352,10 +366,13 @@ failing.
   most are in phase 1 at once, because the LLR return buffer holds 256 beats.
 - The fourth draw of test faults took six rows from ly_result_mux,
   ly_sched_buf and ly_sched_view and none from ly_slice, whose register stage
-  is covered by assertions and the core unit test only. No draw has been made
-  from the lines that the 4-bit soft buffers, the stall prediction, the
-  waiting rule and the registered context pick changed. Their unit tests were
-  checked against a few planted faults in scratch copies only.
+  is covered by assertions and the core unit test only. The fifth draw, from
+  the lines of the 4-bit soft buffers, left out ly_sched_ctx, ly_sched_fail
+  and ly_sched_jobs, because they were being restructured for timing. No draw
+  has been made from the lines of the waiting rule or of this release's
+  two-stage scheduler decisions. Their unit tests were checked against a few
+  planted faults in scratch copies only. The test-fault runner takes unit
+  tests only, so every row names a unit test.
 - The 128-word register file and the platform's 256-word wide one-port macros
   are not used, because the router could not reach the register file's pins
   cleanly and the wide macros' supply straps sit as close to their pin edge.
@@ -384,8 +401,12 @@ failing.
   figures meet it.
 - The engine's stall prediction follows a context's two newest layers and can
   be wrong when passes ahead back up the write-back, which costs cycles but
-  never a result. The per-slice utilization of the top-level case was
-  measured with one seed.
+  never a result. Of the layers picked with a clear flag that rests on an
+  estimate, 28 of 1,524 (large) and 32 of 1,537 (small) stalled, and none of
+  those picked on exact counts, which the engine's checker asserts (`make
+  test`, unit-core). The per-slice utilization of top-utilization met 85% at
+  seeds 1 to 4 of an earlier commit of this release (87.1% to 89.6% per slice
+  with two slices, 94.9% to 96.6% with one, 98.2% to 98.4% small).
 - The bound on the engine's write-back buffers (at most 23 of 32 edges) rests
   on a written argument checked by assertions in every simulation, not on a
   formal proof.
@@ -395,8 +416,10 @@ failing.
 - The engine share charges the circulants a layer issues, not the cycles it
   stalls for its write-back, and a charge reaches the credit counter three
   cycles after the layer starts. The quantum depends on the build (512 and
-  2,048 circulants). The mixed-rate isolation case passes with 72.1% in the
-  large build, close to its 70%.
+  2,048 circulants). The mixed-rate isolation case passes in the large build
+  close to its 70% (`make test`, top-isolation_mixed), and at seed 5 of an
+  earlier commit of this release it gave 69.9%, below the target (70.7% to
+  72.4% at seeds 1 to 4 and 6).
 - The scheduler keeps the LLR and soft-buffer offsets of each UE's next code
   block instead of multiplying, which relies on a UE's code blocks leaving in
   order. An assertion checks that order in simulation. It is not proved.
