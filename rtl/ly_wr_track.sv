@@ -54,7 +54,6 @@ module ly_wr_track
     B_FETCH,
     B_READ,
     B_ADDRESS,
-    B_SUM,
     B_SEND
   } build_e;
 
@@ -302,8 +301,6 @@ module ly_wr_track
   logic burst_pending;
   logic beat_pending;
   logic [ADDR_W-1:0] entry_addr;
-  logic [ADDR_W-1:0] entry_base;
-  logic [15:0] entry_index;
 
   always_comb begin
     job_code = ERR_NONE;
@@ -331,8 +328,7 @@ module ly_wr_track
           for (int t = 0; t < JOBS; t++) after_picked[t] <= TAG_W'(t) > picked;
         end
         B_READ:  build_state <= B_ADDRESS;
-        B_ADDRESS: build_state <= B_SUM;
-        B_SUM: begin
+        B_ADDRESS: begin
           build_state   <= B_SEND;
           burst_pending <= 1'b1;
           beat_pending  <= 1'b1;
@@ -369,14 +365,10 @@ module ly_wr_track
       entry[159:128] <= cfg.cycle[31:0];
     end
 
-    // The ring's base and index are picked a cycle ahead of their sum, which
-    // was too slow behind the two UE selects
     if (build_state == B_ADDRESS) begin
       entry[32+CPL_PHASE] <= phase[build_ue];
-      entry_base <= cfg.cpl_base[build_ue];
-      entry_index <= cpl_idx[build_ue];
+      entry_addr <= cfg.cpl_base[build_ue] + ADDR_W'({cpl_idx[build_ue], 5'b00000});
     end
-    if (build_state == B_SUM) entry_addr <= entry_base + ADDR_W'({entry_index, 5'b00000});
   end
 
   always_comb begin
