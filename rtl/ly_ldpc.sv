@@ -527,8 +527,11 @@ module ly_ldpc
     end_ctx = '0;
     end_reason = END_EARLY;
     for (int c = 0; c < CONTEXTS; c++) begin
+      // A context picked this cycle is never drained here, because the pick
+      // only takes ready contexts and neither a stopped nor a fully issued one
+      // is ready, so the end search does not wait for the pick
       logic drained;
-      drained = inflight_wb[c] == '0 && inflight_ro[c] == '0 && !(decide && pick == CTX_W'(c));
+      drained = inflight_wb[c] == '0 && inflight_ro[c] == '0;
       if (!end_found && active[c]) begin
         if (early_seen[c]) begin
           end_found = 1'b1;

@@ -47,6 +47,10 @@ module ly_ldpc_chk
     input logic [FOLD_W-1:0] gen_fold
 );
 
+  // The end search leaves the pick out, which holds only while a pick is ready
+  pick_is_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) decide |-> ready[pick]);
+
   // Registered end-of-pass flags of the generator
   gen_edge_last_exact :
   assert property (@(posedge clk) disable iff (!rst_n) gen_busy |-> gen_edge_last == (gen_edge + 1'b1 == gen_row_end));
