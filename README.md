@@ -144,8 +144,8 @@ channel.
 | RTL lines and branches over every testbench | 96.6% and 96.8% | 97.2% and 97.3% | 90% each | `make coverage` |
 | test plan cover points (dv/cover_points.txt), both builds | 60 of 61 hit | | all | `make coverage` |
 | fixed-point minus floating-point SNR at 10% BLER, BG1 and BG2 at three rates each, Zc 384 | 0.01 to 0.03 dB | | 0.3 dB | `make accuracy` |
-| 4-bit minus 8-bit soft buffers, SNR at 10% BLER after RV 0 and RV 2, four graphs and rates | 0.03 to 0.09 dB | | 0.2 dB | `make accuracy` (reduced count, see below) |
-| a retransmission reloaded from its 4-bit copy minus the 8-bit decode | 0.05 to 0.18 dB | | 0.3 dB | `make accuracy` (reduced count) |
+| 4-bit minus 8-bit soft buffers, SNR at 10% BLER after RV 0 and RV 2, four graphs and rates | 0.03 to 0.09 dB | | 0.2 dB | `make accuracy` |
+| a retransmission reloaded from its 4-bit copy minus the 8-bit decode | 0.06 to 0.18 dB | | 0.3 dB | `make accuracy` |
 
 The accuracy run uses the largest code block of each graph at Zc 384 (BG1
 K' 8448 at rates 0.9, 1/2 and 1/3, BG2 K' 3840 at rates 1/5, 1/3 and 2/3),
@@ -170,17 +170,17 @@ The second part of `make accuracy` sends each code block twice, RV 0 and then
 RV 2 at the same SNR, and decodes the second transmission from the combined
 values with 8-bit soft buffers, with 4-bit soft buffers, and from the 4-bit
 copy alone as after an eviction (the reload case, against the 8-bit decode).
-It uses BPSK, Zc 384 and the iteration cap of 8. The figures below come from a
-run of 600 code blocks and 60 errors a point in steps of 0.1 dB; the full count
-of the make target (1,000 code blocks, 100 errors, 0.05 dB) has not been run.
-Runs of 300 and 400 code blocks gave the same figures within 0.01 dB.
+It uses BPSK, Zc 384 and the iteration cap of 8, with the full count of the
+make target (up to 1,000 code blocks or 100 errors of every decode a point, in
+steps of 0.05 dB). Both parts were run on this release's model, the second
+with its four cases side by side on six processes (105 minutes).
 
 | Graph | Rate | 8-bit | 4-bit | Difference (95% bounds) | Reload | Difference (95% bounds) |
 |---|---|---|---|---|---|---|
-| BG1 | 0.9 | -1.99 dB | -1.96 dB | 0.03 (0.00 to 0.06) dB | -1.94 dB | 0.05 (0.01 to 0.08) dB |
-| BG1 | 1/3 | -6.38 dB | -6.32 dB | 0.06 (0.03 to 0.09) dB | -6.25 dB | 0.13 (0.10 to 0.15) dB |
-| BG2 | 2/3 | -3.55 dB | -3.50 dB | 0.05 (0.00 to 0.09) dB | -3.47 dB | 0.08 (0.04 to 0.12) dB |
-| BG2 | 1/5 | -8.83 dB | -8.74 dB | 0.09 (0.04 to 0.14) dB | -8.65 dB | 0.18 (0.13 to 0.23) dB |
+| BG1 | 0.9 | -2.00 dB | -1.96 dB | 0.03 (0.01 to 0.06) dB | -1.94 dB | 0.06 (0.04 to 0.08) dB |
+| BG1 | 1/3 | -6.38 dB | -6.32 dB | 0.06 (0.03 to 0.08) dB | -6.24 dB | 0.13 (0.11 to 0.15) dB |
+| BG2 | 2/3 | -3.54 dB | -3.49 dB | 0.05 (0.02 to 0.08) dB | -3.47 dB | 0.07 (0.04 to 0.09) dB |
+| BG2 | 1/5 | -8.84 dB | -8.74 dB | 0.09 (0.06 to 0.12) dB | -8.65 dB | 0.18 (0.15 to 0.21) dB |
 
 The quantizer's thresholds and levels (doc/interface.rst, "Soft buffer") were
 chosen with the bit-exact model by a coarse search over level sets on 80
