@@ -122,18 +122,18 @@ channel.
 
 | Figure | Large build | Small build | Target | Measured by |
 |---|---|---|---|---|
-| decoded throughput, BG1, Zc 384, rate near 0.9 | 5905.2 Mb/s (one slice: 5846.2 Mb/s) | 2447.0 Mb/s | 2300 and 450 Mb/s, and two slices not below one | `make test` (top-throughput, ratio-throughput) |
-| code blocks a second at the cap of 8, two slices over one, four UEs | **1.52** (624,019 against 410,754), no eviction with two slices | | 1.7 | `make test` (ratio-cap8) |
-| the same, eight UEs | **1.51** (634,770 against 420,668) | | 1.7 | `make test` (ratio-cap8_wide) |
-| decoded throughput, a quarter of the jobs retransmissions at RV 1 to 3 with combining, 8-bit soft buffers | 2904.4 Mb/s | 886.9 Mb/s | none | `make test` (top-throughput_retx) |
-| the same, every UE with 4-bit soft buffers | 3752.7 Mb/s (1.29 times 8-bit) | 889.1 Mb/s (1.002 times) | not below 8-bit | `make test` (ratio-retx_sb4) |
+| decoded throughput, BG1, Zc 384, rate near 0.9 | 5870.7 Mb/s (one slice: **5918.7 Mb/s**, ratio 0.992) | 2450.7 Mb/s | 2300 and 450 Mb/s, and two slices not below one | `make test` (top-throughput, ratio-throughput) |
+| code blocks a second at the cap of 8, two slices over one, four UEs | **1.53** (625,134 against 408,153), no eviction with two slices | | 1.7 | `make test` (ratio-cap8) |
+| the same, eight UEs | **1.48** (623,526 against 421,641) | | 1.7 | `make test` (ratio-cap8_wide) |
+| decoded throughput, a quarter of the jobs retransmissions at RV 1 to 3 with combining, 8-bit soft buffers | 2792.0 Mb/s | 898.1 Mb/s | none | `make test` (top-throughput_retx) |
+| the same, every UE with 4-bit soft buffers | 3627.3 Mb/s (1.30 times 8-bit) | **892.1 Mb/s (0.993 times)** | not below 8-bit | `make test` (ratio-retx_sb4) |
 | soft-buffer beats of a retransmission of two code blocks, read and written | 100 and 132 (8-bit: 200 and 264) | 100 and 132 | half of 8-bit | `make test` (top-sb4_traffic) |
-| lane utilization per slice, two or more of its contexts resident | 88.0% and 87.7% (one slice: 96.6%) | 98.2% | 85% | `make test` (top-utilization) |
+| lane utilization per slice, two or more of its contexts resident | 88.4% and 88.1% (one slice: 95.8%) | 98.5% | 85% | `make test` (top-utilization) |
 | lane utilization, target workload, two resident (engine alone) | 89.7% | 100.0% | 85% | `make test` (unit-core) |
-| isolation, three UEs beside one decoding noise at the cap, eight jobs a UE | 88.2% | 75.8% | 70% | `make test` (top-isolation) |
-| isolation, three UEs at rate 1/3 beside noise at rate 0.9 | 72.1% | 74.7% | 70% | `make test` (top-isolation_mixed) |
+| isolation, three UEs beside one decoding noise at the cap, eight jobs a UE | 87.6% | 76.0% | 70% | `make test` (top-isolation) |
+| isolation, three UEs at rate 1/3 beside noise at rate 0.9 | 71.2% | 74.6% | 70% | `make test` (top-isolation_mixed) |
 | evictions in the isolation and cap-8 cases | none | none | | `make test` (top-isolation, top-cap8_ratio) |
-| largest deviation of a UE's share from its weight, weights 1, 2, 3 and 2 | 8.7% | 4.9% | 20% | `make test` (top-weights) |
+| largest deviation of a UE's share from its weight, weights 1, 2, 3 and 2 | 8.7% | 3.8% | 20% | `make test` (top-weights) |
 | the same, eight UEs, one with weight field 0 | 4.9% | | 20% | `make test` (top-weights_many) |
 | completion after a deadline, one code block stopped | 2486 cycles | 2486 cycles | 4000 + 25 T and 4000 + 11 T cycles | `make test` (top-deadline_abort) |
 | the same, one job on all eight contexts at T = 2,002 cycles | 18,386 cycles | | 4000 + 25 T = 54,050 cycles | `make test` (top-deadline_all_contexts) |
@@ -219,17 +219,18 @@ Proofs run by `make formal`, in the small build except the two-slice proof:
 | the scheduler environment reaches dispatch, a long wait, eviction and a refill (the covers let a decode run 32 cycles, twice the proof's bound, and the eviction cover has a time limit of 1,800 s) | ly_sched | covers reached within depth 48 |
 | the TB CRC combine equals a serial CRC over the payloads (degree-5 generator, C up to 3) | ly_tbcrc | bounded, depth 22 |
 
-The 54 deliberate test faults of `dv/mutants/mutants.tsv` (`make mutants`):
-51 are killed by their unit test, two are proved equivalent, and one of the
+The 53 deliberate test faults of `dv/mutants/mutants.tsv` (`make mutants`):
+50 are killed by their unit test, two are proved equivalent, and one of the
 two waived rows survives, with its reason in the table (the other is now
 killed). Four rows of the first draw left the table because their lines are
 gone (the engine's write-back credit check, a scheduler line rewritten in the
 split, a line of the scheduler's context pick and one of the HARQ unit's fill
-remainder). Two later draws added two rows each, and a fourth draw added six
+remainder), and one of the fifth draw, whose line in the dispatch commit was
+rewritten for timing. Two later draws added two rows each, and a fourth draw added six
 rows from the result arbiter and the new scheduler modules. A fifth draw took
 twelve rows from the lines that the 4-bit soft buffers changed, and a sixth
 took six from the lines of the engine's stall prediction. Two scheduler rows of
-the fifth draw survived the existing tests at first and are now killed by new
+the fifth draw survived the existing tests at first and were killed by new
 scheduler cases. Of the sixth, two that survived at first are killed by new
 assertions in the engine's checker, and one is proved equivalent.
 
@@ -287,35 +288,41 @@ failing.
   build's multiply and the engine share's charge) are restructured and no
   longer among the worst. Runs of nearly the same RTL move by up to 250 ps.
 - The second engine slice misses its ratio. With every code block at the cap
-  of 8, the large build decodes 1.52 times the code blocks a second of the
-  one-slice build over four UEs and 1.51 times over eight UEs, against 1.7
+  of 8, the large build decodes 1.53 times the code blocks a second of the
+  one-slice build over four UEs and 1.48 times over eight UEs, against 1.7
   (`make test`, ratio-cap8 and ratio-cap8_wide). The waiting rule no longer
   evicts in the large build, so the gap is in the second load phase and the
-  write channel, at about 520 cycles a block with the fill and drain of the
+  write channel, at about 530 cycles a block with the fill and drain of the
   contexts where 1.7 needs about 470. This was the last attempt at this target.
-- The release throughput workload decodes 5,905.2 Mb/s with two slices and
-  5,846.2 Mb/s with one (`make test`, ratio-throughput, ratio 1.010). The
-  workload is bound by the load path in both builds, so the ratio sits near 1
-  and came out at 0.999 with seed 2 in an earlier release.
-- The retransmission mix with 4-bit soft buffers in the small build runs 1.002
-  times as fast as with 8-bit ones (`make test`, ratio-retx_sb4-small), so the
-  target of not running slower is met by a small margin. The small build is
-  bound by its engine there, not by the port.
-- `make pnr` was not run whole. On this release's RTL ly_llrin, ly_term,
-  ly_sched (with the registered free-context pick that this release takes
-  out), ly_reg, ly_jobq, ly_ratercv, ly_ldpc, ly_harq and ly_result_mux have
-  been laid out again, each with every net routed, no DRC violation,
-  positive slack at both corners and its routed netlist proved equal without
-  the x freedom (pnr/README.rst gives the commit of every row). ly_wr, ly_mem
-  and ly_tbcrc keep rows of the RTL before the slices, proved under the
-  earlier rule. The gate-level checks of the synthesized small top and the
-  test list on the macro models were not run by it on this RTL.
+- The release throughput workload decodes 5,870.7 Mb/s with two slices and
+  5,918.7 Mb/s with one (`make test`, ratio-throughput, 0.992), so two slices
+  fall below one. The workload is bound by the load path in both builds, and
+  the ratio moves by about 1% either way with small shifts of the phase-2
+  starts (1.005 and 0.999 at seeds 2 and 3, and 1.010 before this release's
+  two-stage scheduler decisions). Offering phase 2 in the commit's own cycle
+  gave 0.982 at seed 1, so the start's extra cycle is not the cause.
+- The retransmission mix with 4-bit soft buffers in the small build runs 0.993
+  times as fast as with 8-bit ones (`make test`, ratio-retx_sb4-small), below
+  the target of not running slower. The small build is bound by its engine
+  there, so the 4-bit copy saves nothing and its slightly different iteration
+  counts decide. The ratio was 0.989 to 1.006 at seeds 2 to 6 of an earlier
+  commit, and passed at half of them. The large build runs 1.22 to 1.30 times
+  as fast.
+- `make pnr` ran whole on fe55ea9 of this release: the test list passed on
+  the macro models, every unit but the context banks was laid out with every
+  net routed, no DRC violation, positive slack at both corners and its routed
+  netlist proved equal without the x freedom, and the synthesized small top
+  passed the gate-level checks. ly_ldpc, ly_harq, ly_ratercv and ly_sched
+  changed after that run for timing and were not laid out again, and the test
+  list on the macro models and the gate-level checks were not run on the
+  released RTL. pnr/README.rst gives the commit of every row.
 - Layout of the context banks (ly_ctx) fails in global routing after two
   attempts with the one-port check-node RAMs (198 macros). With the ports'
   virtual clock given the bank's clock-tree latency of 685 ps, setup and hold
   were met after clock-tree synthesis (28 levels, 677 to 1,135 ps), but 47,782
   hold buffers crowd the channels beside the macro pins and global routing
-  ended 64,677 tracks over capacity on a die of 666 um. A register stage on
+  ended 64,677 tracks over capacity on a die of 666 um. The whole `make pnr`
+  ran it a third time with the same settings and ended 100,893 tracks over. A register stage on
   the read data at the bank's edge would need one more engine cycle, which has
   not been tried.
 - Layout of the whole small top (`make pnr-top`) fails after two attempts.
