@@ -101,7 +101,7 @@ make coverage  # line and branch coverage per build and the test plan's cover po
 make synth     # both builds at the ASAP7 slow corner, outside CI
 make pnr       # tests on the macro models, layout of the units, equivalence and gate-level checks, outside CI
 make pnr-top   # layout of the whole small top (PNR_TOP_BUILD=reduced: the reduced top) and gate-level checks of its routed netlist, outside CI
-make accuracy  # fixed-point against floating-point BLER, outside CI
+make accuracy  # fixed-point against floating-point BLER, and 8-bit against 4-bit soft buffers over two transmissions, outside CI
 ```
 
 `.ci/run` installs what the checks need and runs `make lint elab test
@@ -240,18 +240,16 @@ build and the small build, each in the form that is laid out (RAM wrappers
 built from the platform's macros) and with the RAM wrappers as black boxes.
 Nets that reach 16 or more data pins are buffered in synthesis, as layout
 does, so areas are not comparable with earlier releases. The runs are of
-commit e625df3, which has the 4-bit soft buffers. It also has a registered
-free-context pick in the scheduler, which this release takes out again (see
-Known issues), so the scheduler's figures below are not this release's:
+commit 4e575eb, whose RTL is this release's:
 
 | Build | RAM wrappers | Cells | Registers | Area | Worst setup slack | Worst path |
 |---|---|---|---|---|---|---|
-| large | macros (1,858) | 1,742,478 | 295,932 | 1,128,450 um2 | **-55.1 ps** | context states to the eviction marks, in the scheduler's context unit |
-| large | black boxes | 1,714,303 | 291,661 | 234,899 um2 | **-197.4 ps** | reload-pool records through the deadline check to the deadline event count, scheduler |
-| large, one slice | macros (1,060) | 1,160,101 | 215,211 | 636,075 um2 | **-169.8 ps** | reload-pool records to the deadline event count, scheduler |
-| large, one slice | black boxes | 1,142,995 | 210,903 | 158,225 um2 | +77.0 ps | HARQ read planner to the write side's overlap check |
-| small | macros (418) | 533,345 | 112,967 | 262,236 um2 | **-172.1 ps** | reload-pool records to the deadline event count, scheduler |
-| small | black boxes | 495,837 | 106,445 | 70,488 um2 | +336.5 ps | engine share's charge step into the credits |
+| large | macros (1,858) | 1,741,299 | 296,002 | 1,128,385 um2 | +179.3 ps | context owners to the registered start pick, scheduler |
+| large | black boxes | 1,717,551 | 291,692 | 234,976 um2 | +143.5 ps | context owners to the registered start pick, scheduler |
+| large, one slice | macros (1,060) | 1,160,552 | 215,226 | 636,194 um2 | **-24.4 ps** | staging-buffer states through the dispatch commit to the refill's job tag, scheduler |
+| large, one slice | black boxes | 1,136,946 | 210,947 | 158,140 um2 | +200.4 ps | context states to the registered start pick, scheduler |
+| small | macros (418) | 534,451 | 113,009 | 262,363 um2 | +299.3 ps | engine share's charge step into the credits |
+| small | black boxes | 497,122 | 106,474 | 70,553 um2 | +302.1 ps | engine's stage-D lookup into its stall prediction |
 
 The area with macros includes them, and the macro count is in parentheses.
 
@@ -270,23 +268,20 @@ These are open. A failing test or unhit cover point is also listed, with its
 reason, in `dv/known_failures.txt`, so the test run reports it without
 failing.
 
-- Timing: `make synth` misses 3.0 ns in four of its six runs on e625df3, and
-  the release's scheduler was not synthesized again. The worst path of three
-  of the runs goes from the reload pool's records through the lookup of their
-  jobs' deadline flags and the pool's flush pick into the count of deadline
-  events, by up to 197.4 ps. It grew with the 4-bit reload routing, which
-  reads the same flags for the dispatch of pool entries. A registered expiry
-  flag per pool entry, set when the entry is written, would take the tag
-  lookup off these paths. In the small build with macros the engine's
-  generator misses by 49.4 ps into its context flags. e625df3 also had a
-  registered free-context pick, which took the search for a free context
-  (-140.5 ps in the large build with macros before the 4-bit soft buffers) off
-  the context writes, but it hung the scheduler testbench's weight-change case
-  with another random sequence, because the pick is stale for a cycle after
-  every take or release. This release has the earlier search again, so that
-  miss is back. The two paths that missed in release 1.0 (the code-block
-  build's multiply and the engine share's charge) are restructured and no
-  longer among the worst. Runs of nearly the same RTL move by up to 250 ps.
+- Timing: `make synth` misses 3.0 ns in one of its six runs on this
+  release's RTL, the one-slice large build with macros, by 24.4 ps. The path
+  runs from the staging buffers' states through the dispatch commit's buffer
+  check into the job tag of a refill. Two more runs keep less than the 150 ps
+  aimed for (+143.5 ps large with black boxes, +179.3 ps large with macros).
+  This release restructured the scheduler twice for timing: starts,
+  reservations and evictions are picked a cycle before they commit, expiry
+  flags of contexts and pool entries are registered, and the dispatch commit
+  reads the reload pool and the head's state from its pick cycle. The
+  staging-buffer check of the commit is the part left, and it was not taken
+  off, because each change moves the worst path to the next one. Runs of
+  nearly the same RTL move by up to 250 ps, and synthesis of the scheduler
+  alone gives 150 to 400 ps more slack than the same logic in the whole
+  design.
 - The second engine slice misses its ratio. With every code block at the cap
   of 8, the large build decodes 1.53 times the code blocks a second of the
   one-slice build over four UEs and 1.48 times over eight UEs, against 1.7
