@@ -34,10 +34,14 @@ module ly_sched_jobs_chk
   assert property (@(posedge clk) disable iff (!rst_n) commit |-> head_ready[commit_ue]);
   // A ready head that does not move stays ready unless the scan expired it at
   // the last edge. The dispatch commits on this from its pick, when no head moves.
+  // The scan flag of the last edge is kept in a register, because the
+  // coverage simulator takes no past value of an unpacked array's element
   for (genvar u = 0; u < UES; u++) begin : g_ready_next
+    logic scan_last;
+    always_ff @(posedge clk) scan_last <= head_scan[u];
     ready_kept :
     assert property (@(posedge clk) disable iff (!rst_n) head_ready[u] && !head_act[u] |=>
-        head_ready[u] == !($past(head_scan[u]) && head_expire_q));
+        head_ready[u] == !(scan_last && head_expire_q));
   end
   step_expired_head :
   assert property (@(posedge clk) disable iff (!rst_n) step |-> head_expired_ready[step_ue]);
