@@ -308,9 +308,10 @@ failing.
   net routed, no DRC violation, positive slack at both corners and its routed
   netlist proved equal without the x freedom, and the synthesized small top
   passed the gate-level checks. ly_ldpc, ly_harq, ly_ratercv and ly_sched
-  changed after that run for timing and were laid out again on their own, but
-  the test list on the macro models and the gate-level checks were not run on
-  the released RTL. pnr/README.rst gives the commit of every row.
+  changed after that run for timing and were laid out again on their own,
+  and the gate-level checks passed again, but the test list on the macro
+  models was not run on the released RTL. pnr/README.rst gives the commit of
+  every row.
 - Layout of the context banks (ly_ctx) fails in global routing after two
   attempts with the one-port check-node RAMs (198 macros). With the ports'
   virtual clock given the bank's clock-tree latency of 685 ps, setup and hold
