@@ -388,10 +388,8 @@ failing.
 - The equivalence proofs of routed netlists let an x of the RTL take any value
   only in ly_tbcrc, ly_wr and the top, whose flip-flop RAM wrappers read x
   words where neither HOLD_READ nor READ_OLD is set. Every other unit must
-  match whatever an x holds. Under this rule only the synthesized netlists of
-  ly_ldpc, ly_ratercv, ly_sched, ly_term, ly_llrin, ly_jobq, ly_reg, ly_mem and
-  ly_result_mux have been proved, and routed ones only where pnr/README.rst
-  says so. The test faults' proofs take no such freedom.
+  match whatever an x holds. Every routed netlist of pnr/README.rst was proved
+  under this rule. The test faults' proofs take no such freedom.
 - The check-node write queue's two rules (it never holds more than one record,
   and no read meets a queued write of its own word) are assumptions of the
   context-bank proof and are checked by assertions in simulation only. The
