@@ -392,6 +392,9 @@ module ly_jobq
     check_desc.llr_addr = {word[9][7:0], word[8]};
     check_desc.out_addr = {word[11][7:0], word[10]};
     check_desc.status_addr = {word[13][7:0], word[12]};
+    // Words 14 and 15 are not taken yet
+    check_desc.uci = 1'b0;
+    check_desc.uci_addr = '0;
   end
 
   // One descriptor enters every other cycle at most

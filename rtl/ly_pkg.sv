@@ -69,6 +69,7 @@ package ly_pkg;
   localparam logic [ID_W-1:0] ID_SB_RD = 4'd2;
   localparam logic [ID_W-1:0] ID_SB_WR = 4'd3;
   localparam logic [ID_W-1:0] ID_RESULT = 4'd4;
+  localparam logic [ID_W-1:0] ID_UCI = 4'd5;
 
   // Outstanding quotas
   localparam int unsigned QUOTA_RD_LLR = 16;
@@ -166,6 +167,12 @@ package ly_pkg;
     ERR_SB_RANGE = 8'h07,
     ERR_RESULT_RANGE = 8'h08,
     ERR_DEADLINE_RANGE = 8'h09,
+    ERR_UCI_READ = 8'h0A,
+    ERR_NO_ULSCH = 8'h0B,
+    ERR_UCI_RANGE = 8'h0C,
+    ERR_UCI_FIT = 8'h0D,
+    ERR_UCI_ULSCH = 8'h0E,
+    ERR_UCI_OUT_RANGE = 8'h0F,
     ERR_LLR_READ = 8'h10,
     ERR_SB_READ = 8'h11,
     ERR_SB_WRITE = 8'h12,
@@ -178,6 +185,8 @@ package ly_pkg;
 
   // Descriptor as fetched (64 bytes, see the interface specification)
   typedef struct packed {
+    logic [ADDR_W-1:0] uci_addr;
+    logic uci;
     logic [31:0] sb_offset;
     logic [ADDR_W-1:0] status_addr;
     logic [ADDR_W-1:0] out_addr;
@@ -228,6 +237,8 @@ package ly_pkg;
     logic [C_W-1:0] cb;
     logic last;
     logic reload;
+    // UCI on this PUSCH: llr_addr is the grid's start for every block of the job
+    logic uci;
     logic bg2;
     logic [ZC_W-1:0] zc;
     logic [FOLD_W-1:0] fold;
@@ -295,6 +306,8 @@ package ly_pkg;
   localparam int unsigned CPL_TB_PASS = 1;
   localparam int unsigned CPL_TB_CRC_OK = 2;
   localparam int unsigned CPL_REJECTED = 3;
+  localparam int unsigned CPL_UCI_PRESENT = 4;
+  localparam int unsigned CPL_UCI_COMPLETE = 5;
 
   // 4-bit soft-buffer nibble of a combined value; zero keeps sign 0
   function automatic logic [SB_NIBBLE_W-1:0] sb_quantize(input logic [APP_W-1:0] value);

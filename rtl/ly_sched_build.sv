@@ -111,6 +111,7 @@ module ly_sched_build
     out_cb.cb <= s2_cb;
     out_cb.last <= (s2_cb + 1'b1 == s2_job.desc.c);
     out_cb.reload <= 1'b0;
+    out_cb.uci <= s2_job.desc.uci;
     out_cb.bg2 <= s2_job.desc.bg2;
     out_cb.zc <= s2_job.desc.zc;
     out_cb.fold <= fold_of(s2_job.desc.zc);

@@ -19,6 +19,11 @@ interface ly_stat_if;
   logic ev_tb_pass;
   logic ev_tb_fail;
   logic ev_sb_write_err;
+  // Completion built with UCI present and UCI complete clear
+  logic ev_uci_incomplete;
+
+  // UCI writes
+  logic ev_uci_write_err;
 
   // Scheduler and load path
   logic ev_deadline_abort;
@@ -42,8 +47,10 @@ interface ly_stat_if;
       output ev_cb_fail,
       output ev_tb_pass,
       output ev_tb_fail,
-      output ev_sb_write_err
+      output ev_sb_write_err,
+      output ev_uci_incomplete
   );
+  modport uci(output ev_uci_write_err);
   modport sched(output ev_deadline_abort, output ev_eviction, output ev_mem_err);
   modport reg_side(
       input desc_cons,
@@ -60,6 +67,8 @@ interface ly_stat_if;
       input ev_tb_pass,
       input ev_tb_fail,
       input ev_sb_write_err,
+      input ev_uci_incomplete,
+      input ev_uci_write_err,
       input ev_deadline_abort,
       input ev_eviction,
       input ev_mem_err,

@@ -89,6 +89,9 @@ module ly_top
   ly_pcrc_if pcrc ();
   ly_verdict_if verdict ();
 
+  // No UCI writer yet
+  assign stat.ev_uci_write_err = 1'b0;
+
   // Registers and interrupt
   ly_reg u_reg (
       .clk(clk),

@@ -37,6 +37,9 @@ module ly_wr
     else stat.ev_sb_write_err <= sbdone.valid && sbdone.ready && (sbdone.err != ERR_NONE);
   end
 
+  // No job is accepted with UCI present yet
+  assign stat.ev_uci_incomplete = 1'b0;
+
   // Sources of the results port
   logic burst_valid[SOURCES];
   logic burst_ready[SOURCES];
