@@ -383,15 +383,17 @@ Fetch
 ~~~~~
 
 For a job with UCI, ly_llrin's fetch takes its beats from the walker instead of
-from the E values. It reads every memory beat that overlaps the block's range,
-in bursts of up to 16 beats inside 4 KB, and never a beat past the one that
-holds the grid's last byte. Where a range ends inside a beat, the next block
-reads that beat again, and each keeps only its own bytes through its queue
-entry. ly_llrin aligns the returned data to the grid's start instead of the
-code block's first LLR, scales and saturates it, and zeroes a beat that
-returned with an error, as it does today. Because an aligned beat can take its
-bytes from two memory beats, the error goes on as a byte mask, so the extractor
-knows exactly which LLRs were lost.
+from the E values. ly_llrin hands each UCI code block to ly_uci as it takes the
+dispatch, and ly_uci sends back read commands, each a run of up to 16 beats
+inside 4 KB counted from the beat that holds the grid's first byte. Together
+they cover every memory beat that overlaps the block's range, and never a beat
+past the one that holds the grid's last byte. Where a range ends inside a beat,
+the next block reads that beat again, and each keeps only its own bytes through
+its queue entry. The walker classifies memory beats as they are, with the
+grid's first byte at its offset in the first beat, so ly_llrin sends the
+returned beats on without the funnel shift. It scales and saturates them and
+zeroes a beat that returned with an error, as it does today, and the error
+stays with the one beat it hit.
 
 Before it issues a burst, the fetch reserves room in the UCI write buffer for
 the burst's UCI bytes, which the walker has counted. A class with ``n`` bytes
@@ -451,7 +453,10 @@ asserts it at every commit, and ly_uci_chk asserts that a fresh block finds the
 cursor of its own tag and index.
 
 Each code block's start cursor travels with it, in its staging-buffer record,
-its context record and, after an eviction, its reload-pool entry. A 4-bit
+its context record and, after an eviction, its reload-pool entry. ly_uci
+reports the cursor to ly_sched with the staging buffer when it takes a fresh
+block, well before the block's first load phase can end, and ly_sched hands it
+back beside the dispatch of a reload. A 4-bit
 new-data block that is reloaded from its LLRs walks again from that cursor.
 The reload walks only to its last UL-SCH RE, asks the fetch only for the beats
 that hold its own UL-SCH LLRs (a run of UCI-only beats is passed over on
