@@ -1,4 +1,4 @@
-// Arbiter of the AXI4 manager. Three read requesters and two write requesters
+// Arbiter of the AXI4 manager. Three read requesters and three write requesters
 // share the port, each on its own AXI ID, so responses of one requester come
 // back in order and are routed by ID. AR and AW are granted round-robin among
 // requesters under their quotas, a burst holds its slot from the address grant
@@ -14,6 +14,7 @@ module ly_mem
     ly_rd_if.mem sb_rd,
     ly_wr_if.mem sb_wr,
     ly_wr_if.mem res_wr,
+    ly_wr_if.mem uci_wr,
 
     output logic m_axi_awvalid,
     input logic m_axi_awready,
@@ -47,7 +48,7 @@ module ly_mem
 );
 
   localparam int unsigned READERS = 3;
-  localparam int unsigned WRITERS = 2;
+  localparam int unsigned WRITERS = 3;
   localparam int unsigned RD_SEL_W = $clog2(READERS);
   localparam int unsigned WR_SEL_W = $clog2(WRITERS);
   localparam int unsigned RD_SLOTS = 1 << RD_SEL_W;
@@ -60,13 +61,14 @@ module ly_mem
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam logic [1:0] RESP_DECERR = 2'b11;
 
-  // Requester order: reads desc, LLR, soft buffer; writes soft buffer, results.
+  // Requester order: reads desc, LLR, soft buffer; writes soft buffer, results, UCI.
   // Arrays read through a select have an entry for every value of the select, so no
-  // read goes past an array. The fourth read slot has no requester and is never eligible.
+  // read goes past an array. The fourth read and write slots have no requester and are
+  // never eligible.
   localparam logic [ID_W-1:0] RD_ID[RD_SLOTS] = '{ID_DESC, ID_LLR, ID_SB_RD, ID_DESC};
-  localparam logic [ID_W-1:0] WR_ID[WR_SLOTS] = '{ID_SB_WR, ID_RESULT};
+  localparam logic [ID_W-1:0] WR_ID[WR_SLOTS] = '{ID_SB_WR, ID_RESULT, ID_UCI, ID_SB_WR};
   localparam logic [RD_COUNT_W-1:0] RD_QUOTA[READERS] = '{RD_COUNT_W'(QUOTA_RD_DESC), RD_COUNT_W'(QUOTA_RD_LLR), RD_COUNT_W'(QUOTA_RD_SB)};
-  localparam logic [WR_COUNT_W-1:0] WR_QUOTA[WRITERS] = '{WR_COUNT_W'(QUOTA_WR_SB), WR_COUNT_W'(QUOTA_WR_RESULT)};
+  localparam logic [WR_COUNT_W-1:0] WR_QUOTA[WRITERS] = '{WR_COUNT_W'(QUOTA_WR_SB), WR_COUNT_W'(QUOTA_WR_RESULT), WR_COUNT_W'(QUOTA_WR_UCI)};
 
   typedef struct packed {
     logic [RD_SEL_W-1:0] sel;
@@ -127,6 +129,15 @@ module ly_mem
   assign wr_req_len[1] = res_wr.aw_len;
   assign wr_data_valid[1] = res_wr.w_valid;
   assign wr_data_beat[1] = '{data: res_wr.w_data, strb: res_wr.w_strb, last: res_wr.w_last};
+  assign wr_req_valid[2] = uci_wr.aw_valid;
+  assign wr_req_addr[2] = uci_wr.aw_addr;
+  assign wr_req_len[2] = uci_wr.aw_len;
+  assign wr_data_valid[2] = uci_wr.w_valid;
+  assign wr_data_beat[2] = '{data: uci_wr.w_data, strb: uci_wr.w_strb, last: uci_wr.w_last};
+  assign wr_req_addr[3] = '0;
+  assign wr_req_len[3] = '0;
+  assign wr_data_valid[3] = 1'b0;
+  assign wr_data_beat[3] = '0;
 
   // Outstanding bursts per requester
   logic [RD_COUNT_W-1:0] rd_count[READERS];
@@ -294,6 +305,7 @@ module ly_mem
 
   assign sb_wr.aw_ready = wr_grant[0];
   assign res_wr.aw_ready = wr_grant[1];
+  assign uci_wr.aw_ready = wr_grant[2];
 
   // W order follows the AW handshakes on the port, so a burst's data never
   // leaves ahead of its address. Every outstanding write fits in the queue.
@@ -361,6 +373,7 @@ module ly_mem
 
   assign sb_wr.w_ready = wr_data_take[0];
   assign res_wr.w_ready = wr_data_take[1];
+  assign uci_wr.w_ready = wr_data_take[2];
 
   // B is registered once and routed by ID
   logic b_valid_q;
@@ -387,8 +400,10 @@ module ly_mem
 
   assign sb_wr.b_valid = rst_n && wr_done[0];
   assign res_wr.b_valid = rst_n && wr_done[1];
+  assign uci_wr.b_valid = rst_n && wr_done[2];
   assign sb_wr.b_err = b_err_q;
   assign res_wr.b_err = b_err_q;
+  assign uci_wr.b_err = b_err_q;
 
   // Write quotas
   always_ff @(posedge clk) begin

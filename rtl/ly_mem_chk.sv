@@ -41,10 +41,20 @@ module ly_mem_chk
     input logic [STRB_W-1:0] res_w_strb,
     input logic res_w_last,
     input logic res_b_valid,
+    input logic uci_aw_valid,
+    input logic uci_aw_ready,
+    input logic [ADDR_W-1:0] uci_aw_addr,
+    input logic [LEN_W-1:0] uci_aw_len,
+    input logic uci_w_valid,
+    input logic uci_w_ready,
+    input logic [DATA_W-1:0] uci_w_data,
+    input logic [STRB_W-1:0] uci_w_strb,
+    input logic uci_w_last,
+    input logic uci_b_valid,
 
     // W turn inside the arbiter
     input logic order_valid,
-    input logic order_sel,
+    input logic [1:0] order_sel,
     input logic [$clog2(BURST_MAX)-1:0] order_len,
     input logic [$clog2(BURST_MAX)-1:0] beat,
 
@@ -95,8 +105,8 @@ module ly_mem_chk
   assert property (@(posedge clk)
       !rst_n |-> !(m_axi_arvalid || m_axi_awvalid || m_axi_wvalid || m_axi_rready || m_axi_bready
                    || desc_ar_ready || llr_ar_ready || sb_ar_ready || sb_aw_ready || res_aw_ready
-                   || sb_w_ready || res_w_ready || desc_r_valid || llr_r_valid || sb_r_valid
-                   || sb_b_valid || res_b_valid));
+                   || uci_aw_ready || sb_w_ready || res_w_ready || uci_w_ready || desc_r_valid
+                   || llr_r_valid || sb_r_valid || sb_b_valid || res_b_valid || uci_b_valid));
 
   responses_always_taken :
   assert property (@(posedge clk) rst_n |-> (m_axi_rready && m_axi_bready));
@@ -126,11 +136,17 @@ module ly_mem_chk
   assert property (@(posedge clk) disable iff (!rst_n) (sb_aw_valid && !sb_aw_ready) |=> (sb_aw_valid && $stable({sb_aw_addr, sb_aw_len})));
   res_aw_stable :
   assert property (@(posedge clk) disable iff (!rst_n) (res_aw_valid && !res_aw_ready) |=> (res_aw_valid && $stable({res_aw_addr, res_aw_len})));
+  uci_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) (uci_aw_valid && !uci_aw_ready) |=> (uci_aw_valid && $stable({uci_aw_addr, uci_aw_len})));
   sb_w_stable :
   assert property (@(posedge clk) disable iff (!rst_n) (sb_w_valid && !sb_w_ready) |=> (sb_w_valid && $stable({sb_w_data, sb_w_strb, sb_w_last})));
   res_w_stable :
   assert property (@(posedge clk) disable iff (!rst_n) (res_w_valid && !res_w_ready) |=> (res_w_valid && $stable(
       {res_w_data, res_w_strb, res_w_last}
+  )));
+  uci_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) (uci_w_valid && !uci_w_ready) |=> (uci_w_valid && $stable(
+      {uci_w_data, uci_w_strb, uci_w_last}
   )));
 
   // Burst shape
@@ -152,17 +168,34 @@ module ly_mem_chk
   assert property (@(posedge clk) disable iff (!rst_n) sb_aw_valid |-> burst_legal(sb_aw_addr[11:5], sb_aw_len));
   res_aw_page :
   assert property (@(posedge clk) disable iff (!rst_n) res_aw_valid |-> burst_legal(res_aw_addr[11:5], res_aw_len));
+  uci_aw_page :
+  assert property (@(posedge clk) disable iff (!rst_n) uci_aw_valid |-> burst_legal(uci_aw_addr[11:5], uci_aw_len));
 
   // Requester W data is in its buffer once its AW is out, and its last flag
   // agrees with the burst length the arbiter counts
+  localparam logic [1:0] TURN_SB = 2'd0;
+  localparam logic [1:0] TURN_RES = 2'd1;
+  localparam logic [1:0] TURN_UCI = 2'd2;
+
   logic w_turn;
   logic w_turn_valid;
+  logic w_turn_ready;
   logic w_turn_last;
   logic [2:0] w_wait;
 
+  always_comb begin
+    w_turn_valid = 1'b0;
+    w_turn_ready = 1'b0;
+    w_turn_last  = 1'b0;
+    case (order_sel)
+      TURN_SB:  {w_turn_valid, w_turn_ready, w_turn_last} = {sb_w_valid, sb_w_ready, sb_w_last};
+      TURN_RES: {w_turn_valid, w_turn_ready, w_turn_last} = {res_w_valid, res_w_ready, res_w_last};
+      TURN_UCI: {w_turn_valid, w_turn_ready, w_turn_last} = {uci_w_valid, uci_w_ready, uci_w_last};
+      default:  ;
+    endcase
+  end
+
   assign w_turn = order_valid;
-  assign w_turn_valid = order_sel ? res_w_valid : sb_w_valid;
-  assign w_turn_last = order_sel ? res_w_last : sb_w_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n || !w_turn || w_turn_valid) w_wait <= '0;
@@ -171,13 +204,16 @@ module ly_mem_chk
 
   w_data_buffered :
   assert property (@(posedge clk) disable iff (!rst_n) w_wait < 3'(W_WAIT_MAX));
+  w_turn_known :
+  assert property (@(posedge clk) disable iff (!rst_n) w_turn |-> (order_sel == TURN_SB || order_sel == TURN_RES || order_sel == TURN_UCI));
   w_last_matches :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (w_turn && w_turn_valid && (order_sel ? res_w_ready : sb_w_ready)) |-> (w_turn_last == (beat == order_len)));
+  assert property (@(posedge clk) disable iff (!rst_n) (w_turn && w_turn_valid && w_turn_ready) |-> (w_turn_last == (beat == order_len)));
   no_w_out_of_turn :
-  assert property (@(posedge clk) disable iff (!rst_n) (!w_turn || order_sel) |-> !sb_w_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) (!w_turn || order_sel != TURN_SB) |-> !sb_w_ready);
   no_w_out_of_turn_res :
-  assert property (@(posedge clk) disable iff (!rst_n) (!w_turn || !order_sel) |-> !res_w_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) (!w_turn || order_sel != TURN_RES) |-> !res_w_ready);
+  no_w_out_of_turn_uci :
+  assert property (@(posedge clk) disable iff (!rst_n) (!w_turn || order_sel != TURN_UCI) |-> !uci_w_ready);
 
   // Outstanding bursts seen on the port, counted for every ID value
   localparam int unsigned IDS = 1 << ID_W;
@@ -226,6 +262,8 @@ module ly_mem_chk
   assert property (@(posedge clk) disable iff (!rst_n) wr_out[int'(ID_SB_WR)] <= COUNT_W'(QUOTA_WR_SB));
   quota_wr_res :
   assert property (@(posedge clk) disable iff (!rst_n) wr_out[int'(ID_RESULT)] <= COUNT_W'(QUOTA_WR_RESULT));
+  quota_wr_uci :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_out[int'(ID_UCI)] <= COUNT_W'(QUOTA_WR_UCI));
   quota_rd_total :
   assert property (@(posedge clk) disable iff (!rst_n) rd_total <= COUNT_W'(READS_MAX));
   quota_wr_total :
@@ -235,11 +273,11 @@ module ly_mem_chk
   r_id_known :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> (m_axi_rid <= ID_SB_RD && rd_out[m_axi_rid] != '0));
   b_id_known :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |-> (m_axi_bid >= ID_SB_WR && m_axi_bid <= ID_RESULT && wr_out[m_axi_bid] != '0));
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |-> (m_axi_bid >= ID_SB_WR && m_axi_bid <= ID_UCI && wr_out[m_axi_bid] != '0));
   ar_id_known :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> m_axi_arid <= ID_SB_RD);
   aw_id_known :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> (m_axi_awid == ID_SB_WR || m_axi_awid == ID_RESULT));
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> (m_axi_awid == ID_SB_WR || m_axi_awid == ID_RESULT || m_axi_awid == ID_UCI));
 
   // W follows its AW
   w_after_aw :
@@ -285,6 +323,16 @@ bind ly_mem ly_mem_chk u_ly_mem_chk (
     .res_w_strb(res_wr.w_strb),
     .res_w_last(res_wr.w_last),
     .res_b_valid(res_wr.b_valid),
+    .uci_aw_valid(uci_wr.aw_valid),
+    .uci_aw_ready(uci_wr.aw_ready),
+    .uci_aw_addr(uci_wr.aw_addr),
+    .uci_aw_len(uci_wr.aw_len),
+    .uci_w_valid(uci_wr.w_valid),
+    .uci_w_ready(uci_wr.w_ready),
+    .uci_w_data(uci_wr.w_data),
+    .uci_w_strb(uci_wr.w_strb),
+    .uci_w_last(uci_wr.w_last),
+    .uci_b_valid(uci_wr.b_valid),
     .order_valid(order_valid),
     .order_sel(order_head.sel),
     .order_len(order_head.len),

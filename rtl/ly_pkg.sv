@@ -75,8 +75,9 @@ package ly_pkg;
   localparam int unsigned QUOTA_RD_LLR = 16;
   localparam int unsigned QUOTA_RD_SB = 12;
   localparam int unsigned QUOTA_RD_DESC = 4;
-  localparam int unsigned QUOTA_WR_SB = 12;
+  localparam int unsigned QUOTA_WR_SB = 8;
   localparam int unsigned QUOTA_WR_RESULT = 4;
+  localparam int unsigned QUOTA_WR_UCI = 4;
 
   // Code limits
   localparam int unsigned ZC_MAX = 384;

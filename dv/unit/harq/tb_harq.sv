@@ -36,6 +36,7 @@ module tb_harq;
   ly_rd_if desc_rd ();
   ly_rd_if llr_rd ();
   ly_wr_if res_wr ();
+  ly_wr_if uci_wr ();
 
   ly_harq u_dut (
       .clk(clk),
@@ -94,6 +95,13 @@ module tb_harq;
   assign res_wr.w_data = '0;
   assign res_wr.w_strb = '0;
   assign res_wr.w_last = 1'b0;
+  assign uci_wr.aw_valid = 1'b0;
+  assign uci_wr.aw_addr = '0;
+  assign uci_wr.aw_len = '0;
+  assign uci_wr.w_valid = 1'b0;
+  assign uci_wr.w_data = '0;
+  assign uci_wr.w_strb = '0;
+  assign uci_wr.w_last = 1'b0;
 
   ly_mem u_arbiter (
       .clk(clk),
@@ -103,6 +111,7 @@ module tb_harq;
       .sb_rd(sb_rd),
       .sb_wr(sb_wr),
       .res_wr(res_wr),
+      .uci_wr(uci_wr),
       .m_axi_awvalid(m_axi_awvalid),
       .m_axi_awready(m_axi_awready),
       .m_axi_awid(m_axi_awid),

@@ -33,6 +33,7 @@ module tb_load;
   ly_rd_if sb_rd ();
   ly_wr_if sb_wr ();
   ly_wr_if res_wr ();
+  ly_wr_if uci_wr ();
 
   ly_llrin u_llrin (
       .clk(clk),
@@ -103,6 +104,13 @@ module tb_load;
   assign res_wr.w_data = '0;
   assign res_wr.w_strb = '0;
   assign res_wr.w_last = 1'b0;
+  assign uci_wr.aw_valid = 1'b0;
+  assign uci_wr.aw_addr = '0;
+  assign uci_wr.aw_len = '0;
+  assign uci_wr.w_valid = 1'b0;
+  assign uci_wr.w_data = '0;
+  assign uci_wr.w_strb = '0;
+  assign uci_wr.w_last = 1'b0;
   assign m_axi_awready = 1'b0;
   assign m_axi_wready = 1'b0;
   assign m_axi_bvalid = 1'b0;
@@ -117,6 +125,7 @@ module tb_load;
       .sb_rd(sb_rd),
       .sb_wr(sb_wr),
       .res_wr(res_wr),
+      .uci_wr(uci_wr),
       .m_axi_awvalid(m_axi_awvalid),
       .m_axi_awready(m_axi_awready),
       .m_axi_awid(m_axi_awid),

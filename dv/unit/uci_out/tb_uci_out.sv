@@ -133,6 +133,7 @@ module tb_uci_out;
 
   ly_wr_if uci_wr ();
   ly_wr_if sb_wr ();
+  ly_wr_if res_wr ();
   ly_rd_if desc_rd ();
   ly_rd_if llr_rd ();
   ly_rd_if sb_rd ();
@@ -215,7 +216,7 @@ module tb_uci_out;
   logic [1:0] m_axi_rresp;
   logic m_axi_rlast;
 
-  // The writer takes the result requester's place, whose quota is also four
+  // Only the UCI requester is driven
   assign desc_rd.ar_valid = 1'b0;
   assign desc_rd.ar_addr = '0;
   assign desc_rd.ar_len = '0;
@@ -232,6 +233,13 @@ module tb_uci_out;
   assign sb_wr.w_data = '0;
   assign sb_wr.w_strb = '0;
   assign sb_wr.w_last = 1'b0;
+  assign res_wr.aw_valid = 1'b0;
+  assign res_wr.aw_addr = '0;
+  assign res_wr.aw_len = '0;
+  assign res_wr.w_valid = 1'b0;
+  assign res_wr.w_data = '0;
+  assign res_wr.w_strb = '0;
+  assign res_wr.w_last = 1'b0;
 
   ly_mem u_mem (
       .clk(clk),
@@ -240,7 +248,8 @@ module tb_uci_out;
       .llr_rd(llr_rd),
       .sb_rd(sb_rd),
       .sb_wr(sb_wr),
-      .res_wr(uci_wr),
+      .res_wr(res_wr),
+      .uci_wr(uci_wr),
       .m_axi_awvalid(m_axi_awvalid),
       .m_axi_awready(m_axi_awready),
       .m_axi_awid(m_axi_awid),
@@ -332,7 +341,7 @@ module tb_uci_out;
     if (rst_n) begin
       if (m_axi_awvalid && m_axi_awready) begin
         aw_t item;
-        if (m_axi_awid != ID_RESULT) fail($sformatf("AW on ID %0d", m_axi_awid));
+        if (m_axi_awid != ID_UCI) fail($sformatf("AW on ID %0d", m_axi_awid));
         item.addr = longint'(m_axi_awaddr);
         item.len  = int'(m_axi_awlen) + 1;
         item.beat = 0;
