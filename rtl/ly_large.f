@@ -23,6 +23,7 @@ ly_stat_if.sv
 ly_tag_if.sv
 ly_verdict_if.sv
 ly_wr_if.sv
+ly_ucitag_if.sv
 ly_top.sv
 ly_ctx.sv
 ly_fifo.sv

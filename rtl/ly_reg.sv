@@ -50,6 +50,7 @@ module ly_reg
   localparam logic [REG_ADDR_W-1:0] ADDR_CPL_PENDING_0 = 16'h0030;
   localparam logic [REG_ADDR_W-1:0] ADDR_CPL_PENDING_1 = 16'h0034;
   localparam logic [REG_ADDR_W-1:0] ADDR_COUNTERS = 16'h0040;
+  localparam logic [REG_ADDR_W-1:0] ADDR_UCI_INCOMPLETE = 16'h0088;
   localparam logic [REG_ADDR_W-1:0] ADDR_UE_BASE = 16'h1000;
 
   // Per-UE map, offsets inside a UE's 128-byte block
@@ -85,7 +86,8 @@ module ly_reg
   localparam int unsigned IRQ_MEM_ERR = 4;
 
   // Event counters in address order from 0x40. Every slice has its own four
-  // engine counters, slice 0 at 0x68 and slice 1 at 0x78.
+  // engine counters, slice 0 at 0x68 and slice 1 at 0x78. The UCI counter is the
+  // last one and sits at 0x88 in every build, after a gap with one slice.
   localparam int unsigned CNT_JOBS_ACCEPTED = 0;
   localparam int unsigned CNT_JOBS_REJECTED = 1;
   localparam int unsigned CNT_TB_PASS = 2;
@@ -98,13 +100,18 @@ module ly_reg
   localparam int unsigned CNT_CPL_WRITE_ERRORS = 9;
   localparam int unsigned CNT_ENGINE = 10;
   localparam int unsigned ENGINE_COUNTERS = 4;
-  localparam int unsigned COUNTERS = CNT_ENGINE + ENGINE_COUNTERS * ENGINES;
+  localparam int unsigned CNT_UCI_INCOMPLETE = CNT_ENGINE + ENGINE_COUNTERS * ENGINES;
+  localparam int unsigned COUNTERS = CNT_UCI_INCOMPLETE + 1;
 
   // Engine counters of a slice, offsets from its first counter
   localparam int unsigned ENGINE_BUSY = 0;
   localparam int unsigned ENGINE_ISSUE = 1;
   localparam int unsigned ENGINE_MULTI = 2;
   localparam int unsigned ENGINE_MULTI_ISSUE = 3;
+
+  function automatic logic [REG_ADDR_W-1:0] counter_addr(input int index);
+    return (index == int'(CNT_UCI_INCOMPLETE)) ? ADDR_UCI_INCOMPLETE : ADDR_COUNTERS + REG_ADDR_W'(4 * index);
+  endfunction
 
   localparam int unsigned PENDING_WORDS = 2;
   localparam int unsigned PENDING_BITS = 32 * PENDING_WORDS;
@@ -340,9 +347,9 @@ module ly_reg
     read_value = '0;
     if (rd_ue_hit) begin
       read_value = view[VIEW_READ];
-    end else if (rd_word >= ADDR_COUNTERS && rd_word < ADDR_COUNTERS + REG_ADDR_W'(4 * COUNTERS)) begin
+    end else if (rd_word >= ADDR_COUNTERS && rd_word <= ADDR_UCI_INCOMPLETE) begin
       for (int i = 0; i < COUNTERS; i++) begin
-        if (rd_word == ADDR_COUNTERS + REG_ADDR_W'(4 * i)) read_value = counter[i];
+        if (rd_word == counter_addr(i)) read_value = counter[i];
       end
     end else begin
       case (rd_word)
@@ -400,7 +407,7 @@ module ly_reg
 
   always_comb begin
     for (int i = 0; i < COUNTERS; i++) begin
-      counter_clear[i] = write_global && (w_strb != '0) && (wr_word == ADDR_COUNTERS + REG_ADDR_W'(4 * i));
+      counter_clear[i] = write_global && (w_strb != '0) && (wr_word == counter_addr(i));
     end
   end
 
@@ -451,6 +458,7 @@ module ly_reg
   assign counter_event[CNT_EVICTIONS] = stat.ev_eviction;
   assign counter_event[CNT_MEM_ERRORS] = stat.ev_mem_err || stat.ev_sb_write_err;
   assign counter_event[CNT_CPL_WRITE_ERRORS] = stat.ev_cpl_write_err;
+  assign counter_event[CNT_UCI_INCOMPLETE] = stat.ev_uci_incomplete;
 
   for (genvar slice = 0; slice < ENGINES; slice++) begin : g_engine_counters
     localparam int unsigned FIRST = CNT_ENGINE + ENGINE_COUNTERS * slice;
@@ -483,7 +491,7 @@ module ly_reg
   always_comb begin
     irq_set = '0;
     irq_set[IRQ_CPL_WRITE_ERR] = stat.ev_cpl_write_err;
-    irq_set[IRQ_RESULT_WRITE_ERR] = stat.ev_result_write_err;
+    irq_set[IRQ_RESULT_WRITE_ERR] = stat.ev_result_write_err || stat.ev_uci_write_err;
     irq_set[IRQ_REJECT] = stat.ev_job_rejected;
     irq_set[IRQ_MEM_ERR] = stat.ev_mem_err || stat.ev_sb_write_err;
   end

@@ -71,6 +71,8 @@ module ly_top
   ly_rd_if sb_rd ();
   ly_wr_if sb_wr ();
   ly_wr_if res_wr ();
+  ly_wr_if uci_wr ();
+  ly_ucitag_if uci_tag ();
   ly_job_if sched_job ();
   ly_job_if wr_job ();
   ly_tag_if tag_free ();
@@ -89,8 +91,23 @@ module ly_top
   ly_pcrc_if pcrc ();
   ly_verdict_if verdict ();
 
-  // No UCI writer yet
+  // No UCI unit yet: its write port stays idle, and every tag reads as drained
+  // with UCI complete clear
   assign stat.ev_uci_write_err = 1'b0;
+  assign uci_wr.aw_valid = 1'b0;
+  assign uci_wr.aw_addr = '0;
+  assign uci_wr.aw_len = '0;
+  assign uci_wr.w_valid = 1'b0;
+  assign uci_wr.w_data = '0;
+  assign uci_wr.w_strb = '0;
+  assign uci_wr.w_last = 1'b0;
+  assign uci_tag.drained = 1'b1;
+  assign uci_tag.complete = 1'b0;
+
+  logic unused_uci_wires;
+
+  assign unused_uci_wires = ^{uci_wr.aw_ready, uci_wr.w_ready, uci_wr.b_valid, uci_wr.b_err, uci_tag.query_tag, uci_tag.query_c,
+                              uci_tag.clear_valid, uci_tag.clear_tag};
 
   // Registers and interrupt
   ly_reg u_reg (
@@ -127,6 +144,7 @@ module ly_top
       .sb_rd(sb_rd.mem),
       .sb_wr(sb_wr.mem),
       .res_wr(res_wr.mem),
+      .uci_wr(uci_wr.mem),
       .m_axi_awvalid(m_axi_awvalid),
       .m_axi_awready(m_axi_awready),
       .m_axi_awid(m_axi_awid),
@@ -397,6 +415,7 @@ module ly_top
       .sbdone(sbdone.dst),
       .verdict(verdict.dst),
       .wr(res_wr.req),
+      .uci_tag(uci_tag.wr),
       .tag_free(tag_free.src)
   );
 

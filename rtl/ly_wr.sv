@@ -17,6 +17,7 @@ module ly_wr
     ly_sbdone_if.dst  sbdone,
     ly_verdict_if.dst verdict,
     ly_wr_if.req      wr,
+    ly_ucitag_if.wr   uci_tag,
     ly_tag_if.src     tag_free
 );
 
@@ -36,9 +37,6 @@ module ly_wr
     if (!rst_n) stat.ev_sb_write_err <= 1'b0;
     else stat.ev_sb_write_err <= sbdone.valid && sbdone.ready && (sbdone.err != ERR_NONE);
   end
-
-  // No job is accepted with UCI present yet
-  assign stat.ev_uci_incomplete = 1'b0;
 
   // Sources of the results port
   logic burst_valid[SOURCES];
@@ -99,6 +97,7 @@ module ly_wr
       .job(job),
       .verdict(verdict),
       .tag_free(tag_free),
+      .uci_tag(uci_tag),
       .end_valid(sbdone.end_valid),
       .end_tag(sbdone.end_tag),
       .end_ue(sbdone.end_ue),

@@ -4,7 +4,9 @@
 // candidate, so a single round-robin pick over the tags gives completions in descriptor order
 // per UE. The entry is built from the tag's counts, written as one beat, and the completion
 // index moves when that write retires, whatever its response. As the entry is built, the loader
-// is told that the job has ended and whether any of its records carries an error.
+// is told that the job has ended and whether any of its records carries an error. A job with UCI
+// is built only once the UCI unit reports its tag drained, and a pick that finds the tag still
+// busy is given up, so the tag stays a candidate and the other UEs' completions go ahead.
 module ly_wr_track
   import ly_pkg::*;
   import ly_wr_pkg::*;
@@ -17,6 +19,7 @@ module ly_wr_track
     ly_job_if.dst     job,
     ly_verdict_if.dst verdict,
     ly_tag_if.src     tag_free,
+    ly_ucitag_if.wr   uci_tag,
 
     // Job end to the loader's HARQ table
     output logic              end_valid,
@@ -76,6 +79,7 @@ module ly_wr_track
   logic write_error[JOBS];
   logic verdict_in[JOBS];
   logic verdict_ok[JOBS];
+  logic uci_job[JOBS];
   logic [JOBS-1:0] ready_tags;
 
   // Per-UE completion order and ring position
@@ -154,6 +158,8 @@ module ly_wr_track
   logic [TAG_W-1:0] pick_index;
   build_e build_state;
   logic pick;
+  logic uci_build;
+  logic uci_retry;
 
   // Round robin from the tag after the last pick. The lowest set tag of each
   // vector is found with a prefix OR of log depth, because the plain priority
@@ -210,6 +216,7 @@ module ly_wr_track
         end else begin
           if (cpl_retire && retire_tag == TAG_W'(t)) live[t] <= 1'b0;
           if (pick && pick_onehot[t]) issued[t] <= 1'b1;
+          else if (uci_retry && picked == TAG_W'(t)) issued[t] <= 1'b0;
           if (cpl_retire && retire_tag == TAG_W'(t)) is_head[t] <= 1'b0;
           else if (next_head_valid && next_head_tag == TAG_W'(t)) is_head[t] <= 1'b1;
         end
@@ -239,6 +246,7 @@ module ly_wr_track
       write_error[accept_tag] <= 1'b0;
       verdict_in[accept_tag] <= 1'b0;
       verdict_ok[accept_tag] <= 1'b0;
+      uci_job[accept_tag] <= job.job.desc.uci;
     end
 
     // Records as they are formed
@@ -299,6 +307,12 @@ module ly_wr_track
   logic beat_pending;
   logic [ADDR_W-1:0] entry_addr;
 
+  // UCI state of the picked tag, asked for in the fetch cycle and answered in the read cycle
+  assign uci_tag.query_tag = picked;
+  assign uci_tag.query_c = cb_count[picked];
+  assign uci_build = uci_job[picked] && !rejected[picked];
+  assign uci_retry = (build_state == B_READ) && uci_build && !uci_tag.drained;
+
   always_comb begin
     job_code = ERR_NONE;
     if (rejected[picked]) job_code = reject_code[picked];
@@ -323,7 +337,7 @@ module ly_wr_track
           build_state <= B_READ;
           for (int t = 0; t < JOBS; t++) after_picked[t] <= TAG_W'(t) > picked;
         end
-        B_READ:  build_state <= B_ADDRESS;
+        B_READ:  build_state <= uci_retry ? B_IDLE : B_ADDRESS;
         B_ADDRESS: begin
           build_state   <= B_SEND;
           burst_pending <= 1'b1;
@@ -353,6 +367,8 @@ module ly_wr_track
       // Set only when every block passed, so it never depends on whether the verdict beat a failed block
       entry[32+CPL_TB_CRC_OK] <= !rejected[picked] && !cb_failed[picked] && verdict_in[picked] && verdict_ok[picked];
       entry[32+CPL_REJECTED] <= rejected[picked];
+      entry[32+CPL_UCI_PRESENT] <= uci_build;
+      entry[32+CPL_UCI_COMPLETE] <= uci_build && uci_tag.complete;
       entry[47:40] <= job_code;
       entry[63:48] <= fields.slot;
       entry[79:64] <= 16'(cb_count[picked]);
@@ -382,7 +398,7 @@ module ly_wr_track
   // Job end, for every job that was not rejected
   always_ff @(posedge clk) begin
     if (!rst_n) end_valid <= 1'b0;
-    else end_valid <= (build_state == B_READ) && !rejected[picked];
+    else end_valid <= (build_state == B_READ) && !rejected[picked] && !uci_retry;
   end
 
   always_ff @(posedge clk) begin
@@ -404,6 +420,8 @@ module ly_wr_track
       stat.ev_cb_fail <= 1'b0;
       stat.ev_tb_pass <= 1'b0;
       stat.ev_tb_fail <= 1'b0;
+      stat.ev_uci_incomplete <= 1'b0;
+      uci_tag.clear_valid <= 1'b0;
     end else begin
       tag_free.valid <= cpl_retire;
       stat.ev_cpl_write_err <= cpl_retire && retire.err;
@@ -412,7 +430,13 @@ module ly_wr_track
       stat.ev_cb_fail <= record_valid && !record.pass;
       stat.ev_tb_pass <= (build_state == B_ADDRESS) && !job_rejected && tb_pass;
       stat.ev_tb_fail <= (build_state == B_ADDRESS) && !job_rejected && !tb_pass;
+      stat.ev_uci_incomplete <= (build_state == B_READ) && uci_build && uci_tag.drained && !uci_tag.complete;
+      uci_tag.clear_valid <= (build_state == B_READ) && uci_build && uci_tag.drained;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (build_state == B_READ) uci_tag.clear_tag <= picked;
   end
 
   always_ff @(posedge clk) begin
