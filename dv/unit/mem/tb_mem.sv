@@ -21,6 +21,7 @@ module tb_mem;
   ly_rd_if sb_rd ();
   ly_wr_if sb_wr ();
   ly_wr_if res_wr ();
+  ly_wr_if uci_wr ();
 
   logic m_axi_awvalid;
   logic m_axi_awready;
@@ -60,6 +61,7 @@ module tb_mem;
       .sb_rd(sb_rd),
       .sb_wr(sb_wr),
       .res_wr(res_wr),
+      .uci_wr(uci_wr),
       .m_axi_awvalid(m_axi_awvalid),
       .m_axi_awready(m_axi_awready),
       .m_axi_awid(m_axi_awid),
@@ -125,11 +127,13 @@ module tb_mem;
       .m_axi_rlast(m_axi_rlast)
   );
 
-  // Requesters
-  logic done[5];
-  int unsigned errors[5];
-  int unsigned max_outstanding[5];
-  longint write_base[2];
+  // Requesters in ID order
+  localparam int unsigned REQUESTERS = 6;
+  localparam int unsigned READERS = 3;
+  logic done[REQUESTERS];
+  int unsigned errors[REQUESTERS];
+  int unsigned max_outstanding[REQUESTERS];
+  longint write_base[3];
 
   tb_mem_reader #(
       .QUOTA(QUOTA_RD_DESC),
@@ -206,10 +210,25 @@ module tb_mem;
       .max_outstanding(max_outstanding[4])
   );
 
+  tb_mem_writer #(
+      .QUOTA(QUOTA_WR_UCI)
+  ) u_uci_wr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .releasing(releasing),
+      .bursts(bursts),
+      .issue_pct(issue_pct),
+      .base(write_base[2]),
+      .port(uci_wr),
+      .done(done[5]),
+      .errors(errors[5]),
+      .max_outstanding(max_outstanding[5])
+  );
+
   // Outstanding bursts per ID on the port, counted here
-  localparam int unsigned QUOTA_BY_ID[5] = '{QUOTA_RD_DESC, QUOTA_RD_LLR, QUOTA_RD_SB, QUOTA_WR_SB, QUOTA_WR_RESULT};
-  int unsigned port_out[5];
-  int unsigned port_max[5];
+  localparam int unsigned QUOTA_BY_ID[REQUESTERS] = '{QUOTA_RD_DESC, QUOTA_RD_LLR, QUOTA_RD_SB, QUOTA_WR_SB, QUOTA_WR_RESULT, QUOTA_WR_UCI};
+  int unsigned port_out[REQUESTERS];
+  int unsigned port_max[REQUESTERS];
   int unsigned quota_errors = 0;
   int unsigned port_r_err = 0;
   int unsigned req_r_err = 0;
@@ -221,7 +240,7 @@ module tb_mem;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (!rst_n) begin
-      for (int id = 0; id < 5; id++) port_out[id] = 0;
+      for (int id = 0; id < REQUESTERS; id++) port_out[id] = 0;
       reset_cycle <= cycle;
     end else begin
       int unsigned reads;
@@ -233,10 +252,10 @@ module tb_mem;
       if (m_axi_rvalid && m_axi_rresp == 2'b10) port_r_err++;
       if (m_axi_bvalid && m_axi_bresp == 2'b10) port_b_err++;
       req_r_err += (desc_rd.r_valid && desc_rd.r_err) + (llr_rd.r_valid && llr_rd.r_err) + (sb_rd.r_valid && sb_rd.r_err);
-      req_b_err += (sb_wr.b_valid && sb_wr.b_err) + (res_wr.b_valid && res_wr.b_err);
+      req_b_err += (sb_wr.b_valid && sb_wr.b_err) + (res_wr.b_valid && res_wr.b_err) + (uci_wr.b_valid && uci_wr.b_err);
       reads  = port_out[0] + port_out[1] + port_out[2];
-      writes = port_out[3] + port_out[4];
-      for (int id = 0; id < 5; id++) begin
+      writes = port_out[3] + port_out[4] + port_out[5];
+      for (int id = 0; id < REQUESTERS; id++) begin
         if (port_out[id] > QUOTA_BY_ID[id]) begin
           $error("FAIL: ID %0d has %0d bursts outstanding, quota %0d", id, port_out[id], QUOTA_BY_ID[id]);
           quota_errors++;
@@ -247,8 +266,50 @@ module tb_mem;
         $error("FAIL: %0d reads and %0d writes outstanding", reads, writes);
         quota_errors++;
       end
-      if (first_grant_cycle < 0 && (desc_rd.ar_ready || llr_rd.ar_ready || sb_rd.ar_ready || sb_wr.aw_ready || res_wr.aw_ready))
+      if (first_grant_cycle < 0 && (desc_rd.ar_ready || llr_rd.ar_ready || sb_rd.ar_ready || sb_wr.aw_ready || res_wr.aw_ready ||
+                                    uci_wr.aw_ready))
         first_grant_cycle <= cycle - reset_cycle;
+    end
+  end
+
+  // Round-robin fairness. A requester that asks while under its quota keeps asking until it is
+  // granted, and in that time at most every other requester of its direction is granted once.
+  logic req_valid[REQUESTERS];
+  logic req_grant[REQUESTERS];
+  logic req_done[REQUESTERS];
+  int unsigned req_out[REQUESTERS];
+  int unsigned passed_over[REQUESTERS];
+  int unsigned passed_over_max[REQUESTERS];
+  int unsigned fairness_errors = 0;
+
+  assign req_valid = '{desc_rd.ar_valid, llr_rd.ar_valid, sb_rd.ar_valid, sb_wr.aw_valid, res_wr.aw_valid, uci_wr.aw_valid};
+  assign req_grant = '{desc_rd.ar_valid && desc_rd.ar_ready, llr_rd.ar_valid && llr_rd.ar_ready, sb_rd.ar_valid && sb_rd.ar_ready,
+                       sb_wr.aw_valid && sb_wr.aw_ready, res_wr.aw_valid && res_wr.aw_ready, uci_wr.aw_valid && uci_wr.aw_ready};
+  assign req_done = '{desc_rd.r_valid && desc_rd.r_last, llr_rd.r_valid && llr_rd.r_last, sb_rd.r_valid && sb_rd.r_last, sb_wr.b_valid,
+                      res_wr.b_valid, uci_wr.b_valid};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < REQUESTERS; i++) begin
+        req_out[i] = 0;
+        passed_over[i] = 0;
+      end
+    end else begin
+      for (int i = 0; i < REQUESTERS; i++) begin
+        automatic int first = (i < READERS) ? 0 : READERS;
+        automatic int last = (i < READERS) ? READERS : REQUESTERS;
+        if (req_grant[i] || !req_valid[i] || req_out[i] >= QUOTA_BY_ID[i]) begin
+          passed_over[i] = 0;
+        end else begin
+          for (int j = first; j < last; j++) if (j != i && req_grant[j]) passed_over[i]++;
+          if (passed_over[i] > passed_over_max[i]) passed_over_max[i] = passed_over[i];
+          if (passed_over[i] > last - first - 1) begin
+            $error("FAIL: requester %0d passed over by %0d grants while it waits under its quota", i, passed_over[i]);
+            fairness_errors++;
+          end
+        end
+      end
+      for (int i = 0; i < REQUESTERS; i++) req_out[i] = req_out[i] + req_grant[i] - req_done[i];
     end
   end
 
@@ -273,7 +334,7 @@ module tb_mem;
   endtask
 
   function automatic bit all_done();
-    for (int i = 0; i < 5; i++) if (!done[i]) return 1'b0;
+    for (int i = 0; i < REQUESTERS; i++) if (!done[i]) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -281,13 +342,17 @@ module tb_mem;
     int unsigned failures;
     int unsigned mismatches;
     failures = 0;
-    for (int id = 0; id < 5; id++) port_max[id] = 0;
+    for (int id = 0; id < REQUESTERS; id++) begin
+      port_max[id] = 0;
+      passed_over_max[id] = 0;
+    end
     rd_err_permille = 30;
     wr_err_permille = 30;
     latency_max = 200;
     ready_pct = 60;
     write_base[0] = 64'h10_0000_0000;
     write_base[1] = 64'h11_0000_0000;
+    write_base[2] = 64'h12_0000_0000;
 
     // First run, cut by a reset in mid-traffic
     reset_for(5, BURSTS);
@@ -300,6 +365,7 @@ module tb_mem;
     // Second run from the first cycle after reset, checked to the end
     write_base[0] = 64'h20_0000_0000;
     write_base[1] = 64'h21_0000_0000;
+    write_base[2] = 64'h22_0000_0000;
     first_grant_cycle = -1;
     reset_for(3, BURSTS);
     while (!all_done()) @(posedge clk);
@@ -309,21 +375,22 @@ module tb_mem;
       $display("FAIL: first grant %0d cycles after reset, expected in the first cycle", first_grant_cycle);
       failures++;
     end
-    for (int i = 0; i < 5; i++) begin
+    for (int i = 0; i < REQUESTERS; i++) begin
       failures += errors[i];
-      $display("requester %0d: largest outstanding %0d (port %0d), quota %0d", i, max_outstanding[i], port_max[i], QUOTA_BY_ID[i]);
+      $display("requester %0d: largest outstanding %0d (port %0d), quota %0d, passed over at most %0d times", i, max_outstanding[i], port_max[i],
+               QUOTA_BY_ID[i], passed_over_max[i]);
       if (port_max[i] != QUOTA_BY_ID[i]) begin
         $display("FAIL: requester %0d never reached its quota, the test does not load the port", i);
         failures++;
       end
     end
-    failures += quota_errors;
+    failures += quota_errors + fairness_errors;
     $display("SLVERR beats: R %0d on the port, %0d delivered; B %0d on the port, %0d delivered", port_r_err, req_r_err, port_b_err, req_b_err);
     if (port_r_err == 0 || port_b_err == 0 || port_r_err != req_r_err || port_b_err != req_b_err) begin
       $display("FAIL: SLVERR not delivered one for one");
       failures++;
     end
-    mismatches = u_sb_wr.check_memory() + u_res_wr.check_memory();
+    mismatches = u_sb_wr.check_memory() + u_res_wr.check_memory() + u_uci_wr.check_memory();
     if (mismatches != 0) $display("FAIL: %0d written beats wrong in memory", mismatches);
     failures += mismatches;
     $display("R beats %0d, W beats %0d, cycles %0d", u_mem.r_beats, u_mem.w_beats, cycle);
