@@ -17,9 +17,11 @@ module tb_reg;
   localparam logic [31:0] BUILD_VALUE = 32'h4024_0180;
 `endif
 
-  // Ten block counters, then busy, issue, multi and multi issue of each slice
+  // Ten block counters, then busy, issue, multi and multi issue of each slice, then the
+  // UCI counter, which the map places at 0x88 whatever the number of slices
   localparam int unsigned ENGINE_FIRST = 10;
-  localparam int unsigned COUNTERS = ENGINE_FIRST + 4 * BUILD_ENGINES;
+  localparam int unsigned CNT_UCI = ENGINE_FIRST + 4 * BUILD_ENGINES;
+  localparam int unsigned COUNTERS = CNT_UCI + 1;
   localparam logic [15:0] UE_BASE = 16'h1000;
 
   logic clk = 1'b0;
@@ -163,6 +165,15 @@ module tb_reg;
     return 0;
   endfunction
 
+  function automatic logic [15:0] counter_addr(input int index);
+    return (index == CNT_UCI) ? 16'h0088 : 16'h40 + 16'(4 * index);
+  endfunction
+
+  function automatic int counter_at(input logic [15:0] word);
+    for (int i = 0; i < COUNTERS; i++) if (counter_addr(i) == word) return i;
+    return -1;
+  endfunction
+
   function automatic logic [31:0] model_read(input logic [15:0] addr);
     logic [15:0] word = {addr[15:2], 2'b00};
     if (word >= UE_BASE && (word - UE_BASE) < 16'(UES * 128)) begin
@@ -187,7 +198,7 @@ module tb_reg;
         default: return 0;
       endcase
     end
-    if (word >= 16'h40 && word < 16'h40 + 16'(4 * COUNTERS)) return m_counter[(word-16'h40)>>2];
+    if (counter_at(word) >= 0) return m_counter[counter_at(word)];
     case (word)
       16'h0000: return 32'h4C59_0100;
       16'h0004: return BUILD_VALUE;
@@ -240,8 +251,8 @@ module tb_reg;
       endcase
       return;
     end
-    if (word >= 16'h40 && word < 16'h40 + 16'(4 * COUNTERS)) begin
-      if (strb != 0) m_counter[(word-16'h40)>>2] = 0;
+    if (counter_at(word) >= 0) begin
+      if (strb != 0) m_counter[counter_at(word)] = 0;
       return;
     end
     case (word)
@@ -370,7 +381,7 @@ module tb_reg;
 
   function automatic void build_lists();
     global_addrs = {16'h0000, 16'h0004, 16'h0008, 16'h000C, 16'h0018, 16'h0020, 16'h0024, 16'h0028, 16'h0030, 16'h0034};
-    for (int i = 0; i < COUNTERS; i++) global_addrs.push_back(16'h40 + 16'(4 * i));
+    for (int i = 0; i < COUNTERS; i++) global_addrs.push_back(counter_addr(i));
     global_addrs.push_back(16'h001C);
     global_addrs.push_back(16'h002C);
     for (logic [15:0] a = 16'h0078; a <= 16'h0088; a += 4) global_addrs.push_back(a);
@@ -463,8 +474,8 @@ module tb_reg;
 
       shadow_sticky <= sticky;
       shadow_enable <= enable;
-      shadow_events <= {stat_bus.ev_mem_err || stat_bus.ev_sb_write_err, stat_bus.ev_job_rejected, stat_bus.ev_result_write_err,
-                        stat_bus.ev_cpl_write_err};
+      shadow_events <= {stat_bus.ev_mem_err || stat_bus.ev_sb_write_err, stat_bus.ev_job_rejected,
+                        stat_bus.ev_result_write_err || stat_bus.ev_uci_write_err, stat_bus.ev_cpl_write_err};
       shadow_cause  <= {shadow_cause[1:0], cause};
       shadow_change <= '{change, shadow_change[0]};
       shadow_bvalid <= bvalid;
@@ -486,6 +497,7 @@ module tb_reg;
   logic [COUNTERS-1:0] ev_drive;
   logic ev_result_write_err_drive;
   logic ev_sb_write_err_drive;
+  logic ev_uci_write_err_drive;
   logic [UE_W-1:0] cpl_err_ue_drive;
   logic [15:0] cpl_err_slot_drive;
 
@@ -499,6 +511,7 @@ module tb_reg;
   assign stat_bus.ev_eviction = ev_drive[7];
   assign stat_bus.ev_mem_err = ev_drive[8];
   assign stat_bus.ev_cpl_write_err = ev_drive[9];
+  assign stat_bus.ev_uci_incomplete = ev_drive[CNT_UCI];
 
   for (genvar slice = 0; slice < ENGINES; slice++) begin : g_slice_events
     localparam int unsigned FIRST = ENGINE_FIRST + 4 * slice;
@@ -511,6 +524,7 @@ module tb_reg;
 
   assign stat_bus.ev_result_write_err = ev_result_write_err_drive;
   assign stat_bus.ev_sb_write_err = ev_sb_write_err_drive;
+  assign stat_bus.ev_uci_write_err = ev_uci_write_err_drive;
   assign stat_bus.cpl_err_ue = cpl_err_ue_drive;
   assign stat_bus.cpl_err_slot = cpl_err_slot_drive;
 
@@ -518,6 +532,7 @@ module tb_reg;
     ev_drive = '0;
     ev_result_write_err_drive = 0;
     ev_sb_write_err_drive = 0;
+    ev_uci_write_err_drive = 0;
     cpl_err_ue_drive = 0;
     cpl_err_slot_drive = 0;
   endtask
@@ -555,16 +570,18 @@ module tb_reg;
   // Event kinds beyond the counter indices
   localparam int EVENT_RESULT_WRITE_ERR = -1;
   localparam int EVENT_SB_WRITE_ERR = -2;
+  localparam int EVENT_UCI_WRITE_ERR = -3;
 
   task automatic drive_event(input int kind, input logic level);
     if (kind == EVENT_RESULT_WRITE_ERR) ev_result_write_err_drive = level;
     else if (kind == EVENT_SB_WRITE_ERR) ev_sb_write_err_drive = level;
+    else if (kind == EVENT_UCI_WRITE_ERR) ev_uci_write_err_drive = level;
     else ev_drive[kind] = level;
   endtask
 
   function automatic void model_event(input int kind, input logic [UE_W-1:0] ue, input logic [15:0] slot);
     case (kind)
-      EVENT_RESULT_WRITE_ERR: m_irq_sticky[2] = 1;
+      EVENT_RESULT_WRITE_ERR, EVENT_UCI_WRITE_ERR: m_irq_sticky[2] = 1;
       EVENT_SB_WRITE_ERR: begin
         m_counter[8]++;
         m_irq_sticky[4] = 1;
@@ -805,7 +822,7 @@ module tb_reg;
   task automatic case_counters();
     int repeats[COUNTERS];
     for (int i = 0; i < COUNTERS; i++) begin
-      axi_write(16'h40 + 16'(4 * i), 32'hFFFF_FFFF, 4'(1 << $urandom_range(0, 3)), 0);
+      axi_write(counter_addr(i), 32'hFFFF_FFFF, 4'(1 << $urandom_range(0, 3)), 0);
       repeats[i] = $urandom_range(1, 40);
     end
     for (int i = 0; i < COUNTERS; i++) begin
@@ -815,24 +832,24 @@ module tb_reg;
       end
     end
     repeat (2) @(posedge clk);
-    for (int i = 0; i < COUNTERS; i++) read_check(16'h40 + 16'(4 * i), $sformatf("counter %0d", i));
+    for (int i = 0; i < COUNTERS; i++) read_check(counter_addr(i), $sformatf("counter %0d", i));
     for (int i = 0; i < COUNTERS; i++) begin
-      axi_write(16'h40 + 16'(4 * i), 0, 4'h2, $urandom_range(0, 2));
-      read_check(16'h40 + 16'(4 * i), $sformatf("counter %0d cleared", i));
+      axi_write(counter_addr(i), 0, 4'h2, $urandom_range(0, 2));
+      read_check(counter_addr(i), $sformatf("counter %0d cleared", i));
     end
 
     // Several events on one cycle, every engine counter of every slice
     for (int k = 0; k < 5; k++) begin
       @(negedge clk);
-      for (int i = ENGINE_FIRST; i < COUNTERS; i++) ev_drive[i] = 1;
+      for (int i = ENGINE_FIRST; i < CNT_UCI; i++) ev_drive[i] = 1;
       @(negedge clk);
-      for (int i = ENGINE_FIRST; i < COUNTERS; i++) begin
+      for (int i = ENGINE_FIRST; i < CNT_UCI; i++) begin
         ev_drive[i] = 0;
         m_counter[i]++;
       end
     end
     @(posedge clk);
-    for (int i = ENGINE_FIRST; i < COUNTERS; i++) read_check(16'h40 + 16'(4 * i), $sformatf("counter %0d with simultaneous events", i));
+    for (int i = ENGINE_FIRST; i < CNT_UCI; i++) read_check(counter_addr(i), $sformatf("counter %0d with simultaneous events", i));
 
     // Slice 0 and slice 1 counting while a slice 1 counter is cleared
     if (BUILD_ENGINES > 1) begin
@@ -841,7 +858,7 @@ module tb_reg;
       int issue1 = ENGINE_FIRST + 5;
       for (int k = 0; k < 3; k++) begin
         fork
-          axi_write(16'h40 + 16'(4 * busy1), 0, 4'hF, 0);
+          axi_write(counter_addr(busy1), 0, 4'hF, 0);
           begin
             @(negedge clk);
             ev_drive[busy0] = 1;
@@ -854,9 +871,9 @@ module tb_reg;
         m_counter[busy0] += 6;
         m_counter[issue1] += 6;
         repeat (2) @(posedge clk);
-        read_check(16'h40 + 16'(4 * busy0), "slice 0 busy beside a slice 1 clear");
-        read_check(16'h40 + 16'(4 * busy1), "slice 1 busy after its clear");
-        read_check(16'h40 + 16'(4 * issue1), "slice 1 issue beside a slice 1 clear");
+        read_check(counter_addr(busy0), "slice 0 busy beside a slice 1 clear");
+        read_check(counter_addr(busy1), "slice 1 busy after its clear");
+        read_check(counter_addr(issue1), "slice 1 issue beside a slice 1 clear");
       end
     end
   endtask
@@ -890,21 +907,22 @@ module tb_reg;
     irq_quiet();
     edges_before = irq_edges;
 
-    // One at a time, each masked by its own enable bit
-    for (int i = 0; i < 4; i++) begin
-      int index = (i == 0) ? 9 : (i == 1) ? 1 : (i == 2) ? 8 : -1;
+    // One at a time, each masked by its own enable bit. A UCI write error sets the result write error bit.
+    for (int i = 0; i < 5; i++) begin
+      int index = (i == 0) ? 9 : (i == 1) ? 1 : (i == 2) ? 8 : (i == 3) ? EVENT_RESULT_WRITE_ERR : EVENT_UCI_WRITE_ERR;
       int cause_bit = (i == 0) ? 1 : (i == 1) ? 3 : (i == 2) ? 4 : 2;
       if (index >= 0) pulse_event(index, UE_W'(u), 16'(i + 3));
       else begin
         @(negedge clk);
-        ev_result_write_err_drive = 1;
+        drive_event(index, 1);
         @(negedge clk);
-        ev_result_write_err_drive = 0;
-        m_irq_sticky[2] = 1;
+        drive_event(index, 0);
+        model_event(index, UE_W'(u), 16'(i + 3));
       end
       irq_settle(1, $sformatf("irq after cause %0d", cause_bit));
       read_check(16'h0020, "IRQ_STATUS with a cause");
       read_check(16'h0028, "CPL_ERR");
+      read_check(16'h0060, "memory error counter beside the cause");
       axi_write(16'h0024, 32'h1F & ~(32'h1 << cause_bit), 4'hF, 0);
       irq_settle(0, $sformatf("irq with cause %0d masked", cause_bit));
       axi_write(16'h0024, 32'h1F, 4'hF, 0);
@@ -949,7 +967,7 @@ module tb_reg;
     read_check(16'h0060, "memory error counter after a soft-buffer write error");
     axi_write(16'h0020, 32'h10, 4'hF, 0);
     irq_settle(0, "irq after clearing MEM_ERR");
-    if (irq_timing) check(irq_edges - edges_before == 20, $sformatf("%0d irq edges timed, expected 20", irq_edges - edges_before));
+    if (irq_timing) check(irq_edges - edges_before == 24, $sformatf("%0d irq edges timed, expected 24", irq_edges - edges_before));
   endtask
 
   // Completion cause, which follows enabled UEs with unread entries
@@ -1061,24 +1079,24 @@ module tb_reg;
   task automatic case_counter_wrap();
     for (int i = 0; i < COUNTERS; i++) begin
       preset_counter(i, 32'hFFFF_FFFE);
-      read_check(16'h40 + 16'(4 * i), $sformatf("counter %0d preset", i));
+      read_check(counter_addr(i), $sformatf("counter %0d preset", i));
       pulse_event(i, UE_W'($urandom), 16'($urandom));
       @(posedge clk);
-      read_check(16'h40 + 16'(4 * i), $sformatf("counter %0d at its end", i));
+      read_check(counter_addr(i), $sformatf("counter %0d at its end", i));
       pulse_event(i, UE_W'($urandom), 16'($urandom));
       pulse_event(i, UE_W'($urandom), 16'($urandom));
       @(posedge clk);
-      read_check(16'h40 + 16'(4 * i), $sformatf("counter %0d wrapped", i));
+      read_check(counter_addr(i), $sformatf("counter %0d wrapped", i));
       check(m_counter[i] == 1, "counter model wrapped");
     end
   endtask
 
   // Clears and events in the same cycle, and writes without strobes, for every counter and IRQ_STATUS bit
   task automatic case_clear_races();
-    int cause_kinds[5] = '{9, EVENT_RESULT_WRITE_ERR, 1, 8, EVENT_SB_WRITE_ERR};
-    int cause_bits[5] = '{1, 2, 3, 4, 4};
+    int cause_kinds[6] = '{9, EVENT_RESULT_WRITE_ERR, 1, 8, EVENT_SB_WRITE_ERR, EVENT_UCI_WRITE_ERR};
+    int cause_bits[6] = '{1, 2, 3, 4, 4, 2};
     for (int i = 0; i < COUNTERS; i++) begin
-      logic [15:0] addr = 16'h40 + 16'(4 * i);
+      logic [15:0] addr = counter_addr(i);
       repeat ($urandom_range(1, 4)) pulse_event(i, UE_W'($urandom), 16'($urandom));
       axi_write(addr, 32'hFFFF_FFFF, 4'h0, $urandom_range(0, 2));
       read_check(addr, $sformatf("counter %0d after a write without strobes", i));
@@ -1088,7 +1106,7 @@ module tb_reg;
       read_check(addr, $sformatf("counter %0d cleared in the cycle of an event", i));
       check(m_counter[i] == 1, $sformatf("counter %0d model reads 1", i));
     end
-    for (int c = 0; c < 5; c++) begin
+    for (int c = 0; c < 6; c++) begin
       logic [31:0] mask = 32'h1 << cause_bits[c];
       drive_event(cause_kinds[c], 0);
       @(negedge clk);
@@ -1112,7 +1130,7 @@ module tb_reg;
       read_check(16'h0020, "IRQ_STATUS cleared");
       read_check(16'h0028, "CPL_ERR cleared");
     end
-    for (int i = 0; i < COUNTERS; i++) read_check(16'h40 + 16'(4 * i), $sformatf("counter %0d after the races", i));
+    for (int i = 0; i < COUNTERS; i++) read_check(counter_addr(i), $sformatf("counter %0d after the races", i));
   endtask
 
   // Cycle counter; the high word is the one latched by the last low-word read
