@@ -32,6 +32,7 @@ module tb_wr;
   ly_verdict_if verdict_bus ();
   ly_wr_if wr_bus ();
   ly_tag_if tag_bus ();
+  ly_ucitag_if uci_bus ();
 
   ly_wr dut (
       .clk(clk),
@@ -45,6 +46,7 @@ module tb_wr;
       .sbdone(sb_bus.dst),
       .verdict(verdict_bus.dst),
       .wr(wr_bus.req),
+      .uci_tag(uci_bus.wr),
       .tag_free(tag_bus.src)
   );
 
@@ -129,6 +131,14 @@ module tb_wr;
     int harq;
     int fill_phase;
     int ends_seen;
+    bit accepted;
+    // UCI on the job's PUSCH, its outcome as the UCI unit reports it, and when its tag drained
+    bit uci;
+    bit uci_complete;
+    bit uci_late;
+    bit uci_hold;
+    longint drain_cycle;
+    int clears_seen;
   endclass
 
   job_item jobs[$];
@@ -301,6 +311,10 @@ module tb_wr;
     job.reject = ERR_NONE;
     job.harq = $urandom_range(0, HARQ_PROCS - 1);
     job.verdict_ok = ($urandom_range(0, 9) != 0);
+    job.uci = ($urandom_range(0, 2) == 0);
+    job.uci_complete = ($urandom_range(0, 1) == 0);
+    job.uci_late = ($urandom_range(0, 1) == 0);
+    job.drain_cycle = -1;
     job.out_addr = take_space(ue, longint'(job.c) * job.p, 1);
     job.status_addr = take_space(ue, 8 * longint'(job.c), 8);
     case (kind)
@@ -340,6 +354,12 @@ module tb_wr;
     jobs[0].hold = 1;
     jobs[0].verdict_ok = 1;
     for (int n = 0; n < 2 * HOLD_RELEASE_COUNT; n++) add_job(1, 0);
+
+    // UE 4 opens with a UCI job whose tag drains only once UE 5 has completed several jobs
+    add_job(4, 0);
+    jobs[$].uci = 1;
+    jobs[$].uci_hold = 1;
+    for (int n = 0; n < 2 * HOLD_RELEASE_COUNT; n++) add_job(5, 0);
     for (int n = 0; n < count; n++) begin
       int kind = $urandom_range(0, 12);
       if (kind > 8) kind = 0;
@@ -429,6 +449,7 @@ module tb_wr;
   cb_item batch_pool[$];
   int verdict_pool[$];
   int ue1_completed = 0;
+  int ue_completed[UES_USED];
   int jobs_done = 0;
   int path_jobs_done = 0;
 
@@ -502,6 +523,68 @@ module tb_wr;
     return item;
   endfunction
 
+  // UCI unit stub. A UCI job's tag drains at a random time, some soon after the job is taken and
+  // some only after its last record. The tags of other jobs, rejected UCI jobs included, give
+  // random answers, and a rejected UCI job's tag never drains.
+  bit tag_drained[JOBS];
+  bit tag_complete[JOBS];
+  int unsigned uci_retries = 0;
+  int unsigned uci_incomplete_seen = 0;
+  int unsigned uci_incomplete_expected = 0;
+
+  function automatic bit all_formed(input job_item job);
+    foreach (job.cbs[i]) if (!job.cbs[i].formed) return 0;
+    return 1;
+  endfunction
+
+  task automatic drain_later(input job_item job);
+    if (job.uci_hold) begin
+      while (ue_completed[5] < HOLD_RELEASE_COUNT) @(negedge clk);
+    end else if (job.uci_late) begin
+      while (!all_formed(job)) @(negedge clk);
+    end
+    repeat ($urandom_range(0, job.uci_late ? 600 : 200)) @(negedge clk);
+    job.drain_cycle = cycle;
+    tag_drained[job.tag] = 1;
+  endtask
+
+  function automatic void uci_accepted(input job_item job);
+    if (job.uci && job.reject == ERR_NONE) begin
+      tag_drained[job.tag]  = 0;
+      tag_complete[job.tag] = job.uci_complete;
+      fork
+        drain_later(job);
+      join_none
+    end else begin
+      tag_drained[job.tag]  = (job.uci && job.reject != ERR_NONE) ? 1'b0 : 1'($urandom);
+      tag_complete[job.tag] = 1'($urandom);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    job_item job;
+    uci_bus.drained  <= tag_drained[uci_bus.query_tag];
+    uci_bus.complete <= tag_complete[uci_bus.query_tag];
+    if (rst_n) begin
+      job = tag_owner[uci_bus.query_tag];
+      if (job != null && job.accepted && job.uci && job.reject == ERR_NONE)
+        check(uci_bus.query_c == C_W'(job.c), $sformatf("job %0d query C %0d, expected %0d", job.index, uci_bus.query_c, job.c));
+      if (uci_bus.clear_valid) begin
+        job = tag_owner[uci_bus.clear_tag];
+        if (job == null) begin
+          errors++;
+          $error("UCI clear for tag %0d with no job", uci_bus.clear_tag);
+        end else begin
+          check(job.uci && job.reject == ERR_NONE, $sformatf("job %0d UCI clear without UCI", job.index));
+          check(tag_drained[job.tag], $sformatf("job %0d UCI clear before its tag drained", job.index));
+          job.clears_seen++;
+        end
+      end
+      if (dut.u_track.uci_retry) uci_retries++;
+      if (stat_bus.ev_uci_incomplete) uci_incomplete_seen++;
+    end
+  end
+
   // Job source in fetch order
   task automatic job_driver();
     foreach (jobs[n]) begin
@@ -530,6 +613,7 @@ module tb_wr;
       job_bus.job.desc.out_addr = ADDR_W'(job.out_addr);
       job_bus.job.desc.status_addr = ADDR_W'(job.status_addr);
       job_bus.job.desc.harq = HARQ_W'(job.harq);
+      job_bus.job.desc.uci = job.uci;
       job_bus.job.snap.res_base = ADDR_W'(job.res_base);
       job_bus.job.snap.res_limit = ADDR_W'(job.res_limit);
       #1;
@@ -541,6 +625,8 @@ module tb_wr;
       job_bus.valid = 0;
       job_bus.job = 'x;
       job.accept_cycle = cycle;
+      job.accepted = 1;
+      uci_accepted(job);
       if (job.reject == ERR_NONE) mark_job(job);
       queue_work(job);
     end
@@ -836,7 +922,6 @@ module tb_wr;
   endtask
 
   // Completion monitor
-  int ue_completed[UES_USED];
   int tb_pass_expected = 0;
   int tb_fail_expected = 0;
   int cb_pass_expected = 0;
@@ -862,6 +947,7 @@ module tb_wr;
     int iterations = 0;
     logic [31:0] word1;
     string name = $sformatf("job %0d (UE %0d tag %0d)", job.index, job.ue, job.tag);
+    bit uci_present = job.uci && !rejected;
 
     check(ue_order[job.ue].size() != 0 && ue_order[job.ue][0] == job, $sformatf("%s completed out of order", name));
     if (ue_order[job.ue].size() != 0 && ue_order[job.ue][0] == job) void'(ue_order[job.ue].pop_front());
@@ -876,6 +962,8 @@ module tb_wr;
       if (code == ERR_NONE) tb_pass_expected++;
       else tb_fail_expected++;
     end
+    if (uci_present && !job.uci_complete) uci_incomplete_expected++;
+    check(job.clears_seen == (uci_present ? 1 : 0), $sformatf("%s UCI cleared %0d times", name, job.clears_seen));
 
     // Completion entry, or the register report of its failed write
     check(cpl_err == job.cpl_poison, $sformatf("%s completion write error report", name));
@@ -883,12 +971,15 @@ module tb_wr;
       check(err_ue == job.ue && err_slot == job.slot, $sformatf("%s error register UE and slot", name));
     end else begin
       word1 = 32'(job.lap_phase) | (32'(code == ERR_NONE) << 1) | (32'(!rejected && all_decoded(job) && job.verdict_ok && !any_failed(job)) << 2) |
-          (32'(rejected) << 3) | (32'(code) << 8) | (32'(job.slot) << 16);
+          (32'(rejected) << 3) | (32'(uci_present) << 4) | (32'(uci_present && job.uci_complete) << 5) | (32'(code) << 8) | (32'(job.slot) << 16);
       check(mem_word(entry) === 32'(job.sw_tag), $sformatf("%s entry sw_tag", name));
       check(mem_word(entry + 4) === word1, $sformatf("%s entry word 1: 0x%08h, expected 0x%08h", name, mem_word(entry + 4), word1));
       check(mem_word(entry + 8) === (32'(job.c) | (32'(passes) << 16)), $sformatf("%s entry word 2: 0x%08h", name, mem_word(entry + 8)));
       check(mem_word(entry + 12) === 32'(iterations), $sformatf("%s entry word 3", name));
       check(mem_word(entry + 16) >= 32'(job.accept_cycle) && mem_word(entry + 16) <= 32'(cycle), $sformatf("%s entry cycle", name));
+      if (uci_present)
+        check(job.drain_cycle >= 0 && mem_word(entry + 16) > 32'(job.drain_cycle), $sformatf(
+              "%s entry built in cycle %0d, its UCI tag drained in cycle %0d", name, mem_word(entry + 16), job.drain_cycle));
       for (int w = 5; w < 8; w++) check(mem_word(entry + 4 * w) === 0, $sformatf("%s entry word %0d", name, w));
     end
     check(stat_bus.cpl_idx[job.ue] == 16'((job.cpl_index + 1) % ring_size[job.ue]), $sformatf("%s completion index", name));
@@ -1044,6 +1135,8 @@ module tb_wr;
     sb_bus.start_tag = '0;
     sb_bus.start_cb = '0;
     verdict_bus.valid = 0;
+    uci_bus.drained = 0;
+    uci_bus.complete = 0;
     wr_bus.aw_ready = 0;
     wr_bus.w_ready = 0;
     wr_bus.b_valid = 0;
@@ -1122,6 +1215,9 @@ module tb_wr;
     check(slverr_cpl != 0 && slverr_results != 0, "scenario has no SLVERR");
     check(batched_bursts != 0, "no status burst carried more than one record");
     check(reports_first != 0 && results_first != 0, $sformatf("pairing orders: %0d reports first, %0d results first", reports_first, results_first));
+    check(uci_incomplete_seen == uci_incomplete_expected, $sformatf("UCI incomplete events %0d, expected %0d", uci_incomplete_seen,
+                                                                     uci_incomplete_expected));
+    check(uci_retries != 0, "no UCI job was picked before its tag drained");
     check(path_jobs_done == PATH_JOBS, $sformatf("%0d of %0d jobs with one error path per code block completed", path_jobs_done, PATH_JOBS));
     check(table_entries() == 0 && dut.u_status.blocks_open == 0, "pairing table not empty at the end");
     foreach (jobs[n]) begin
@@ -1134,6 +1230,7 @@ module tb_wr;
     end
     $display("%0d blocks paired with the report first, %0d with the result first, %0d jobs with one error path per code block", reports_first,
              results_first, path_jobs_done);
+    $display("%0d UCI jobs completed with UCI incomplete, %0d picks given up for an undrained UCI tag", uci_incomplete_seen, uci_retries);
     $display("PASS: %0d jobs, %0d checks, %0d batched status bursts, %0d cycles, latency up to %0d, UES %0d", jobs.size(), checks, batched_bursts,
              cycle, max_latency, UES);
     $finish;
