@@ -83,7 +83,13 @@ module ly_wr_chk
     input logic [$clog2(PAIR_ENTRIES+1)-1:0] blocks_open,
     input logic pair_done,
     input logic end_valid,
-    input logic [TAG_W-1:0] end_tag
+    input logic [TAG_W-1:0] end_tag,
+
+    // UCI state of the tags, cleared once per UCI job as its completion is built
+    input logic job_uci,
+    input logic uci_clear_valid,
+    input logic [TAG_W-1:0] uci_clear_tag,
+    input logic uci_incomplete
 );
 
   // Shadow of the result windows and of the completion order
@@ -313,6 +319,24 @@ module ly_wr_chk
   report_follows_result :
   assert property (@(posedge clk) disable iff (!rst_n) !report_late);
 
+  // Tags of accepted UCI jobs that have not had their UCI clear
+  logic uci_open[JOBS];
+
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < JOBS; t++) begin
+      if (!rst_n) uci_open[t] <= 1'b0;
+      else if (job_take && job_uci && job_tag == TAG_W'(t)) uci_open[t] <= 1'b1;
+      else if (uci_clear_valid && uci_clear_tag == TAG_W'(t)) uci_open[t] <= 1'b0;
+    end
+  end
+
+  uci_clear_once :
+  assert property (@(posedge clk) disable iff (!rst_n) uci_clear_valid |-> uci_open[uci_clear_tag]);
+  uci_cleared_before_free :
+  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> !uci_open[free_tag]);
+  uci_incomplete_at_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) uci_incomplete |-> uci_clear_valid);
+
   // Nothing is taken or offered in reset
   quiet_in_reset :
   assert property (@(posedge clk) !rst_n |-> !aw_valid && !w_valid && !job_ready && !dec_ready && !fail_ready && !sb_ready && !hd_ready);
@@ -383,5 +407,9 @@ bind ly_wr ly_wr_chk u_ly_wr_chk (
     .blocks_open(u_status.blocks_open),
     .pair_done(u_status.pair_done),
     .end_valid(sbdone.end_valid),
-    .end_tag(sbdone.end_tag)
+    .end_tag(sbdone.end_tag),
+    .job_uci(job.job.desc.uci && job.err == ERR_NONE),
+    .uci_clear_valid(uci_tag.clear_valid),
+    .uci_clear_tag(uci_tag.clear_tag),
+    .uci_incomplete(stat.ev_uci_incomplete)
 );

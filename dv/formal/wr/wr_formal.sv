@@ -20,6 +20,9 @@ module wr_formal
     input logic [HARQ_W-1:0] job_harq,
     input logic job_reject,
     input logic [C_W-1:0] job_c,
+    input logic job_uci,
+    input logic uci_drained,
+    input logic uci_complete,
     input logic record_valid,
     input record_t record,
     input logic verdict_valid,
@@ -74,6 +77,7 @@ module wr_formal
   ly_result_if result ();
   ly_hd_if hd ();
   ly_pcrc_if pcrc ();
+  ly_ucitag_if uci_tag ();
 
   logic rst_n;
   logic retire_valid;
@@ -158,6 +162,7 @@ module wr_formal
       .job(job),
       .verdict(verdict),
       .tag_free(tag_free),
+      .uci_tag(uci_tag),
       .end_valid(end_valid),
       .end_tag(end_tag),
       .end_ue(end_ue),
@@ -226,7 +231,12 @@ module wr_formal
     job.job.desc.sw_tag = job_sw_tag;
     job.job.desc.harq = job_harq;
     job.job.desc.c = job_c;
+    job.job.desc.uci = job_uci;
   end
+
+  // The UCI unit's answers are free, so a UCI job's build can be given up in any cycle
+  assign uci_tag.drained = uci_drained;
+  assign uci_tag.complete = uci_complete;
 
   assign verdict.valid = verdict_valid;
   assign verdict.tag = verdict_tag;
@@ -425,6 +435,7 @@ module wr_formal
       cover (entry_done && entry_ue == 1 && ring_index[1] == 16'd1);
       cover (entry_done && entry_ue == 1 && expect_count[0] == 3'd3);
       cover (entry_done && early[head_tag]);
+      cover (dut.uci_retry && dut.is_head[dut.picked]);
     end
   end
 
