@@ -4,9 +4,12 @@
 // that the eligibility flops always see the previous pick. The pick takes a tag and a
 // return buffer slot at once, the 64-byte read follows, and the returned descriptor runs
 // through the validation pipeline before it goes to the writer and, if accepted, the
-// scheduler.
+// scheduler. A descriptor with UCI present reads its record once it is next in line,
+// and an accepted record is stored under the job's tag before the scheduler sees the job.
 module ly_jobq
   import ly_pkg::*;
+  import ly_uci_pkg::uci_record_t;
+  import ly_uci_pkg::record_from_words;
 (
     input logic clk,
     input logic rst_n,
@@ -15,7 +18,8 @@ module ly_jobq
     ly_rd_if.req rd,
     ly_job_if.src sched_job,
     ly_job_if.src wr_job,
-    ly_tag_if.dst tag_free
+    ly_tag_if.dst tag_free,
+    ly_ucirec_if.store uci_rec
 );
 
   localparam int unsigned SHARED_TAGS = JOBS - UES;
@@ -79,6 +83,7 @@ module ly_jobq
   logic beat_second;
   logic [DATA_W-1:0] beat0_q;
   logic beat0_err_q;
+  logic burst_end;
   fetch_info_t info_in;
   fetch_info_t info_out;
   logic info_valid;
@@ -96,10 +101,40 @@ module ly_jobq
   logic data_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // UCI record: fetched for the descriptor at the head, then held by the
+  // checker until that job's decision
+  typedef enum logic [2:0] {
+    REC_IDLE,
+    REC_ASK,
+    REC_WAIT,
+    REC_FULL,
+    REC_HELD
+  } rec_state_e;
+
+  rec_state_e rec_state;
+  logic head_needs_record;
+  logic rec_block;
+  logic rec_start;
+  logic [ADDR_W-1:0] rec_addr;
+  logic rec_done;
+  uci_record_t rec_record;
+  logic rec_err;
+  logic kind_record;
+  logic record_write;
+
+  // Burst kinds are bounded by the read quota, so only the checker watches these
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic kind_valid;
+  logic kind_ready;
+  logic [$clog2(SLOTS+1)-1:0] kind_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Validation
   logic advance;
   logic check_in_valid;
   logic check_s1_busy;
+  logic check_hold;
+  logic commit_record;
   desc_t check_desc;
   logic [UE_W-1:0] lookup_ue;
   logic commit_valid;
@@ -163,7 +198,7 @@ module ly_jobq
     {found_high, high_ue} = lowest(upper);
     {found_low, low_ue} = lowest(candidates);
     pick_ue = found_high ? high_ue : low_ue;
-    pick = cfg.enable && (found_high || found_low) && !pick_q && !ar_valid_q && (slots_used < SLOT_W'(SLOTS)) && free_tag_valid;
+    pick = cfg.enable && (found_high || found_low) && !pick_q && !ar_valid_q && (slots_used < SLOT_W'(SLOTS)) && free_tag_valid && !rec_block;
   end
 
   // Free tags: every tag once in order after reset, then the released ones
@@ -293,8 +328,10 @@ module ly_jobq
     if (pick_q) ar_addr_q <= {ring_high, ring_low, ring_base[5:0]};
   end
 
-  assign rd.ar_valid = ar_valid_q;
-  assign rd.ar_addr  = ar_addr_q;
+  // The record read takes the port only between descriptor reads, and picks
+  // wait while it is due, so the two requests never overlap
+  assign rd.ar_valid = ar_valid_q || (rec_state == REC_ASK);
+  assign rd.ar_addr  = (rec_state == REC_ASK) ? rec_addr : ar_addr_q;
   assign rd.ar_len   = LEN_W'(DESC_BYTES / BEAT_BYTES - 1);
 
   // Return slots are reserved at the pick, so the data buffer always has room
@@ -343,7 +380,25 @@ module ly_jobq
     if (rd.r_valid && !beat_second) beat0_q <= rd.r_data;
   end
 
-  assign data_push = rd.r_valid && beat_second;
+  // Kind of every burst in flight, record or descriptor, as the returns come in order
+  ly_fifo #(
+      .WIDTH(1),
+      .DEPTH(SLOTS)
+  ) u_kinds (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(rd.ar_valid && rd.ar_ready),
+      .in_ready(kind_ready),
+      .in_data(rec_state == REC_ASK),
+      .out_valid(kind_valid),
+      .out_ready(burst_end),
+      .out_data(kind_record),
+      .level(kind_level)
+  );
+
+  assign burst_end = rd.r_valid && beat_second;
+  assign data_push = burst_end && !kind_record;
+  assign rec_done = burst_end && kind_record;
   assign data_in.read_err = beat0_err_q || rd.r_err;
   assign data_in.beat1 = rd.r_data;
   assign data_in.beat0 = beat0_q;
@@ -392,18 +447,45 @@ module ly_jobq
     check_desc.llr_addr = {word[9][7:0], word[8]};
     check_desc.out_addr = {word[11][7:0], word[10]};
     check_desc.status_addr = {word[13][7:0], word[12]};
-    // Words 14 and 15 are not taken yet
-    check_desc.uci = 1'b0;
-    check_desc.uci_addr = '0;
+    check_desc.uci = word[14][0];
+    check_desc.uci_addr = {word[15][7:0], word[14][31:6], 6'd0};
   end
 
-  // One descriptor enters every other cycle at most
-  assign check_in_valid = data_valid && info_valid && !check_s1_busy;
+  // Record fetch
+  assign head_needs_record = data_valid && info_valid && check_desc.uci && !data_out.read_err;
+  assign rec_block = (rec_state == REC_ASK) || (rec_state == REC_IDLE && head_needs_record);
+  assign rec_start = (rec_state == REC_IDLE) && head_needs_record && !pick_q && !ar_valid_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rec_state <= REC_IDLE;
+    end else begin
+      case (rec_state)
+        REC_IDLE: if (rec_start) rec_state <= REC_ASK;
+        REC_ASK:  if (rd.ar_ready) rec_state <= REC_WAIT;
+        REC_WAIT: if (rec_done) rec_state <= REC_FULL;
+        REC_FULL: if (pop) rec_state <= REC_HELD;
+        default:  if (commit_valid && commit_record) rec_state <= REC_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rec_start) rec_addr <= check_desc.uci_addr;
+    if (rec_done) begin
+      rec_record <= record_from_words({rd.r_data, beat0_q});
+      rec_err <= beat0_err_q || rd.r_err;
+    end
+  end
+
+  // One descriptor enters every other cycle at most, and one with a record
+  // only once both record beats are in
+  assign check_in_valid = data_valid && info_valid && !check_s1_busy && (!head_needs_record || rec_state == REC_FULL);
   assign pop = check_in_valid && advance;
 
   always_ff @(posedge clk) begin
     if (!rst_n) check_s1_busy <= 1'b0;
-    else if (advance) check_s1_busy <= check_in_valid;
+    else if (advance) check_s1_busy <= check_in_valid || check_hold;
   end
 
   ly_jobq_check u_check (
@@ -416,7 +498,10 @@ module ly_jobq
       .in_tag(info_out.tag),
       .in_slot(info_out.slot),
       .in_read_err(data_out.read_err),
+      .in_uci_read_err(head_needs_record && rec_err),
+      .record(rec_record),
       .advance(advance),
+      .hold(check_hold),
       .cycle_low(cfg.cycle[DEADLINE_W-1:0]),
       .horizon(cfg.deadline_horizon),
       .lookup_ue(lookup_ue),
@@ -427,9 +512,31 @@ module ly_jobq
       .commit_ue(commit_ue),
       .commit_tag(commit_tag),
       .commit_deadline(commit_deadline),
+      .commit_record(commit_record),
       .out_valid(out_valid),
       .out_job(out_job),
       .out_err(out_err)
+  );
+
+  // Stored records, written in the commit cycle so that the entry is in place
+  // before the job leaves for the scheduler. A read never meets a write of its
+  // tag, because the reader only asks for jobs the scheduler already has.
+  assign record_write = commit_valid && commit_accept && commit_record;
+
+  ly_ram_1r1w #(
+      .WIDTH($bits(uci_record_t)),
+      .DEPTH(JOBS),
+      .HOLD_READ(1'b0),
+      .READ_OLD(1'b0),
+      .COLLIDE(1'b0)
+  ) u_records (
+      .clk(clk),
+      .rd_en(uci_rec.rd_valid),
+      .rd_addr(uci_rec.rd_tag),
+      .rd_data(uci_rec.rd_record),
+      .wr_en(record_write),
+      .wr_addr(commit_tag),
+      .wr_data(rec_record)
   );
 
   // Output to the writer and the scheduler

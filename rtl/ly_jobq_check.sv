@@ -4,8 +4,11 @@
 // feeder leaves a gap after every descriptor, so two descriptors never sit in
 // neighbouring stages. The deadline order check relies on that gap, because the
 // decision of one descriptor must reach the per-UE table before the next one reads it.
+// A job with a UCI record waits in stage 1 while a sequencer works through the UCI
+// rules one add or compare a step, and the stages after it drain meanwhile.
 module ly_jobq_check
   import ly_pkg::*;
+  import ly_uci_pkg::uci_record_t;
 (
     input logic clk,
     input logic rst_n,
@@ -18,9 +21,14 @@ module ly_jobq_check
     input logic [TAG_W-1:0] in_tag,
     input logic [15:0] in_slot,
     input logic in_read_err,
+    input logic in_uci_read_err,
 
-    // Global pipeline advance
-    input logic advance,
+    // UCI record of the job that holds it, stable until that job's commit
+    input uci_record_t record,
+
+    // Global pipeline advance, and stage 1 held for the UCI rules
+    input  logic advance,
+    output logic hold,
 
     // Counter and horizon
     input logic [DEADLINE_W-1:0] cycle_low,
@@ -37,6 +45,7 @@ module ly_jobq_check
     output logic [UE_W-1:0] commit_ue,
     output logic [TAG_W-1:0] commit_tag,
     output logic [DEADLINE_W-1:0] commit_deadline,
+    output logic commit_record,
 
     // Decision
     output logic out_valid,
@@ -105,11 +114,14 @@ module ly_jobq_check
   logic s1_valid;
   carry_t s1;
   logic s1_read_err;
+  logic s1_uci_read_err;
 
   // Stage 2 registers
   logic s2_valid;
   carry_t s2;
   logic s2_read_err;
+  logic s2_uci_read_err;
+  logic s2_no_ulsch;
   logic s2_graph_bad;
   logic s2_size_bad;
   logic s2_rate_bad;
@@ -123,7 +135,7 @@ module ly_jobq_check
   // Stage 3 registers
   logic s3_valid;
   carry_t s3;
-  logic [6:0] s3_flags;
+  logic [8:0] s3_flags;
   logic [WIDE_W-1:0] s3_sb_start;
   logic [SB_EXT_W-1:0] s3_sb_extent;
   logic [OUT_EXT_W-1:0] s3_out_extent;
@@ -131,7 +143,7 @@ module ly_jobq_check
   // Stage 4 registers
   logic s4_valid;
   carry_t s4;
-  logic [6:0] s4_flags;
+  logic [8:0] s4_flags;
   logic [WIDE_W-1:0] s4_sb_end;
   logic [WIDE_W-1:0] s4_out_end;
   logic [WIDE_W-1:0] s4_status_end;
@@ -172,6 +184,198 @@ module ly_jobq_check
         (use_first && e_bad(s1.desc.e_first, s1.desc.layers, s1.desc.qm)) || (use_rest && e_bad(s1.desc.e_rest, s1.desc.layers, s1.desc.qm));
   end
 
+  // UCI rules
+  //
+  // The sequencer starts when a job with a record is captured and holds it in
+  // stage 1 until its last step. Steps 0 to 13 walk the symbols and sum the
+  // data REs of the grid and of each hop, the three steps after step 0 also
+  // add up the record's counts, and the products of the UL-SCH and output
+  // rules are formed by shift and add, a bit of the multiplier a step.
+  localparam int unsigned SYMBOLS = ly_uci_pkg::SYMBOLS_MAX;
+  localparam int unsigned SYMBOL_W = ly_uci_pkg::SYMBOL_W;
+  localparam int unsigned RE_W = ly_uci_pkg::RE_W;
+  localparam int unsigned COUNT_W = ly_uci_pkg::COUNT_W;
+  localparam int unsigned GRID_W = 16;
+  localparam int unsigned OUTPUT_RES_W = COUNT_W + 3;
+  localparam int unsigned PRODUCT_W = 24;
+  localparam int unsigned MUL_STEPS = C_W;
+  localparam int unsigned STEP_FIT = SYMBOLS;
+  localparam int unsigned STEP_SUM = STEP_FIT + 1 + MUL_STEPS;
+  localparam int unsigned STEP_LAST = STEP_SUM + 1;
+  localparam int unsigned STEP_W = $clog2(STEP_LAST + 1);
+  localparam logic [RE_W-1:0] RE_LIMIT = RE_W'(3276);
+
+  logic uci_start;
+  logic uci_busy;
+  logic [STEP_W-1:0] uci_step;
+
+  // Symbol sums
+  logic [SYMBOL_W-1:0] symbol;
+  logic [RE_W-1:0] symbol_res;
+  logic symbol_dmrs;
+  logic symbol_in_grid;
+  logic symbol_hop;
+  logic [GRID_W-1:0] grid_res;
+  logic [1:0][GRID_W-1:0] capable_res;
+  logic [1:0][GRID_W-1:0] capable_from_l1;
+  logic [1:0] dmrs_seen;
+  logic data_res_over;
+
+  // Record counts
+  logic counts_bad;
+  logic [1:0][COUNT_W:0] reserved_csi1;
+  logic [1:0][COUNT_W:0] csi_both;
+  logic [1:0][COUNT_W-1:0] ack_res;
+  logic [1:0][COUNT_W+1:0] csi_taken;
+  logic [1:0][COUNT_W+1:0] output_hop;
+  logic [GRID_W-1:0] taken_res;
+  logic [OUTPUT_RES_W-1:0] output_res;
+  logic [7:0] q;
+  logic [C_W-1:0] c_rest;
+
+  // Products
+  logic [7:0] q_bits;
+  logic [C_W-1:0] first_bits;
+  logic [C_W-1:0] rest_bits;
+  logic [PRODUCT_W-1:0] ulsch_term;
+  logic [PRODUCT_W-1:0] output_term;
+  logic [PRODUCT_W-1:0] first_term;
+  logic [PRODUCT_W-1:0] rest_term;
+  logic [PRODUCT_W-1:0] ulsch_product;
+  logic [PRODUCT_W-1:0] output_product;
+  logic [PRODUCT_W-1:0] first_product;
+  logic [PRODUCT_W-1:0] rest_product;
+  logic [PRODUCT_W:0] e_sum;
+  logic [WIDE_W-1:0] output_end;
+  logic output_below;
+
+  // Results, held until the job's decision
+  logic uci_range_bad;
+  logic uci_fit_bad;
+  logic uci_ulsch_bad;
+  logic uci_out_bad;
+
+  assign uci_start = in_valid && advance && !hold && in_desc.uci && !in_read_err && !in_uci_read_err;
+  assign hold = uci_busy;
+
+  always_comb begin
+    symbol = SYMBOL_W'(uci_step);
+    symbol_res = ly_uci_pkg::data_res_of(record, symbol);
+    symbol_dmrs = ly_uci_pkg::dmrs_of(record, symbol);
+    symbol_in_grid = symbol < record.symbols;
+    symbol_hop = record.hopping && (symbol >= (record.symbols >> 1));
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) uci_busy <= 1'b0;
+    else if (uci_start) uci_busy <= 1'b1;
+    else if (uci_step == STEP_W'(STEP_LAST)) uci_busy <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (uci_start) begin
+      uci_step <= '0;
+      grid_res <= '0;
+      capable_res <= '0;
+      capable_from_l1 <= '0;
+      dmrs_seen <= '0;
+      data_res_over <= 1'b0;
+    end else if (uci_busy) begin
+      uci_step <= uci_step + 1'b1;
+
+      // Symbol walk. A symbol counts towards l1 once its hop has had a DMRS
+      // symbol, which is the find-first of l1 without forming its index.
+      if (uci_step < STEP_W'(STEP_FIT) && symbol_in_grid) begin
+        grid_res <= grid_res + GRID_W'(symbol_res);
+        if (symbol_res > RE_LIMIT) data_res_over <= 1'b1;
+        for (int h = 0; h < 2; h++) begin
+          if (symbol_hop == h[0]) begin
+            if (symbol_dmrs) begin
+              dmrs_seen[h] <= 1'b1;
+            end else begin
+              capable_res[h] <= capable_res[h] + GRID_W'(symbol_res);
+              if (dmrs_seen[h]) capable_from_l1[h] <= capable_from_l1[h] + GRID_W'(symbol_res);
+            end
+          end
+        end
+      end
+
+      // Count sums
+      if (uci_step == STEP_W'(0)) begin
+        counts_bad <= (record.symbols == '0) || (record.symbols > SYMBOL_W'(SYMBOLS)) || (record.hopping && record.symbols < SYMBOL_W'(2)) ||
+            (!record.hopping && (record.reserved[1] != '0 || record.ack[1] != '0 || record.csi1[1] != '0 || record.csi2[1] != '0)) ||
+            (!record.ack_small && (record.ack[0] != '0 || record.ack[1] != '0));
+        for (int h = 0; h < 2; h++) begin
+          reserved_csi1[h] <= {1'b0, record.reserved[h]} + {1'b0, record.csi1[h]};
+          csi_both[h] <= {1'b0, record.csi1[h]} + {1'b0, record.csi2[h]};
+          ack_res[h] <= record.ack_small ? record.ack[h] : record.reserved[h];
+        end
+        q <= 8'(s1.desc.layers) * 8'(s1.desc.qm);
+        c_rest <= s1.desc.c - s1.desc.c_first;
+      end
+      if (uci_step == STEP_W'(1)) begin
+        for (int h = 0; h < 2; h++) begin
+          csi_taken[h]  <= {1'b0, csi_both[h]} + (record.ack_small ? '0 : (COUNT_W + 2)'(record.reserved[h]));
+          output_hop[h] <= {1'b0, csi_both[h]} + (COUNT_W + 2)'(ack_res[h]);
+        end
+      end
+      if (uci_step == STEP_W'(2)) begin
+        // The UCI REs taken from the UL-SCH fit in the grid's width whenever
+        // the fit rule holds, and that rule comes first
+        taken_res  <= GRID_W'(csi_taken[0]) + GRID_W'(csi_taken[1]);
+        output_res <= OUTPUT_RES_W'(output_hop[0]) + OUTPUT_RES_W'(output_hop[1]);
+      end
+
+      // Fit, and the multipliers loaded
+      if (uci_step == STEP_W'(STEP_FIT)) begin
+        uci_fit_bad <= 1'b0;
+        for (int h = 0; h < 2; h++) begin
+          if ((record.reserved[h] > capable_from_l1[h]) || (reserved_csi1[h] > (COUNT_W + 1)'(capable_res[h])) ||
+              (csi_taken[h] > (COUNT_W + 2)'(capable_res[h])) || (record.ack_small && record.ack[h] > record.reserved[h]))
+            uci_fit_bad <= 1'b1;
+        end
+        ulsch_term <= PRODUCT_W'(grid_res - taken_res);
+        output_term <= PRODUCT_W'(output_res);
+        first_term <= PRODUCT_W'(s1.desc.e_first);
+        rest_term <= PRODUCT_W'(s1.desc.e_rest);
+        q_bits <= q;
+        first_bits <= s1.desc.c_first;
+        rest_bits <= c_rest;
+        ulsch_product <= '0;
+        output_product <= '0;
+        first_product <= '0;
+        rest_product <= '0;
+      end
+
+      // Shift and add
+      if (uci_step > STEP_W'(STEP_FIT) && uci_step < STEP_W'(STEP_SUM)) begin
+        if (q_bits[0]) ulsch_product <= ulsch_product + ulsch_term;
+        if (q_bits[0]) output_product <= output_product + output_term;
+        if (first_bits[0]) first_product <= first_product + first_term;
+        if (rest_bits[0]) rest_product <= rest_product + rest_term;
+        q_bits <= q_bits >> 1;
+        first_bits <= first_bits >> 1;
+        rest_bits <= rest_bits >> 1;
+        ulsch_term <= ulsch_term << 1;
+        output_term <= output_term << 1;
+        first_term <= first_term << 1;
+        rest_term <= rest_term << 1;
+      end
+
+      // UL-SCH sum and output extent
+      if (uci_step == STEP_W'(STEP_SUM)) begin
+        e_sum <= {1'b0, first_product} + {1'b0, rest_product};
+        output_end <= {1'b0, record.out_addr} + WIDE_W'(output_product);
+        output_below <= record.out_addr < s1.snap.res_base;
+      end
+      if (uci_step == STEP_W'(STEP_LAST)) begin
+        uci_range_bad <= counts_bad || data_res_over;
+        uci_ulsch_bad <= {1'b0, ulsch_product} != e_sum;
+        uci_out_bad   <= (record.out_addr[4:0] != 5'd0) || output_below || (output_end > {1'b0, s1.snap.res_limit});
+      end
+    end
+  end
+
   // Stage 4 rules
   logic sb_bad;
   logic result_bad;
@@ -185,6 +389,8 @@ module ly_jobq_check
     deadline_bad = ($signed(s4_ahead) <= 0) || (s4_ahead > horizon) || s4_before_latest;
 
     if (s4_flags[0]) decision = ERR_DESC_READ;
+    else if (s4_flags[7]) decision = ERR_UCI_READ;
+    else if (s4_flags[8]) decision = ERR_NO_ULSCH;
     else if (s4_flags[1]) decision = ERR_GRAPH;
     else if (s4_flags[2]) decision = ERR_SIZE;
     else if (s4_flags[3]) decision = ERR_RATE;
@@ -192,6 +398,10 @@ module ly_jobq_check
     else if (sb_bad) decision = ERR_SB_RANGE;
     else if (result_bad) decision = ERR_RESULT_RANGE;
     else if (deadline_bad) decision = ERR_DEADLINE_RANGE;
+    else if (s4.desc.uci && uci_range_bad) decision = ERR_UCI_RANGE;
+    else if (s4.desc.uci && uci_fit_bad) decision = ERR_UCI_FIT;
+    else if (s4.desc.uci && uci_ulsch_bad) decision = ERR_UCI_ULSCH;
+    else if (s4.desc.uci && uci_out_bad) decision = ERR_UCI_OUT_RANGE;
     else decision = ERR_NONE;
   end
 
@@ -201,6 +411,7 @@ module ly_jobq_check
   assign commit_ue = s4.ue;
   assign commit_tag = s4.tag;
   assign commit_deadline = s4.desc.deadline;
+  assign commit_record = s4.desc.uci && !s4_flags[0];
 
   // Pipeline valid bits
   always_ff @(posedge clk) begin
@@ -211,8 +422,8 @@ module ly_jobq_check
       s4_valid  <= 1'b0;
       out_valid <= 1'b0;
     end else if (advance) begin
-      s1_valid  <= in_valid;
-      s2_valid  <= s1_valid;
+      if (!hold) s1_valid <= in_valid;
+      s2_valid  <= s1_valid && !hold;
       s3_valid  <= s2_valid;
       s4_valid  <= s3_valid;
       out_valid <= s4_valid;
@@ -223,16 +434,21 @@ module ly_jobq_check
   always_ff @(posedge clk) begin
     if (advance) begin
       // Capture
-      s1.ue <= in_ue;
-      s1.tag <= in_tag;
-      s1.slot <= in_slot;
-      s1.desc <= in_desc;
-      s1.snap <= in_snap;
-      s1_read_err <= in_read_err;
+      if (!hold) begin
+        s1.ue <= in_ue;
+        s1.tag <= in_tag;
+        s1.slot <= in_slot;
+        s1.desc <= in_desc;
+        s1.snap <= in_snap;
+        s1_read_err <= in_read_err;
+        s1_uci_read_err <= in_uci_read_err;
+      end
 
       // Field rules
       s2 <= s1;
       s2_read_err <= s1_read_err;
+      s2_uci_read_err <= s1.desc.uci && s1_uci_read_err;
+      s2_no_ulsch <= s1.desc.uci && (s1.desc.c == '0);
       s2_graph_bad <= graph_bad;
       s2_size_bad <= size_bad;
       s2_rate_bad <= rate_bad;
@@ -247,7 +463,9 @@ module ly_jobq_check
 
       // Extents
       s3 <= s2;
-      s3_flags <= {s2_iter_bad, s2_status_align_bad, s2_sb_align_bad, s2_rate_bad, s2_size_bad, s2_graph_bad, s2_read_err};
+      s3_flags <= {
+        s2_no_ulsch, s2_uci_read_err, s2_iter_bad, s2_status_align_bad, s2_sb_align_bad, s2_rate_bad, s2_size_bad, s2_graph_bad, s2_read_err
+      };
       s3_sb_start <= s2_sb_start;
       s3_sb_extent <= SB_EXT_W'(s2.desc.c) * SB_EXT_W'(s2_stride_units) << 5;
       s3_out_extent <= OUT_EXT_W'(s2.desc.c) * OUT_EXT_W'(s2_payload_bytes);

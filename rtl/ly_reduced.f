@@ -5,6 +5,7 @@ ly_bg_pkg.sv
 ly_ldpc_pkg.sv
 ly_tbcrc_pkg.sv
 ly_wr_pkg.sv
+ly_uci_pkg.sv
 ly_cb_if.sv
 ly_cfg_if.sv
 ly_core_bank_if.sv
@@ -23,6 +24,7 @@ ly_slice_ctl_if.sv
 ly_stage_if.sv
 ly_stat_if.sv
 ly_tag_if.sv
+ly_ucirec_if.sv
 ly_verdict_if.sv
 ly_wr_if.sv
 ly_top.sv
