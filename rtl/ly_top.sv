@@ -74,6 +74,7 @@ module ly_top
   ly_job_if sched_job ();
   ly_job_if wr_job ();
   ly_tag_if tag_free ();
+  ly_ucirec_if uci_rec ();
   ly_cb_if dispatch ();
   ly_cb_if staged ();
   ly_cb_if phase2 ();
@@ -167,8 +168,13 @@ module ly_top
       .rd(desc_rd.req),
       .sched_job(sched_job.src),
       .wr_job(wr_job.src),
-      .tag_free(tag_free.dst)
+      .tag_free(tag_free.dst),
+      .uci_rec(uci_rec.store)
   );
+
+  // Stored records have no reader yet
+  assign uci_rec.rd_valid = 1'b0;
+  assign uci_rec.rd_tag   = '0;
 
   // Code-block dispatch, contexts and deadlines
   ly_sched u_sched (
