@@ -1,6 +1,7 @@
 // Assertions for ly_jobq
 module ly_jobq_chk
   import ly_pkg::*;
+  import ly_uci_pkg::uci_record_t;
 (
     input logic clk,
     input logic rst_n,
@@ -40,7 +41,24 @@ module ly_jobq_chk
     input logic s1_valid,
     input logic s2_valid,
     input logic s3_valid,
-    input logic s4_valid
+    input logic s4_valid,
+    input logic desc_ar_pending,
+    input logic rec_asking,
+    input logic rec_waiting,
+    input logic rec_full,
+    input logic rec_held,
+    input logic rec_done,
+    input uci_record_t rec_record,
+    input logic head_needs_record,
+    input logic pop,
+    input logic kind_ready,
+    input logic record_write,
+    input logic commit_valid,
+    input logic commit_record,
+    input logic [TAG_W-1:0] commit_tag,
+    input logic uci_start,
+    input logic uci_busy,
+    input logic s1_uci
 );
 
   // Beats still to come and owner of every tag, tracked here
@@ -110,6 +128,58 @@ module ly_jobq_chk
   pipeline_gap :
   assert property (@(posedge clk) disable iff (!rst_n) !(s1_valid && s2_valid) && !(s2_valid && s3_valid) && !(s3_valid && s4_valid));
 
+  // Record fetch
+  // The record shares the descriptor requester and its quota
+  requests_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(desc_ar_pending && rec_asking));
+  within_quota :
+  assert property (@(posedge clk) disable iff (!rst_n) beats_due <= 2 * int'(QUOTA_RD_DESC));
+  kinds_room :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_valid && ar_ready |-> kind_ready);
+  record_beats_awaited :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_done |-> rec_waiting);
+  record_before_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) pop && head_needs_record |-> rec_full);
+
+  // The checker reads the record buffer until the job's commit, so it must not change meanwhile
+  uci_record_t record_seen;
+  logic record_arrived;
+
+  always_ff @(posedge clk) begin
+    record_arrived <= rec_done;
+    if (record_arrived) record_seen <= rec_record;
+  end
+
+  record_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) (rec_full || rec_held) && !record_arrived |-> rec_record === record_seen);
+  rules_from_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n) uci_start |-> pop && rec_full);
+  rules_in_stage_1 :
+  assert property (@(posedge clk) disable iff (!rst_n) uci_busy |-> s1_valid && s1_uci);
+  commit_of_held_record :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_valid && commit_record |-> rec_held);
+
+  // Stored records: one write for every tag allocation, ahead of the job's handshakes
+  logic stored[JOBS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int t = 0; t < JOBS; t++) stored[t] <= 1'b0;
+    end else begin
+      if (pick) stored[free_tag] <= 1'b0;
+      if (record_write) stored[commit_tag] <= 1'b1;
+    end
+  end
+
+  record_written_once :
+  assert property (@(posedge clk) disable iff (!rst_n) record_write |-> !stored[commit_tag]);
+  record_before_scheduler :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_valid && sched_job.desc.uci |-> stored[sched_job.tag]);
+  record_before_writer :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid && wr_err == ERR_NONE && wr_job.desc.uci |-> stored[wr_job.tag]);
+  no_record_of_rejected :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid && wr_err != ERR_NONE |-> !stored[wr_job.tag]);
+
   // Job outputs
   wr_hold :
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid && !wr_ready |=> wr_valid && $stable(wr_job) && $stable(wr_err));
@@ -161,5 +231,22 @@ bind ly_jobq ly_jobq_chk u_ly_jobq_chk (
     .s1_valid(u_check.s1_valid),
     .s2_valid(u_check.s2_valid),
     .s3_valid(u_check.s3_valid),
-    .s4_valid(u_check.s4_valid)
+    .s4_valid(u_check.s4_valid),
+    .desc_ar_pending(ar_valid_q),
+    .rec_asking(rec_state == REC_ASK),
+    .rec_waiting(rec_state == REC_WAIT),
+    .rec_full(rec_state == REC_FULL),
+    .rec_held(rec_state == REC_HELD),
+    .rec_done(rec_done),
+    .rec_record(rec_record),
+    .head_needs_record(head_needs_record),
+    .pop(pop),
+    .kind_ready(kind_ready),
+    .record_write(record_write),
+    .commit_valid(commit_valid),
+    .commit_record(commit_record),
+    .commit_tag(commit_tag),
+    .uci_start(u_check.uci_start),
+    .uci_busy(u_check.uci_busy),
+    .s1_uci(u_check.s1.desc.uci)
 );
