@@ -2,11 +2,13 @@
 
 module tb_jobq;
   import ly_pkg::*;
+  import ly_uci_pkg::uci_record_t;
 
   localparam int WATCHDOG = 400000;
   localparam int ERRORS_MAX = 20;
   localparam longint DESC_REGION = 64'h10_0000_0000;
   localparam longint WINDOW_BASE = 64'h20_0000_0000;
+  localparam int UCI_CASES_MAX = 256;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -18,6 +20,7 @@ module tb_jobq;
   ly_job_if sched_job ();
   ly_job_if wr_job ();
   ly_tag_if tag_free ();
+  ly_ucirec_if uci_rec ();
 
   ly_jobq dut (
       .clk(clk),
@@ -27,7 +30,8 @@ module tb_jobq;
       .rd(rd),
       .sched_job(sched_job),
       .wr_job(wr_job),
-      .tag_free(tag_free)
+      .tag_free(tag_free),
+      .uci_rec(uci_rec)
   );
 
   // Test state
@@ -112,6 +116,12 @@ module tb_jobq;
     longint llr_addr;
     longint out_addr;
     longint status_addr;
+    // UCI record, its read error beat and the generated verdict (-1: the testbench's own rules)
+    bit uci;
+    longint uci_addr;
+    bit [31:0] record[16];
+    int record_err;
+    int verdict;
   } tdesc_t;
 
   function automatic void put_desc(int ue, int slot, tdesc_t d);
@@ -133,9 +143,14 @@ module tb_jobq;
     w[11] = 32'(d.out_addr[39:32]);
     w[12] = d.status_addr[31:0];
     w[13] = 32'(d.status_addr[39:32]);
-    w[14] = 32'hdead_beef;
-    w[15] = 32'hfeed_f00d;
+    // Ignored bits of words 14 and 15 set
+    w[14] = d.uci ? (d.uci_addr[31:0] & 32'hffff_ffc0) | 32'h3f : 32'hdead_beee;
+    w[15] = d.uci ? 32'(d.uci_addr[39:32]) | 32'hab00_0000 : 32'hfeed_f00d;
     for (int i = 0; i < 16; i++) words[a+i] = w[i];
+    if (d.uci) begin
+      for (int i = 0; i < 16; i++) words[d.uci_addr/4+i] = d.record[i];
+      read_err_at[d.uci_addr] = d.record_err;
+    end
   endfunction
 
   // A legal BG1 job near the target workload
@@ -163,6 +178,11 @@ module tb_jobq;
     d.llr_addr = 40'h30_0000_0003;
     d.out_addr = res_base[ue] + 64'h101;
     d.status_addr = res_base[ue] + 64'h8000;
+    d.uci = 0;
+    d.uci_addr = 0;
+    foreach (d.record[i]) d.record[i] = '0;
+    d.record_err = 0;
+    d.verdict = -1;
     return d;
   endfunction
 
@@ -209,13 +229,47 @@ module tb_jobq;
     return ERR_NONE;
   endfunction
 
+  // Addresses whose second beat has been returned
+  bit beats_returned[longint];
+
+  // Record address of each ring slot that holds a descriptor with UCI. The consumer index
+  // must not pass such a slot before both beats of its record have come back.
+  longint slot_record[UES][int];
+  int cons_seen[UES];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (cons_seen[u]) cons_seen[u] = 0;
+    end else begin
+      for (int u = 0; u < UES; u++) begin
+        if (int'(stat.desc_cons[u]) != cons_seen[u]) begin
+          for (int slot = cons_seen[u]; slot != int'(stat.desc_cons[u]); slot = (slot + 1) % desc_size[u]) begin
+            if (slot_record[u].exists(slot) && !beats_returned.exists(slot_record[u][slot])) begin
+              $display("FAIL: UE %0d slot %0d consumed before its record was read", u, slot);
+              errors++;
+            end
+          end
+          cons_seen[u] = int'(stat.desc_cons[u]);
+        end
+      end
+    end
+  end
+
   // Expected stream: what was written to each slot
   tdesc_t posted[UES][$];
   int posted_slot[UES][$];
   int posted_read_err[UES][$];
 
+  localparam longint RECORD_REGION = 64'h40_0000_0000;
+  int records_placed;
+
   task automatic post(int ue, tdesc_t d, int read_err = 0);
     int slot;
+    // Every record gets an address of its own, so that its read can be told apart
+    if (d.uci) begin
+      d.uci_addr = RECORD_REGION + 64 * records_placed;
+      records_placed++;
+    end
     // Software waits for a free ring entry
     while ((desc_prod[ue] + 1) % desc_size[ue] == int'(stat.desc_cons[ue])) @(posedge clk);
     slot = desc_prod[ue];
@@ -224,6 +278,8 @@ module tb_jobq;
     posted[ue].push_back(d);
     posted_slot[ue].push_back(slot);
     posted_read_err[ue].push_back(read_err);
+    if (d.uci && read_err == 0) slot_record[ue][slot] = d.uci_addr;
+    else if (slot_record[ue].exists(slot)) slot_record[ue].delete(slot);
     desc_prod[ue] = (slot + 1) % desc_size[ue];
   endtask
 
@@ -270,6 +326,7 @@ module tb_jobq;
         rd.r_err   <= read_err_at.exists(reqs[0].addr) && (read_err_at[reqs[0].addr] == beat + 1);
         if (beat == 1) begin
           beat = 0;
+          beats_returned[reqs[0].addr] = 1;
           void'(reqs.pop_front());
         end else begin
           beat = 1;
@@ -365,20 +422,27 @@ module tb_jobq;
     end
     have_prev = unfinished_deadlines[u].size() > 0;
     prev = have_prev ? unfinished_deadlines[u][$] : 0;
-    expect_err = ref_err(d, u, posted_read_err[u].pop_front() != 0, 32'(counter), have_prev, prev);
+    if (d.verdict >= 0) begin
+      expect_err = err_e'(d.verdict);
+      void'(posted_read_err[u].pop_front());
+    end else begin
+      expect_err = ref_err(d, u, posted_read_err[u].pop_front() != 0, 32'(counter), have_prev, prev);
+    end
     if (e != expect_err) begin
       $display("FAIL: UE %0d slot %0d error %s, expected %s", u, j.slot, e.name(), expect_err.name());
       errors++;
     end
     if (e == ERR_NONE) unfinished_deadlines[u].push_back(d.deadline);
     fetched[u]++;
+    queue_readback(j, e, d);
     if (e == ERR_DESC_READ) return;
     if (j.desc.zc != ZC_W'(d.zc) || j.desc.bg2 != d.bg2 || j.desc.rv != 2'(d.rv) || j.desc.qm != 4'(d.qm) || j.desc.layers != 3'(d.layers) ||
         j.desc.tbcrc24 != d.tbcrc24 || j.desc.kp != K_W'(d.kp) || j.desc.filler != K_W'(d.filler) || j.desc.c != C_W'(d.c) ||
         j.desc.c_first != C_W'(d.c_first) || j.desc.harq != 4'(d.harq) || j.desc.ndi != d.ndi || j.desc.iter_cap != 5'(d.iter_cap) ||
         j.desc.ncb != NCB_W'(d.ncb) || j.desc.e_first != 16'(d.e_first) || j.desc.e_rest != 16'(d.e_rest) || j.desc.deadline != d.deadline ||
         j.desc.sw_tag != d.sw_tag || j.desc.sb_offset != d.sb_offset || j.desc.llr_addr != ADDR_W'(d.llr_addr) ||
-        j.desc.out_addr != ADDR_W'(d.out_addr) || j.desc.status_addr != ADDR_W'(d.status_addr)) begin
+        j.desc.out_addr != ADDR_W'(d.out_addr) || j.desc.status_addr != ADDR_W'(d.status_addr) || j.desc.uci != d.uci ||
+        (d.uci && j.desc.uci_addr != ADDR_W'(d.uci_addr))) begin
       $display("FAIL: UE %0d slot %0d descriptor fields differ: %p", u, j.slot, j.desc);
       $display("  expected %p", d);
       errors++;
@@ -389,6 +453,93 @@ module tb_jobq;
       errors++;
     end
   endtask
+
+  // Stored records, read back through the record port after each job reaches the writer. An accepted
+  // job with UCI must have stored its own record; any other job must have left its tag's record as it
+  // was, which we can tell once an accepted UCI job has used the tag.
+  typedef struct {
+    logic [TAG_W-1:0] tag;
+    uci_record_t record;
+    bit own;
+  } readback_t;
+  readback_t readbacks[$];
+  uci_record_t shadow[JOBS];
+  bit shadow_known[JOBS];
+  int own_reads;
+  int unchanged_reads;
+  int rejected_unchanged_reads;
+  bit read_sent;
+  bit read_due;
+  readback_t read_sent_item;
+  readback_t read_due_item;
+
+  function automatic uci_record_t decode_record(bit [31:0] w[16]);
+    uci_record_t r;
+    r.symbols = w[0][3:0];
+    r.hopping = w[0][4];
+    r.ack_small = w[0][5];
+    r.dmrs = w[0][29:16];
+    for (int l = 0; l < 14; l++) r.data_res[l] = (l % 2 == 0) ? w[1+l/2][11:0] : w[1+l/2][27:16];
+    for (int h = 0; h < 2; h++) begin
+      r.reserved[h] = w[8+2*h][15:0];
+      r.ack[h] = w[8+2*h][31:16];
+      r.csi1[h] = w[9+2*h][15:0];
+      r.csi2[h] = w[9+2*h][31:16];
+    end
+    r.out_addr = {w[13][7:0], w[12]};
+    return r;
+  endfunction
+
+  function automatic void queue_readback(job_t j, err_e e, tdesc_t d);
+    readback_t item;
+    item.tag = j.tag;
+    if (e == ERR_NONE && d.uci) begin
+      item.record = decode_record(d.record);
+      item.own = 1;
+      shadow[j.tag] = item.record;
+      shadow_known[j.tag] = 1;
+      readbacks.push_back(item);
+    end else if (shadow_known[j.tag]) begin
+      item.record = shadow[j.tag];
+      item.own = 0;
+      if (e != ERR_NONE && d.uci) rejected_unchanged_reads++;
+      readbacks.push_back(item);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      uci_rec.rd_valid <= 1'b0;
+      uci_rec.rd_tag <= '0;
+      read_sent <= 1'b0;
+      read_due <= 1'b0;
+      readbacks.delete();
+    end else begin
+      if (read_due) begin
+        if (uci_rec.rd_record !== read_due_item.record) begin
+          $display("FAIL: record of tag %0d read back as %p, expected %p (%s)", read_due_item.tag, uci_rec.rd_record, read_due_item.record,
+                   read_due_item.own ? "stored by its job" : "left by an earlier job");
+          errors++;
+        end else if (read_due_item.own) begin
+          own_reads++;
+        end else begin
+          unchanged_reads++;
+        end
+      end
+      read_due <= read_sent;
+      read_due_item <= read_sent_item;
+      read_sent <= 1'b0;
+      uci_rec.rd_valid <= 1'b0;
+      if (readbacks.size() > 0) begin
+        readback_t item;
+        item = readbacks.pop_front();
+        read_sent_item <= item;
+        read_sent <= 1'b1;
+        uci_rec.rd_valid <= 1'b1;
+        uci_rec.rd_tag <= item.tag;
+      end
+    end
+  end
 
   // Setup and helpers
   task automatic setup_ue(int u, int ring, int cpl);
@@ -436,6 +587,10 @@ module tb_jobq;
     seen_wr.delete();
     seen_sched.delete();
     ar_seen.delete();
+    beats_returned.delete();
+    records_placed = 0;
+    foreach (shadow_known[t]) shadow_known[t] = 0;
+    foreach (slot_record[u]) slot_record[u].delete();
     accepted_count = 0;
     rejected_count = 0;
     repeat (4) @(posedge clk);
@@ -1208,7 +1363,197 @@ module tb_jobq;
     expect_all_fetched("reset");
   endtask
 
+  // Generated UCI cases: descriptor and record words with the model's verdict
+  string case_dir;
+  tdesc_t uci_cases[$];
+  string uci_names[$];
+  int uci_desc_err[$];
+  int uci_ue;
+  longint uci_sb_base;
+  longint uci_sb_limit;
+  longint uci_res_base;
+  longint uci_res_limit;
+
+  task automatic load_uci_cases(string file);
+    int fd;
+    int code;
+    string tag;
+    int case_verdict;
+    int desc_err;
+    int rec_err;
+    int ahead;
+    bit [31:0] w[16];
+    tdesc_t d;
+    uci_cases.delete();
+    uci_names.delete();
+    uci_desc_err.delete();
+    fd = $fopen({case_dir, "/", file}, "r");
+    if (fd == 0) begin
+      $display("FAIL: no case file %s in %s", file, case_dir);
+      errors++;
+      return;
+    end
+    code = $fscanf(fd, "%s %d %h %h %h %h", tag, uci_ue, uci_sb_base, uci_sb_limit, uci_res_base, uci_res_limit);
+    if (code != 6 || tag != "window") begin
+      $display("FAIL: %s: no window line", file);
+      errors++;
+      return;
+    end
+    forever begin
+      code = $fscanf(fd, "%s %h %d %d %d", tag, case_verdict, desc_err, rec_err, ahead);
+      if (code != 5) break;
+      for (int i = 0; i < 16; i++) code += $fscanf(fd, "%h", w[i]);
+      for (int i = 0; i < 16; i++) code += $fscanf(fd, "%h", d.record[i]);
+      if (code != 37) begin
+        $display("FAIL: %s: short line for case %s", file, tag);
+        errors++;
+        break;
+      end
+      d.zc = int'(w[0][8:0]);
+      d.bg2 = w[0][12];
+      d.rv = int'(w[0][17:16]);
+      d.qm = int'(w[0][23:20]);
+      d.layers = int'(w[0][26:24]);
+      d.tbcrc24 = w[0][28];
+      d.kp = int'(w[1][13:0]);
+      d.filler = int'(w[1][29:16]);
+      d.c = int'(w[2][7:0]);
+      d.c_first = int'(w[2][15:8]);
+      d.harq = int'(w[2][19:16]);
+      d.ndi = w[2][20];
+      d.iter_cap = int'(w[2][28:24]);
+      d.ncb = int'(w[3][14:0]);
+      d.e_first = int'(w[4][15:0]);
+      d.e_rest = int'(w[4][31:16]);
+      // The deadline is set at posting, this far ahead of the counter
+      d.deadline = 32'(ahead);
+      d.sw_tag = w[6];
+      d.sb_offset = w[7];
+      d.llr_addr = {w[9][7:0], w[8]};
+      d.out_addr = {w[11][7:0], w[10]};
+      d.status_addr = {w[13][7:0], w[12]};
+      d.uci = w[14][0];
+      d.uci_addr = {w[15][7:0], w[14][31:6], 6'd0};
+      d.record_err = rec_err;
+      d.verdict = case_verdict;
+      uci_cases.push_back(d);
+      uci_names.push_back(tag);
+      uci_desc_err.push_back(desc_err);
+    end
+    $fclose(fd);
+    if (uci_cases.size() == 0) begin
+      $display("FAIL: %s holds no case", file);
+      errors++;
+    end
+  endtask
+
+  function automatic void set_uci_window(int u);
+    sb_base[u] = uci_sb_base;
+    sb_limit[u] = uci_sb_limit;
+    res_base[u] = uci_res_base;
+    res_limit[u] = uci_res_limit;
+  endfunction
+
+  task automatic post_uci(int u, int index);
+    tdesc_t d;
+    d = uci_cases[index];
+    d.deadline = 32'(counter) + d.deadline;
+    post(u, d, uci_desc_err[index]);
+  endtask
+
+  // Test 8: every UCI rule just passing and just failing, read errors of the record on either
+  // beat, and the order of the UCI rules among the others
+  task automatic test_uci_rules();
+    int first_ar[longint];
+    do_reset();
+    freeze_cycle = 1;
+    load_uci_cases("uci_rules.txt");
+    setup_ue(uci_ue, 256, 512);
+    set_uci_window(uci_ue);
+    foreach (uci_cases[i]) post_uci(uci_ue, i);
+    wait_quiet();
+    expect_all_fetched("UCI rules");
+
+    // The record is read once, after its descriptor, and not at all after a descriptor read error
+    foreach (ar_seen[i]) begin
+      if (first_ar.exists(ar_seen[i])) begin
+        $display("FAIL: UCI rules: address %h read twice", ar_seen[i]);
+        errors++;
+      end
+      first_ar[ar_seen[i]] = i;
+    end
+    for (int i = 0; i < uci_cases.size(); i++) begin
+      longint desc_addr;
+      longint record_addr;
+      desc_addr = desc_base[uci_ue] + 64 * i;
+      record_addr = RECORD_REGION + 64 * i;
+      if (uci_desc_err[i] != 0) begin
+        if (first_ar.exists(record_addr)) begin
+          $display("FAIL: UCI rules: %s read its record after a descriptor read error", uci_names[i]);
+          errors++;
+        end
+      end else if (!first_ar.exists(record_addr) || !first_ar.exists(desc_addr) || first_ar[record_addr] < first_ar[desc_addr]) begin
+        $display("FAIL: UCI rules: %s did not read its record after its descriptor", uci_names[i]);
+        errors++;
+      end
+    end
+    freeze_cycle = 0;
+    $display("UCI rules: %0d jobs, %0d accepted, %0d rejected, %0d records read back", fetched[uci_ue], accepted_count, rejected_count,
+             own_reads);
+  endtask
+
+  // Test 9: jobs with and without UCI on three UEs under random latency and backpressure, with
+  // enough jobs that tags come back to rejected jobs after an accepted record was stored
+  task automatic test_uci_random(int count);
+    int ues[3] = '{1, 5, 9};
+    int next_case;
+    int reads_before;
+    do_reset();
+    load_uci_cases("uci_random.txt");
+    foreach (ues[i]) begin
+      setup_ue(ues[i], 16, 64);
+      set_uci_window(ues[i]);
+    end
+    wr_ready_pct = 50;
+    sched_ready_pct = 50;
+    latency_max = 60;
+    next_case = 0;
+    reads_before = rejected_unchanged_reads;
+    for (int i = 0; i < count; i++) begin
+      int u;
+      int room;
+      u = ues[$urandom_range(2)];
+      room = (int'(stat.desc_cons[u]) - desc_prod[u] - 1 + desc_size[u]) % desc_size[u];
+      if (room > 0) begin
+        if ($urandom_range(2) != 0) begin
+          post_uci(u, next_case);
+          next_case = (next_case + 1) % uci_cases.size();
+        end else begin
+          post(u, base_desc(u, 0), $urandom_range(9) == 0 ? 1 + $urandom_range(1) : 0);
+        end
+      end
+      repeat ($urandom_range(8)) @(posedge clk);
+      if ($urandom_range(3) == 0) cpl_read[u] = cpl_written[u];
+    end
+    for (int k = 0; k < 200; k++) begin
+      foreach (ues[i]) cpl_read[ues[i]] = cpl_written[ues[i]];
+      repeat (20) @(posedge clk);
+    end
+    wait_quiet();
+    expect_all_fetched("UCI random");
+    if (rejected_unchanged_reads == reads_before) begin
+      $display("FAIL: UCI random: no rejected UCI job got a tag whose stored record was known");
+      errors++;
+    end
+    wr_ready_pct = 80;
+    sched_ready_pct = 80;
+    latency_max = 40;
+    $display("UCI random: %0d jobs, %0d records read back, %0d unchanged tags read, %0d of them after a rejected UCI job",
+             fetched[ues[0]] + fetched[ues[1]] + fetched[ues[2]], own_reads, unchanged_reads, rejected_unchanged_reads - reads_before);
+  endtask
+
   initial begin
+    if (!$value$plusargs("cases=%s", case_dir)) case_dir = ".";
     test_ring();
     test_rules();
     test_sb_format();
@@ -1217,6 +1562,12 @@ module tb_jobq;
     test_doorbell();
     test_random(300);
     test_reset();
+    test_uci_rules();
+    test_uci_random(3000);
+    if (own_reads == 0) begin
+      $display("FAIL: no stored record was read back");
+      errors++;
+    end
     if (errors == 0) $display("PASS: tb_jobq (%0d UEs, %0d tags)", UES, JOBS);
     else begin
       $display("FAIL: tb_jobq with %0d errors", errors);
