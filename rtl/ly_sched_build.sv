@@ -3,7 +3,9 @@
 // order, so the LLR and soft-buffer offsets of a code block are those of the
 // UE's previous one plus that block's E and stride, and code block 0 starts
 // at zero. We keep the next offsets per UE rather than multiply the code-block
-// index, which was too slow behind the job-table read.
+// index, which was too slow behind the job-table read. Every code block of a
+// job with UCI gets the grid's start as its LLR address, since the walker
+// finds its LLRs there.
 module ly_sched_build
   import ly_pkg::*;
 (
@@ -91,12 +93,12 @@ module ly_sched_build
     llr_offset = s1_first ? '0 : llr_next[s1_job.ue];
     sb_units = s1_first ? '0 : sb_next[s1_job.ue];
     if (s1_valid) begin
-      llr_next[s1_job.ue] <= llr_offset + LLR_OFF_W'(s1_e);
+      if (!s1_job.desc.uci) llr_next[s1_job.ue] <= llr_offset + LLR_OFF_W'(s1_e);
       sb_next[s1_job.ue] <= sb_units + SB_UNITS_W'(s1_stride);
     end
     s2_job <= s1_job;
     s2_cb <= s1_cb;
-    s2_llr_offset <= llr_offset;
+    s2_llr_offset <= s1_job.desc.uci ? '0 : llr_offset;
     s2_sb_offset <= SB_OFF_W'(s1_job.desc.sb_offset) + (SB_OFF_W'(sb_units) << 5);
   end
 
