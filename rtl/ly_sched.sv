@@ -5,9 +5,11 @@
 // their second load phase starts (ly_sched_view, ly_sched_ctx). Code blocks
 // that end without a decode get a fail record (ly_sched_fail), and credit
 // counters charged with the circulants of every slice (ly_sched_share) order
-// the UEs and hold contexts of UEs over their share.
+// the UEs and hold contexts of UEs over their share. The start cursor of a
+// UCI block is kept beside its record, and a refill hands it to the loader.
 module ly_sched
   import ly_pkg::*;
+  import ly_uci_pkg::uci_cursor_t;
 #(
     parameter int unsigned QUANTUM_SHIFT = 9 + $clog2(FOLD_MAX)
 ) (
@@ -22,7 +24,9 @@ module ly_sched
     ly_cb_if.src phase2,
     ly_cb_if.dst loaded,
     ly_ctl_if.sched ctl,
-    ly_result_if.src fail
+    ly_result_if.src fail,
+    ly_cursor_if.dst start_cursor,
+    ly_cursor_if.src reload_cursor
 );
 
   // Counts of contexts and staging buffers a UE holds, and the dispatch key
@@ -77,12 +81,14 @@ module ly_sched
   logic [BUF_W-1:0] build_buf;
   logic dispatch_take;
   logic [BUF_W-1:0] dispatch_buf;
+  uci_cursor_t refill_cursor;
 
   // Staging buffers
   logic [2:0] buf_state_bits[STAGE_BUFFERS];
   logic [2:0] buf_next_bits[STAGE_BUFFERS];
   logic [UE_W-1:0] buf_ue[STAGE_BUFFERS];
   cb_t buf_rec[STAGE_BUFFERS];
+  uci_cursor_t buf_cursor[STAGE_BUFFERS];
   logic buf_expired[STAGE_BUFFERS];
   logic buf_newer[STAGE_BUFFERS][STAGE_BUFFERS];
   logic any_free_buf;
@@ -99,6 +105,7 @@ module ly_sched
   logic pool_valid[RELOADS];
   logic [UE_W-1:0] pool_ue[RELOADS];
   cb_t pool_rec[RELOADS];
+  uci_cursor_t pool_cursor[RELOADS];
   logic pool_expired[RELOADS];
   logic pool_refill[RELOADS];
   logic owed_q;
@@ -173,6 +180,11 @@ module ly_sched
   assign loaded_err = loaded.err;
   assign dispatch_buf = dispatch.buffer;
   assign phase2_from_buf = assign_go && !assign_from_pool;
+
+  // Cursor of a refill of a UCI block, beside its dispatch
+  assign reload_cursor.valid = dispatch.valid && dispatch.cb.uci && dispatch.cb.reload;
+  assign reload_cursor.buffer = dispatch.buffer;
+  assign reload_cursor.cursor = refill_cursor;
 
   // An evicted 4-bit block of new data is loaded again from its LLRs, because its
   // soft buffer holds only the quantized copy. It takes a staging buffer, not a context.
@@ -256,6 +268,7 @@ module ly_sched
       .pool_refill(pool_refill),
       .pool_expired(pool_expired),
       .pool_rec(pool_rec),
+      .pool_cursor(pool_cursor),
       .release_valid(release_valid),
       .release_evicted(release_evicted),
       .release_ue(release_ue),
@@ -274,6 +287,7 @@ module ly_sched
       .build_valid(build_valid),
       .build_cb(build_cb),
       .build_buf(build_buf),
+      .refill_cursor(refill_cursor),
       .dispatch_take(dispatch_take),
       .dispatch(dispatch)
   );
@@ -291,6 +305,10 @@ module ly_sched
       .build_buf(build_buf),
       .dispatch_take(dispatch_take),
       .dispatch_buf(dispatch_buf),
+      .build_cursor(refill_cursor),
+      .start_valid(start_cursor.valid),
+      .start_buffer(start_cursor.buffer),
+      .start_cursor(start_cursor.cursor),
       .staged_take(staged_take),
       .staged_buffer(staged_buffer),
       .staged_err(staged_err),
@@ -306,6 +324,7 @@ module ly_sched
       .buf_next_bits(buf_next_bits),
       .buf_ue(buf_ue),
       .buf_rec(buf_rec),
+      .buf_cursor(buf_cursor),
       .buf_expired(buf_expired),
       .buf_newer(buf_newer),
       .any_free_buf(any_free_buf),
@@ -384,6 +403,7 @@ module ly_sched
       .release_evicted(release_evicted),
       .buf_state_bits(buf_state_bits),
       .buf_rec(buf_rec),
+      .buf_cursor(buf_cursor),
       .buf_expired(buf_expired),
       .buf_newer(buf_newer),
       .pending_q(pending_q),
@@ -409,6 +429,7 @@ module ly_sched
       .pool_valid(pool_valid),
       .pool_ue(pool_ue),
       .pool_rec(pool_rec),
+      .pool_cursor(pool_cursor),
       .pool_expired(pool_expired),
       .owed_q(owed_q),
       .assign_go(assign_go),

@@ -1,9 +1,12 @@
 // Scheduler staging buffers: state and record of the code block in each
 // buffer, from dispatch through both load phases, and the order in which the
 // staged blocks finished their first phase. A buffer in phase 2 is freed when
-// the context it loads reports the end of the load.
+// the context it loads reports the end of the load. Beside each record we keep
+// the start cursor of a UCI block, from the walker for a fresh block and from
+// the pool entry for a refill.
 module ly_sched_buf
   import ly_pkg::*;
+  import ly_uci_pkg::uci_cursor_t;
 (
     input logic clk,
     input logic rst_n,
@@ -18,6 +21,10 @@ module ly_sched_buf
     input logic [BUF_W-1:0] build_buf,
     input logic dispatch_take,
     input logic [BUF_W-1:0] dispatch_buf,
+    input uci_cursor_t build_cursor,
+    input logic start_valid,
+    input logic [BUF_W-1:0] start_buffer,
+    input uci_cursor_t start_cursor,
 
     input logic staged_take,
     input logic [BUF_W-1:0] staged_buffer,
@@ -36,6 +43,7 @@ module ly_sched_buf
     output logic [2:0] buf_next_bits[STAGE_BUFFERS],
     output logic [UE_W-1:0] buf_ue[STAGE_BUFFERS],
     output cb_t buf_rec[STAGE_BUFFERS],
+    output uci_cursor_t buf_cursor[STAGE_BUFFERS],
     output logic buf_expired[STAGE_BUFFERS],
     output logic buf_newer[STAGE_BUFFERS][STAGE_BUFFERS],
     output logic any_free_buf,
@@ -126,6 +134,15 @@ module ly_sched_buf
     if (build_valid) buf_rec[build_buf] <= build_cb;
     if (staged_take && staged_err == ERR_NONE) buf_rec[staged_buffer].fill_end <= staged_fill_end;
     if (phase2_go) buf_ctx[phase2_buf] <= phase2_ctx;
+  end
+
+  // Start cursors. A fresh block's cursor comes while the block is in phase 1,
+  // and a refill's with its record, so the two writes never name one buffer.
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < STAGE_BUFFERS; b++) begin
+      if (build_valid && build_cb.reload && build_buf == BUF_W'(b)) buf_cursor[b] <= build_cursor;
+      if (start_valid && start_buffer == BUF_W'(b)) buf_cursor[b] <= start_cursor;
+    end
   end
 
   always_comb begin

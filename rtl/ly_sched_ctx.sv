@@ -9,6 +9,7 @@
 // in the next.
 module ly_sched_ctx
   import ly_pkg::*;
+  import ly_uci_pkg::uci_cursor_t;
 #(
     parameter int unsigned COUNT_W = 3,
     parameter int unsigned RELOADS = CTX_ALL
@@ -43,6 +44,7 @@ module ly_sched_ctx
 
     input logic [2:0] buf_state_bits[STAGE_BUFFERS],
     input cb_t buf_rec[STAGE_BUFFERS],
+    input uci_cursor_t buf_cursor[STAGE_BUFFERS],
     input logic buf_expired[STAGE_BUFFERS],
     input logic buf_newer[STAGE_BUFFERS][STAGE_BUFFERS],
 
@@ -71,6 +73,7 @@ module ly_sched_ctx
     output logic pool_valid[RELOADS],
     output logic [UE_W-1:0] pool_ue[RELOADS],
     output cb_t pool_rec[RELOADS],
+    output uci_cursor_t pool_cursor[RELOADS],
     output logic pool_expired[RELOADS],
     output logic owed_q,
 
@@ -680,6 +683,21 @@ module ly_sched_ctx
       if (pool_flush) pool_valid[flush_index] <= 1'b0;
       if (pool_take) pool_valid[POOL_W'(pool_take_index)] <= 1'b0;
     end
+  end
+
+  // Start cursors follow their records into the contexts and the pool
+  uci_cursor_t ctx_cursor[CTX_ALL];
+  uci_cursor_t assign_cursor;
+
+  always_comb begin
+    assign_cursor = buf_cursor[0];
+    for (int b = 0; b < STAGE_BUFFERS; b++) if (start_buf_q == BUF_W'(b)) assign_cursor = buf_cursor[b];
+    if (start_from_pool_q) assign_cursor = pool_cursor[start_pool_q];
+  end
+
+  always_ff @(posedge clk) begin
+    if (assign_go) ctx_cursor[assign_ctx] <= assign_cursor;
+    for (int e = 0; e < ENGINES; e++) if (release_valid[e] && release_evicted[e]) pool_cursor[pool_slot[e]] <= ctx_cursor[release_ctx[e]];
   end
 
 endmodule

@@ -3,9 +3,11 @@
 // code-block record. The pick takes the lowest key present, UEs in credit and
 // then those holding the least, and round-robin among the UEs with that key.
 // An evicted 4-bit block of new data goes ahead of its UE's next code block,
-// with its pool record, so that it is loaded again from its LLRs.
+// with its pool record and start cursor, so that it is loaded again from its
+// LLRs.
 module ly_sched_dispatch
   import ly_pkg::*;
+  import ly_uci_pkg::uci_cursor_t;
 #(
     parameter int unsigned COUNT_W = 3,
     parameter int unsigned KEY_W = COUNT_W + 1,
@@ -30,6 +32,7 @@ module ly_sched_dispatch
     input logic pool_refill[RELOADS],
     input logic pool_expired[RELOADS],
     input cb_t pool_rec[RELOADS],
+    input uci_cursor_t pool_cursor[RELOADS],
     input logic release_valid[ENGINES],
     input logic release_evicted[ENGINES],
     input logic [UE_W-1:0] release_ue[ENGINES],
@@ -50,6 +53,7 @@ module ly_sched_dispatch
     output logic build_valid,
     output cb_t build_cb,
     output logic [BUF_W-1:0] build_buf,
+    output uci_cursor_t refill_cursor,
     output logic dispatch_take,
     ly_cb_if.src dispatch
 );
@@ -246,7 +250,9 @@ module ly_sched_dispatch
   // The build must not see a refill, because it keeps each UE's next offsets.
   // The records are loaded on every commit try, not on the commit, which keeps
   // several hundred enables off the commit. A dropped try leaves them unread,
-  // because only read_q and the stages after it use them.
+  // because only read_q and the stages after it use them. The refill's cursor
+  // is not copied into the dispatch register, since no new try can come until
+  // the dispatch is taken.
   logic refill_q;
   cb_t refill_rec;
   cb_t table_cb;
@@ -260,6 +266,7 @@ module ly_sched_dispatch
       refill_q   <= commit_refill;
       refill_rec <= pool_rec[refill_pool];
       refill_rec.reload <= 1'b1;
+      refill_cursor <= pool_cursor[refill_pool];
     end
     build_stage_buf[0] <= read_buf_q;
     build_stage_buf[1] <= build_stage_buf[0];

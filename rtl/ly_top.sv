@@ -88,6 +88,8 @@ module ly_top
   ly_hd_if hd ();
   ly_pcrc_if pcrc ();
   ly_verdict_if verdict ();
+  ly_cursor_if start_cursor ();
+  ly_cursor_if reload_cursor ();
 
   // No UCI writer yet
   assign stat.ev_uci_write_err = 1'b0;
@@ -183,8 +185,15 @@ module ly_top
       .phase2(phase2.src),
       .loaded(loaded.dst),
       .ctl(ctl.sched),
-      .fail(fail_result.src)
+      .fail(fail_result.src),
+      .start_cursor(start_cursor.dst),
+      .reload_cursor(reload_cursor.src)
   );
+
+  // No walker yet, so no start cursors
+  assign start_cursor.valid  = 1'b0;
+  assign start_cursor.buffer = '0;
+  assign start_cursor.cursor = '0;
 
   // Load phase 1
   ly_llrin u_llrin (

@@ -56,6 +56,8 @@ module sched_formal
   ly_cb_if loaded ();
   ly_ctl_if ctl ();
   ly_result_if fail ();
+  ly_cursor_if start_cursor ();
+  ly_cursor_if reload_cursor ();
 
   logic rst_n;
 
@@ -73,8 +75,15 @@ module sched_formal
       .phase2(phase2),
       .loaded(loaded),
       .ctl(ctl),
-      .fail(fail)
+      .fail(fail),
+      .start_cursor(start_cursor),
+      .reload_cursor(reload_cursor)
   );
+
+  // No start cursors
+  assign start_cursor.valid  = 1'b0;
+  assign start_cursor.buffer = '0;
+  assign start_cursor.cursor = '0;
 
   // Reset in the first cycle only
   logic [1:0] start = '0;

@@ -53,6 +53,8 @@ module sched_state_formal
   ly_cb_if loaded ();
   ly_ctl_if ctl ();
   ly_result_if fail ();
+  ly_cursor_if start_cursor ();
+  ly_cursor_if reload_cursor ();
 
   logic rst_n;
 
@@ -68,8 +70,15 @@ module sched_state_formal
       .phase2(phase2),
       .loaded(loaded),
       .ctl(ctl),
-      .fail(fail)
+      .fail(fail),
+      .start_cursor(start_cursor),
+      .reload_cursor(reload_cursor)
   );
+
+  // No start cursors
+  assign start_cursor.valid  = 1'b0;
+  assign start_cursor.buffer = '0;
+  assign start_cursor.cursor = '0;
 
   // Reset in the first cycle only
   logic started = 1'b0;

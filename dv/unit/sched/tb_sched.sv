@@ -22,6 +22,8 @@ module tb_sched;
   ly_cb_if loaded ();
   ly_ctl_if ctl ();
   ly_result_if fail ();
+  ly_cursor_if start_cursor ();
+  ly_cursor_if reload_cursor ();
 
   ly_sched dut (
       .clk(clk),
@@ -35,8 +37,15 @@ module tb_sched;
       .phase2(phase2),
       .loaded(loaded),
       .ctl(ctl),
-      .fail(fail)
+      .fail(fail),
+      .start_cursor(start_cursor),
+      .reload_cursor(reload_cursor)
   );
+
+  // No start cursors yet
+  assign start_cursor.valid  = 1'b0;
+  assign start_cursor.buffer = '0;
+  assign start_cursor.cursor = '0;
 
   // Circulants of one refill at weight 1. The share windows below are counted
   // in these, so they cover the same number of refills in both builds.

@@ -21,6 +21,8 @@ module tb_sched_mut;
   ly_cb_if loaded ();
   ly_ctl_if ctl ();
   ly_result_if fail ();
+  ly_cursor_if start_cursor ();
+  ly_cursor_if reload_cursor ();
 
   ly_sched dut (
       .clk(clk),
@@ -34,8 +36,15 @@ module tb_sched_mut;
       .phase2(phase2),
       .loaded(loaded),
       .ctl(ctl),
-      .fail(fail)
+      .fail(fail),
+      .start_cursor(start_cursor),
+      .reload_cursor(reload_cursor)
   );
+
+  // No start cursors
+  assign start_cursor.valid  = 1'b0;
+  assign start_cursor.buffer = '0;
+  assign start_cursor.cursor = '0;
 
   int errors = 0;
   int cycle_count = 0;
