@@ -12,10 +12,21 @@ module ly_sched_buf_chk
     input logic dispatch_take,
     input logic [BUF_W-1:0] dispatch_buf,
     input logic phase2_go,
-    input logic [BUF_W-1:0] phase2_buf
+    input logic [BUF_W-1:0] phase2_buf,
+    input cb_t buf_rec[STAGE_BUFFERS],
+    input logic buf_expired[STAGE_BUFFERS],
+    input logic build_valid,
+    input cb_t build_cb,
+    input logic [BUF_W-1:0] build_buf,
+    input logic start_valid,
+    input logic [BUF_W-1:0] start_buffer,
+    input logic staged_take,
+    input logic [BUF_W-1:0] staged_buffer,
+    input err_e staged_err
 );
 
   localparam logic [2:0] BUF_DISPATCH = 3'd1;
+  localparam logic [2:0] BUF_PHASE1 = 3'd2;
   localparam logic [2:0] BUF_STAGED = 3'd3;
   localparam logic [2:0] BUF_PHASE2 = 3'd4;
 
@@ -80,6 +91,30 @@ module ly_sched_buf_chk
   phase2_from_staged :
   assert property (@(posedge clk) disable iff (!rst_n) phase2_go |-> buf_state_bits[phase2_buf] == BUF_STAGED);
 
+  // A start cursor comes once for a fresh UCI block in phase 1, and a block
+  // that stages without error has its cursor, from the walker or from its
+  // refill's pool entry
+  logic cursor_held[STAGE_BUFFERS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int b = 0; b < STAGE_BUFFERS; b++) cursor_held[b] <= 1'b0;
+    end else begin
+      for (int b = 0; b < STAGE_BUFFERS; b++) begin
+        if (buf_state_bits[b] == '0) cursor_held[b] <= 1'b0;
+        if (build_valid && build_cb.reload && build_buf == BUF_W'(b)) cursor_held[b] <= 1'b1;
+        if (start_valid && start_buffer == BUF_W'(b)) cursor_held[b] <= 1'b1;
+      end
+    end
+  end
+
+  cursor_for_fresh_block :
+  assert property (@(posedge clk) disable iff (!rst_n) start_valid |->
+      buf_state_bits[start_buffer] == BUF_PHASE1 && buf_rec[start_buffer].uci && !buf_rec[start_buffer].reload && !cursor_held[start_buffer]);
+  cursor_before_staged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      staged_take && staged_err == ERR_NONE && !buf_expired[staged_buffer] && buf_rec[staged_buffer].uci |-> cursor_held[staged_buffer]);
+
 endmodule
 
 bind ly_sched_buf ly_sched_buf_chk u_ly_sched_buf_chk (
@@ -93,5 +128,15 @@ bind ly_sched_buf ly_sched_buf_chk u_ly_sched_buf_chk (
     .dispatch_take(dispatch_take),
     .dispatch_buf(dispatch_buf),
     .phase2_go(phase2_go),
-    .phase2_buf(phase2_buf)
+    .phase2_buf(phase2_buf),
+    .buf_rec(buf_rec),
+    .buf_expired(buf_expired),
+    .build_valid(build_valid),
+    .build_cb(build_cb),
+    .build_buf(build_buf),
+    .start_valid(start_valid),
+    .start_buffer(start_buffer),
+    .staged_take(staged_take),
+    .staged_buffer(staged_buffer),
+    .staged_err(staged_err)
 );

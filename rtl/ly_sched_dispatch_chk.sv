@@ -126,6 +126,31 @@ module ly_sched_dispatch_chk
   buffers_ok_exact :
   assert property (@(posedge clk) disable iff (!rst_n) commit_q |-> buffers_ok_q == now_buffers_ok);
 
+  // One-block rule: a UE has at most one code block in its first load phase,
+  // refills included, because the walker hands a UE's cursor from one block to
+  // the next. A commit finds none of its UE's buffers there, and no two buffers
+  // of one UE are ever there together.
+  logic commit_phase1_other;
+  logic phase1_pair;
+
+  always_comb begin
+    commit_phase1_other = 1'b0;
+    phase1_pair = 1'b0;
+    for (int b = 0; b < STAGE_BUFFERS; b++) begin
+      if ((buf_state_bits[b] == 3'd1 || buf_state_bits[b] == 3'd2) && buf_ue[b] == commit_ue) commit_phase1_other = 1'b1;
+      for (int c = 0; c < STAGE_BUFFERS; c++) begin
+        if (b != c && (buf_state_bits[b] == 3'd1 || buf_state_bits[b] == 3'd2) && (buf_state_bits[c] == 3'd1 || buf_state_bits[c] == 3'd2) &&
+            buf_ue[b] == buf_ue[c])
+          phase1_pair = 1'b1;
+      end
+    end
+  end
+
+  one_block_at_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> !commit_phase1_other);
+  one_block_in_phase1 :
+  assert property (@(posedge clk) disable iff (!rst_n) !phase1_pair);
+
   // The builder adds each code block's offsets to those of the UE's previous
   // one, so a UE's code blocks must leave in order with none left out. A refill
   // carries its own record and does not count.
