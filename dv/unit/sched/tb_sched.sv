@@ -1,6 +1,7 @@
 // Unit testbench of the scheduler, with stub load path and core
 module tb_sched;
   import ly_pkg::*;
+  import ly_uci_pkg::uci_cursor_t;
 
   // The share windows grow with the quantum, which is four times longer in the small build
   localparam int WATCHDOG = 2000000 * FOLD_MAX;
@@ -41,11 +42,6 @@ module tb_sched;
       .start_cursor(start_cursor),
       .reload_cursor(reload_cursor)
   );
-
-  // No start cursors yet
-  assign start_cursor.valid  = 1'b0;
-  assign start_cursor.buffer = '0;
-  assign start_cursor.cursor = '0;
 
   // Circulants of one refill at weight 1. The share windows below are counted
   // in these, so they cover the same number of refills in both builds.
@@ -108,6 +104,7 @@ module tb_sched;
     longint sb_base;
     bit sb4;
     bit combined;
+    bit uci;
   } tjob_t;
 
   tjob_t jobs[JOBS];
@@ -154,6 +151,28 @@ module tb_sched;
   int refills_seen;
   int sb4_pool_reloads;
   int decodes_ended;
+
+  // UCI start cursors: every fresh UCI block gets a cursor of its own in phase
+  // 1, and each refill must bring exactly that cursor back beside its dispatch.
+  // The phase-1 counts per UE check the one-block rule at the ports.
+  int uci_pct = 0;
+  int cursor_serial;
+  uci_cursor_t block_cursor[JOBS][C_MAX];
+  bit block_cursor_set[JOBS][C_MAX];
+  int refill_count[JOBS][C_MAX];
+  int uci_refills_seen;
+  int uci_refills_checked;
+  int repeated_refills;
+  int last_refill_tag;
+  int last_refill_cb;
+  int evict_count[JOBS][C_MAX];
+  int evicted_tag_last;
+  int evicted_cb_last;
+  bit refill_entry_seen[CTX_ALL];
+  int phase1_of_ue[UES];
+  int uci_phase1_ues_max;
+  int uci_phase1_waits;
+  int one_block_fails;
 
   // Port-side view of contexts, staging buffers and job progress
   int accounted[JOBS];
@@ -205,6 +224,7 @@ module tb_sched;
     // Drawn only in the 4-bit cases, so that the other cases keep their random sequence
     j.sb4 = (sb4_pct != 0) && ($urandom_range(99) < sb4_pct);
     j.combined = (sb4_pct != 0) && ($urandom_range(99) < combined_pct);
+    j.uci = (uci_pct != 0) && ($urandom_range(99) < uci_pct);
     jobs[tag] = j;
     tag_busy[tag] = 1;
     results[tag] = 0;
@@ -219,6 +239,9 @@ module tb_sched;
       sent_at[tag][k] = -1;
       sent_ok[tag][k] = 0;
       reload_at[tag][k] = -1;
+      block_cursor_set[tag][k] = 0;
+      refill_count[tag][k] = 0;
+      evict_count[tag][k] = 0;
     end
     open_tags[ue].push_back(tag);
 
@@ -241,6 +264,7 @@ module tb_sched;
     record.desc.iter_cap = 5'd8;
     record.desc.deadline = j.deadline;
     record.desc.llr_addr = ADDR_W'(j.llr);
+    record.desc.uci = j.uci;
     record.desc.sb_offset = j.sb_offset;
     record.snap.sb_base = ADDR_W'(j.sb_base);
     record.snap.sb_limit = ADDR_W'(j.sb_base + 64'h100_0000);
@@ -266,14 +290,15 @@ module tb_sched;
     j   = jobs[cb.tag];
     c   = cb.cb;
     llr = j.llr;
-    for (int k = 0; k < c; k++) llr += (k < j.c_first) ? j.e_first : j.e_rest;
+    // Every code block of a job with UCI starts at the grid's start
+    if (!j.uci) for (int k = 0; k < c; k++) llr += (k < j.c_first) ? j.e_first : j.e_rest;
     stride = j.sb4 ? ((j.ncb + 63) / 64) * 32 : ((j.ncb + 31) / 32) * 32;
     e_max  = (j.c_first > 0) ? j.e_first : 0;
     if (j.c_first < j.c && j.e_rest > e_max) e_max = j.e_rest;
     if (int'(cb.ue) != j.ue || int'(cb.c) != j.c || cb.last != (c == j.c - 1) || int'(cb.e) != ((c < j.c_first) ? j.e_first : j.e_rest) ||
         int'(cb.e_max) != e_max || longint'(cb.llr_addr) != llr || longint'(cb.sb_addr) != j.sb_base + j.sb_offset + c * stride ||
         cb.crc24b != (j.c > 1) || int'(cb.harq) != j.harq || cb.zc != 9'd384 || int'(cb.scale) != j.ue % 8 || cb.rv != 2'd1 ||
-        int'(cb.ncb) != j.ncb || longint'(cb.sb_base) != j.sb_base) begin
+        int'(cb.ncb) != j.ncb || longint'(cb.sb_base) != j.sb_base || cb.uci != j.uci) begin
       $display("FAIL: dispatch record of tag %0d CB %0d: %p", cb.tag, c, cb);
       errors++;
     end
@@ -305,6 +330,9 @@ module tb_sched;
     bit busy;
   } stage_t;
   stage_t p1[STAGE_BUFFERS];
+  bit cursor_owed[STAGE_BUFFERS];
+  int cursor_at[STAGE_BUFFERS];
+  int cursor_queue[$];
   cb_t staged_q[$];
   logic [BUF_W-1:0] staged_buf_q[$];
   err_e staged_err_q[$];
@@ -313,10 +341,14 @@ module tb_sched;
     if (!rst_n) begin
       dispatch.ready <= 1'b0;
       staged.valid   <= 1'b0;
+      start_cursor.valid <= 1'b0;
       for (int b = 0; b < STAGE_BUFFERS; b++) begin
         p1[b].busy = 0;
         buf_staged[b] = 0;
+        cursor_owed[b] = 0;
       end
+      cursor_queue.delete();
+      for (int u = 0; u < UES; u++) phase1_of_ue[u] = 0;
       staged_q.delete();
       staged_buf_q.delete();
       staged_err_q.delete();
@@ -366,10 +398,36 @@ module tb_sched;
         p1[b].buffer = dispatch.buffer;
         p1[b].due = cycle_count + p1_min + $urandom_range(p1_max - p1_min);
         dispatches[dispatch.cb.ue]++;
+
+        // One-block rule
+        if (phase1_of_ue[dispatch.cb.ue] != 0) begin
+          $display("FAIL: UE %0d has tag %0d CB %0d dispatched beside another code block in its first load phase", dispatch.cb.ue,
+                   dispatch.cb.tag, dispatch.cb.cb);
+          errors++;
+          one_block_fails++;
+        end
+        phase1_of_ue[dispatch.cb.ue]++;
+
+        // The walker takes a fresh UCI block some cycles into phase 1
+        if (dispatch.cb.uci && !dispatch.cb.reload) begin
+          cursor_owed[b] = 1;
+          cursor_at[b] = cycle_count + 1 + $urandom_range(p1_min);
+          cursor_queue.push_back(b);
+        end
       end
       for (int b = 0; b < STAGE_BUFFERS; b++) begin
-        if (p1[b].busy && (p1[b].due <= cycle_count || ctl.abort_stage[b])) begin
+        // A block's phase 1 ends only after its start cursor, unless it is stopped
+        if (p1[b].busy && (p1[b].due <= cycle_count || ctl.abort_stage[b]) && (!cursor_owed[b] || ctl.abort_stage[b])) begin
           cb_t cb;
+          if (cursor_owed[b]) begin
+            cursor_owed[b] = 0;
+            foreach (cursor_queue[i]) begin
+              if (cursor_queue[i] == b) begin
+                cursor_queue.delete(i);
+                break;
+              end
+            end
+          end
           cb = p1[b].cb;
           cb.fill_end = NCB_W'(1000 + cb.cb);
           staged_q.push_back(cb);
@@ -380,7 +438,27 @@ module tb_sched;
           p1[b].busy = 0;
         end
       end
+      // Start cursors in dispatch order, each with a serial number of its own
+      start_cursor.valid <= 1'b0;
+      if (cursor_queue.size() > 0 && cursor_at[cursor_queue[0]] <= cycle_count) begin
+        int b;
+        logic [$bits(uci_cursor_t)-1:0] bits;
+        cb_t cb;
+        b = cursor_queue.pop_front();
+        cb = p1[b].cb;
+        bits = '0;
+        repeat (($bits(uci_cursor_t) + 31) / 32) bits = (bits << 32) | $bits(bits)'($urandom);
+        bits[31:0] = 32'(cursor_serial++);
+        block_cursor[cb.tag][cb.cb] = uci_cursor_t'(bits);
+        block_cursor_set[cb.tag][cb.cb] = 1;
+        cursor_owed[b] = 0;
+        start_cursor.valid <= 1'b1;
+        start_cursor.buffer <= BUF_W'(b);
+        start_cursor.cursor <= uci_cursor_t'(bits);
+      end
+
       if (staged.valid && staged.ready) begin
+        phase1_of_ue[staged.cb.ue]--;
         if (staged.err == ERR_NONE) begin
           buf_staged[staged.buffer] = 1;
           buf_staged_tag[staged.buffer] = int'(staged.cb.tag);
@@ -400,6 +478,55 @@ module tb_sched;
     end
   end
   assign staged.ctx = '0;
+
+  // Reload cursor beside every dispatch, and the first load phases of UCI UEs
+  always @(posedge clk) begin
+    if (rst_n) begin
+      bit expect_valid;
+      int uci_ues;
+      expect_valid = dispatch.valid && dispatch.cb.uci && dispatch.cb.reload;
+      if (reload_cursor.valid !== expect_valid || (expect_valid && reload_cursor.buffer !== dispatch.buffer)) begin
+        $display("FAIL: reload cursor valid %0d buffer %0d beside a dispatch valid %0d of tag %0d CB %0d, UCI %0d, reload %0d, buffer %0d",
+                 reload_cursor.valid, reload_cursor.buffer, dispatch.valid, dispatch.cb.tag, dispatch.cb.cb, dispatch.cb.uci, dispatch.cb.reload,
+                 dispatch.buffer);
+        errors++;
+      end
+      if (dispatch.valid && dispatch.ready && expect_valid) begin
+        int tag;
+        int cb;
+        tag = int'(dispatch.cb.tag);
+        cb = int'(dispatch.cb.cb);
+        uci_refills_seen++;
+        refill_count[tag][cb]++;
+        if (refill_count[tag][cb] == 2) repeated_refills++;
+        last_refill_tag = tag;
+        last_refill_cb = cb;
+        if (!block_cursor_set[tag][cb] || reload_cursor.cursor !== block_cursor[tag][cb]) begin
+          string owner;
+          owner = "no block's";
+          for (int t = 0; t < JOBS; t++)
+          for (int k = 0; k < C_MAX; k++)
+          if (block_cursor_set[t][k] && block_cursor[t][k] === reload_cursor.cursor) owner = $sformatf("tag %0d CB %0d's", t, k);
+          $display("FAIL: the refill of tag %0d CB %0d carries %s start cursor (serial %0d, its own %0d)", tag, cb, owner,
+                   reload_cursor.cursor[31:0], block_cursor_set[tag][cb] ? int'(block_cursor[tag][cb][31:0]) : -1);
+          errors++;
+        end else begin
+          uci_refills_checked++;
+        end
+      end
+      uci_ues = 0;
+      for (int u = 0; u < UES; u++) begin
+        bit uci_head;
+        uci_head = open_tags[u].size() > 0 && jobs[open_tags[u][0]].uci;
+        if (phase1_of_ue[u] > 0 && uci_head) begin
+          uci_ues++;
+          if (dut.head_ready[u]) uci_phase1_waits++;
+        end
+      end
+      if (uci_ues > uci_phase1_ues_max) uci_phase1_ues_max = uci_ues;
+      if (dut.u_dispatch.commit && dut.u_dispatch.commit_refill) refill_entry_seen[dut.u_dispatch.refill_pool] = 1;
+    end
+  end
 
   // Phase 2 stub: one code block at a time
   bit p2_busy;
@@ -556,6 +683,9 @@ module tb_sched;
             ctx_owner[k] = -1;
             if (evicted) begin
               evicted_pending[core_cb[k].tag][core_cb[k].cb] = 1;
+              evict_count[core_cb[k].tag][core_cb[k].cb]++;
+              evicted_tag_last = int'(core_cb[k].tag);
+              evicted_cb_last = int'(core_cb[k].cb);
               evictions_seen++;
               last_evict_at = cycle_count;
               evicted_slice_last = e;
@@ -913,6 +1043,12 @@ module tb_sched;
     reloads_seen   = 0;
     decodes_ended  = 0;
     longest_wait   = 0;
+    uci_refills_seen = 0;
+    uci_refills_checked = 0;
+    repeated_refills = 0;
+    uci_phase1_ues_max = 0;
+    uci_phase1_waits = 0;
+    for (int r = 0; r < CTX_ALL; r++) refill_entry_seen[r] = 0;
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
@@ -2311,6 +2447,148 @@ module tb_sched;
     combined_pct = 50;
   endtask
 
+  // Test 12: UCI start cursors and the one-block rule. Every job has UCI and
+  // 4-bit soft buffers of new data, so each evicted block comes back through
+  // phase 1, and the monitors check that each refill carries the start cursor
+  // its own fresh load got. First the eviction cases, then a block evicted a
+  // second time after its refill took a context, then several UEs with jobs of
+  // several code blocks in a slow phase 1, and a mix of formats and UCI.
+  function automatic int block_context(int tag, int cb);
+    for (int k = 0; k < CTX_ALL; k++) if (core_busy[k] && int'(core_cb[k].tag) == tag && int'(core_cb[k].cb) == cb) return k;
+    return -1;
+  endfunction
+
+  task automatic test_uci_evict_twice();
+    int tag_a;
+    int tag_b;
+    int tag_c;
+    int tag;
+    int tag_r;
+    int cb_r;
+    int start;
+    do_reset();
+    send(1, CTX_ALL + 2, 0, 400000, 40000, tag_a);
+    while (!(phase2_starts[1] >= CTX_ALL && dispatches[1] >= CTX_ALL + 1)) @(posedge clk);
+    repeat (20) @(posedge clk);
+    send(2, 1, 0, 400000, 40000, tag_b);
+    start = cycle_count;
+    while (evictions_seen == 0 && cycle_count - start < 5000) @(negedge clk);
+    tag_r = evicted_tag_last;
+    cb_r  = evicted_cb_last;
+
+    // End UE 1's other decodes one at a time until the evicted block is resident again
+    while (evictions_seen > 0 && block_context(tag_r, cb_r) < 0 && cycle_count - start < 20000) begin
+      int k;
+      k = -1;
+      for (int j = 0; j < CTX_ALL; j++) begin
+        if (k < 0 && core_busy[j] && int'(core_cb[j].tag) == tag_a && core_stop_due[j] < 0 && core_due[j] > cycle_count + 5) k = j;
+      end
+      if (k >= 0) core_due[k] = cycle_count + 5;
+      repeat (300) @(negedge clk);
+    end
+
+    // Other UEs fill the free contexts, so that a third UE waits and evicts
+    // UE 1's newest context, the refilled block
+    for (int u = 8; u < UES && contexts_busy() < CTX_ALL; u++) begin
+      send(u, 1, 0, 400000, 40000, tag);
+      repeat (300) @(negedge clk);
+    end
+    send(3, 1, 0, 400000, 100, tag_c);
+    while (evict_count[tag_r][cb_r] < 2 && cycle_count - start < 30000) @(negedge clk);
+    for (int t = 0; t < JOBS; t++) if (tag_busy[t]) jobs[t].decode = 200;
+    for (int k = 0; k < CTX_ALL; k++) if (core_busy[k] && core_due[k] > cycle_count + 200) core_due[k] = cycle_count + 200;
+    wait_done("UCI evicted twice");
+    $display("UCI evicted twice: tag %0d CB %0d evicted %0d times and refilled %0d times", tag_r, cb_r, evict_count[tag_r][cb_r],
+             refill_count[tag_r][cb_r]);
+    if (CTX_ALL >= 4 && refill_count[tag_r][cb_r] < 2) begin
+      $display("FAIL: UCI evicted twice: the refilled block was not evicted and refilled again, so the case tests nothing");
+      errors++;
+    end
+  endtask
+
+  // Two UEs wait at once, so two of UE 1's blocks are in the pool together
+  // and one of them refills from an entry other than the first
+  task automatic test_uci_two_pooled();
+    int tag_a;
+    int tag;
+    int start;
+    bit other_entry;
+    do_reset();
+    send(1, CTX_ALL + 2, 0, 400000, 40000, tag_a);
+    while (!(phase2_starts[1] >= CTX_ALL && dispatches[1] >= CTX_ALL + 1)) @(posedge clk);
+    repeat (20) @(posedge clk);
+    send(2, 1, 0, 400000, 40000, tag);
+    send(3, 1, 0, 400000, 40000, tag);
+    start = cycle_count;
+    while (evictions_seen < 2 && cycle_count - start < 5000) @(negedge clk);
+    for (int t = 0; t < JOBS; t++) if (tag_busy[t]) jobs[t].decode = 200;
+    for (int k = 0; k < CTX_ALL; k++) if (core_busy[k] && core_due[k] > cycle_count + 200) core_due[k] = cycle_count + 200;
+    wait_done("UCI two pooled");
+    other_entry = 0;
+    for (int r = 1; r < CTX_ALL; r++) if (refill_entry_seen[r]) other_entry = 1;
+    check_uci_refills("UCI two pooled");
+    $display("UCI two pooled: a refill from a pool entry other than 0 %0d", other_entry);
+    if (CTX_ALL >= 4 && !other_entry) begin
+      $display("FAIL: UCI two pooled: every refill came from pool entry 0, so the case tests nothing");
+      errors++;
+    end
+  endtask
+
+  task automatic test_uci_one_block();
+    int tag;
+    do_reset();
+    p1_min = 150;
+    p1_max = 300;
+    for (int n = 0; n < 2; n++) begin
+      for (int u = 0; u < 4; u++) send(2 * u + 1, 3 + u % 2, n, 400000, 100 + 50 * u, tag);
+    end
+    wait_done("UCI one block");
+    $display("UCI one block: up to %0d UCI UEs in phase 1 at once, %0d UE-cycles with a block ready behind one in phase 1, %0d rule failures",
+             uci_phase1_ues_max, uci_phase1_waits, one_block_fails);
+    if (uci_phase1_ues_max < 2 || uci_phase1_waits == 0) begin
+      $display("FAIL: UCI one block: the case did not come about");
+      errors++;
+    end
+    p1_min = 5;
+    p1_max = 30;
+  endtask
+
+  task automatic check_uci_refills(string name);
+    $display("%s: %0d evictions, %0d UCI refills, %0d with their own start cursor", name, evictions_seen, uci_refills_seen, uci_refills_checked);
+    if (uci_refills_seen == 0 || uci_refills_checked != uci_refills_seen) begin
+      $display("FAIL: %s: every evicted UCI block must come back with its own start cursor", name);
+      errors++;
+    end
+  endtask
+
+  task automatic test_uci_cursor();
+    sb4_pct = 100;
+    combined_pct = 0;
+    uci_pct = 100;
+    one_block_fails = 0;
+    test_eviction();
+    check_uci_refills("UCI eviction");
+    test_refill_last();
+    check_uci_refills("UCI refill last");
+    test_uci_evict_twice();
+    check_uci_refills("UCI evicted twice");
+    test_uci_two_pooled();
+    test_uci_one_block();
+    sb4_pct = 50;
+    combined_pct = 50;
+    uci_pct = 50;
+    test_streams(UES, 3);
+    $display("UCI streams: %0d evictions, %0d UCI refills, %0d with their own start cursor", evictions_seen, uci_refills_seen,
+             uci_refills_checked);
+    if (uci_refills_checked != uci_refills_seen) begin
+      $display("FAIL: UCI streams: a refill came back without its own start cursor");
+      errors++;
+    end
+    sb4_pct = 0;
+    combined_pct = 50;
+    uci_pct = 0;
+  endtask
+
   task automatic test_reset();
     int tag;
     do_reset();
@@ -2349,6 +2627,7 @@ module tb_sched;
         "dropped_commit": test_dropped_commit();
         "dropped_turn": test_dropped_turn();
         "round_robin": test_round_robin();
+        "uci_cursor": test_uci_cursor();
         default: $fatal(1, "FAIL: unknown case %s", only_case);
       endcase
       if (errors == 0) $display("PASS: tb_sched case %s (%0d UEs, %0d contexts)", only_case, UES, CTX_ALL);
