@@ -11,6 +11,7 @@ ly_core_bank_if.sv
 ly_core_synd_if.sv
 ly_core_unload_if.sv
 ly_ctl_if.sv
+ly_cursor_if.sv
 ly_hd_if.sv
 ly_job_if.sv
 ly_llr_if.sv
