@@ -4,6 +4,7 @@
 // Shared package constants: each build and unit uses a different subset
 lint_off -rule UNUSEDPARAM -file "*/ly_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*/ly_bg_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*/ly_uci_pkg.sv"
 
 // Interface fields that some builds or consumers leave unread; checkers and
 // testbench monitors read them (the UE of a result, the resident flags, the

@@ -4,12 +4,14 @@ ly_bg_pkg.sv
 ly_ldpc_pkg.sv
 ly_tbcrc_pkg.sv
 ly_wr_pkg.sv
+ly_uci_pkg.sv
 ly_cb_if.sv
 ly_cfg_if.sv
 ly_core_bank_if.sv
 ly_core_synd_if.sv
 ly_core_unload_if.sv
 ly_ctl_if.sv
+ly_cursor_if.sv
 ly_hd_if.sv
 ly_job_if.sv
 ly_llr_if.sv
@@ -23,6 +25,7 @@ ly_stage_if.sv
 ly_stat_if.sv
 ly_tag_if.sv
 ly_verdict_if.sv
+ly_walk_if.sv
 ly_wr_if.sv
 ly_top.sv
 ly_ctx.sv
