@@ -5,21 +5,27 @@
 // and the next one is taken as soon as the reads of the one ahead are issued,
 // so the blocks' data returns back to back. The output side strips the
 // unaligned head, shifts each LLR by the UE's scale and sends 32 LLRs a beat.
+// A block of a job with UCI is read by the walker's fetch commands instead,
+// and every memory beat it gets back goes out whole, scaled, with its own
+// error flag.
 module ly_llrin
   import ly_pkg::*;
+  import ly_uci_pkg::uci_cursor_t;
 (
     input logic clk,
     input logic rst_n,
     ly_cb_if.dst dispatch,
     ly_rd_if.req rd,
     ly_llr_if.src llr,
-    ly_ctl_if.load ctl
+    ly_ctl_if.load ctl,
+    ly_walk_if.load walk,
+    ly_cursor_if.dst reload_cursor
 );
 
   localparam int unsigned RBUF_DEPTH = QUOTA_RD_LLR * BURST_MAX;
   localparam int unsigned CREDIT_W = $clog2(RBUF_DEPTH + 1);
   localparam int unsigned OUTSTANDING_W = $clog2(QUOTA_RD_LLR + 1);
-  localparam int unsigned BEATS_W = 12;
+  localparam int unsigned BEATS_W = ly_uci_pkg::BEAT_W;
   localparam int unsigned OFFSET_W = $clog2(BEAT_BYTES);
   localparam int unsigned PAGE_BEATS = 4096 / BEAT_BYTES;
   localparam int unsigned PAGE_W = $clog2(PAGE_BEATS);
@@ -44,6 +50,7 @@ module ly_llrin
   // Entry fields at the three pointers
   logic alloc_busy;
   logic [BUF_W-1:0] req_buffer;
+  cb_t req_cb;
   logic req_aborted;
   logic [BEATS_W-1:0] req_issued;
   logic head_valid;
@@ -69,6 +76,16 @@ module ly_llrin
   logic [OFFSET_W+E_W:0] span;
   logic [BEATS_W-1:0] beats_total;
   logic accept;
+  logic issue_ready;
+  logic [BURST_W-1:0] issue_beats;
+  logic issue_last;
+  logic [ADDR_W-1:0] fetch_addr;
+
+  // Walk request and fetch commands of a UCI block
+  logic req_uci;
+  logic walk_pending;
+  logic walk_taken;
+  uci_cursor_t walk_cursor;
 
   // Output side
   logic head_started;
@@ -89,7 +106,11 @@ module ly_llrin
   logic need_next;
   logic out_free;
   logic emit;
+  logic emit_block;
+  logic emit_beat;
   logic emit_tail;
+  logic head_uci;
+  logic beat_last;
   logic drain_done;
   logic [COUNT_W-1:0] emit_count;
   logic emit_last;
@@ -124,6 +145,7 @@ module ly_llrin
   always_comb begin
     alloc_busy = 1'b0;
     req_buffer = '0;
+    req_cb = '0;
     req_aborted = 1'b0;
     req_issued = '0;
     head_valid = 1'b0;
@@ -136,6 +158,7 @@ module ly_llrin
       if (alloc_index == ENTRY_W'(i)) alloc_busy = entry_valid[i];
       if (req_index == ENTRY_W'(i)) begin
         req_buffer = entry_buffer[i];
+        req_cb = entry_cb[i];
         req_aborted = entry_aborted[i];
         req_issued = entry_issued[i];
       end
@@ -164,8 +187,45 @@ module ly_llrin
     if ((PAGE_W + 1)'(burst_beats) > page_left) burst_beats = BURST_W'(page_left);
   end
 
+  // A UCI block takes its bursts from the fetch commands, once the walker has
+  // its request. Its start address stays the grid's first beat.
   assign req_abort = req_busy && (stage_abort[req_buffer] || req_aborted);
-  assign issue = req_busy && !req_abort && !ar_pending && (outstanding < OUTSTANDING_W'(QUOTA_RD_LLR)) && (credit >= CREDIT_W'(burst_beats));
+  assign issue_ready = req_busy && !req_abort && !ar_pending && (outstanding < OUTSTANDING_W'(QUOTA_RD_LLR));
+  assign issue_beats = req_uci ? walk.fetch_beats : burst_beats;
+  assign issue_last = req_uci ? walk.fetch_last : (req_left == BEATS_W'(burst_beats));
+  assign fetch_addr = req_addr + (ADDR_W'(walk.fetch_beat) << OFFSET_W);
+  assign walk.fetch_ready = issue_ready && req_uci && walk_taken && (credit >= CREDIT_W'(walk.fetch_beats));
+  assign issue = req_uci ? (walk.fetch_valid && walk.fetch_ready) : (issue_ready && (credit >= CREDIT_W'(burst_beats)));
+
+  // Walk request in dispatch order. There is at most one, because the request
+  // side stays on a UCI block until its last command. We withdraw it when a
+  // deadline stop ends the block first, so the walker never starts a block
+  // whose reads are over.
+  assign walk.req_valid = rst_n && walk_pending && !req_abort;
+  assign walk.req_cb = req_cb;
+  assign walk.req_buffer = req_buffer;
+  assign walk.req_cursor = walk_cursor;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_uci <= 1'b0;
+      walk_pending <= 1'b0;
+      walk_taken <= 1'b0;
+      walk_cursor <= '0;
+    end else begin
+      if (accept) begin
+        req_uci <= dispatch.cb.uci;
+        walk_pending <= dispatch.cb.uci;
+        walk_taken <= 1'b0;
+        walk_cursor <= reload_cursor.valid ? reload_cursor.cursor : '0;
+      end else if (walk.req_valid && walk.req_ready) begin
+        walk_pending <= 1'b0;
+        walk_taken <= 1'b1;
+      end else if (req_abort) begin
+        walk_pending <= 1'b0;
+      end
+    end
+  end
 
   assign rd.ar_valid = rst_n && ar_pending;
   assign rd.ar_addr = ar_addr_q;
@@ -194,11 +254,13 @@ module ly_llrin
         req_busy <= 1'b0;
       end else if (issue) begin
         ar_pending <= 1'b1;
-        ar_addr_q  <= req_addr;
-        ar_len_q   <= LEN_W'(burst_beats - 1'b1);
-        req_addr   <= req_addr + (ADDR_W'(burst_beats) << OFFSET_W);
-        req_left   <= req_left - BEATS_W'(burst_beats);
-        if (req_left == BEATS_W'(burst_beats)) req_busy <= 1'b0;
+        ar_addr_q  <= req_uci ? fetch_addr : req_addr;
+        ar_len_q   <= LEN_W'(issue_beats - 1'b1);
+        if (!req_uci) begin
+          req_addr <= req_addr + (ADDR_W'(burst_beats) << OFFSET_W);
+          req_left <= req_left - BEATS_W'(burst_beats);
+        end
+        if (issue_last) req_busy <= 1'b0;
       end
     end
   end
@@ -210,7 +272,7 @@ module ly_llrin
       credit <= CREDIT_W'(RBUF_DEPTH);
     end else begin
       outstanding <= outstanding + OUTSTANDING_W'(issue) - OUTSTANDING_W'(rd.r_valid && rd.r_last);
-      credit <= credit - (issue ? CREDIT_W'(burst_beats) : '0) + CREDIT_W'(rbuf_pop);
+      credit <= credit - (issue ? CREDIT_W'(issue_beats) : '0) + CREDIT_W'(rbuf_pop);
     end
   end
 
@@ -248,8 +310,8 @@ module ly_llrin
         if (entry_valid[i] && stage_abort[entry_buffer[i]]) entry_aborted[i] <= 1'b1;
       end
 
-      if (issue) entry_issued[req_index] <= req_issued + BEATS_W'(burst_beats);
-      if (req_abort || (issue && req_left == BEATS_W'(burst_beats))) entry_req_done[req_index] <= 1'b1;
+      if (issue) entry_issued[req_index] <= req_issued + BEATS_W'(issue_beats);
+      if (req_abort || (issue && issue_last)) entry_req_done[req_index] <= 1'b1;
 
       if (emit_last) entry_valid[out_index] <= 1'b0;
 
@@ -264,26 +326,33 @@ module ly_llrin
     end
   end
 
-  // Output side: aligned beats of the head entry
+  // Output side: aligned beats of the head entry, or for a UCI block its
+  // memory beats as they return. A returned beat is the block's last when the
+  // command with fetch_last has been issued and no other beat is due.
+  assign head_uci = head_cb.uci;
   assign need_next = (offset != '0) && (out_left > E_W'(BEAT_BYTES - offset));
   assign out_free = !out_valid || llr.ready;
   assign drain_done = head_req_done && (head_received == head_issued);
-  assign emit = head_started && !head_aborted && have_prev && (!need_next || rbuf_valid) && out_free;
+  assign beat_last = head_req_done && (head_received + 1'b1 == head_issued);
+  assign emit_block = head_started && !head_aborted && !head_uci && have_prev && (!need_next || rbuf_valid) && out_free;
+  assign emit_beat = head_started && !head_aborted && head_uci && rbuf_valid && out_free;
+  assign emit = emit_block || emit_beat;
   assign emit_tail = head_started && head_aborted && drain_done && out_free;
-  assign emit_count = (out_left > E_W'(LLRS_PER_CYCLE)) ? COUNT_W'(LLRS_PER_CYCLE) : COUNT_W'(out_left);
-  assign emit_last = emit_tail || (emit && out_left <= E_W'(LLRS_PER_CYCLE));
+  assign emit_count = (head_uci || out_left > E_W'(LLRS_PER_CYCLE)) ? COUNT_W'(LLRS_PER_CYCLE) : COUNT_W'(out_left);
+  assign emit_last = emit_tail || (emit_block && out_left <= E_W'(LLRS_PER_CYCLE)) || (emit_beat && beat_last);
 
   always_comb begin
     rbuf_pop = 1'b0;
     if (head_started && rbuf_valid) begin
       if (head_aborted) rbuf_pop = (head_received != head_issued);
-      else if (emit) rbuf_pop = need_next || (out_left > E_W'(LLRS_PER_CYCLE));
+      else if (head_uci) rbuf_pop = emit_beat;
+      else if (emit_block) rbuf_pop = need_next || (out_left > E_W'(LLRS_PER_CYCLE));
       else rbuf_pop = !have_prev;
     end
   end
 
   // Funnel shift across the previous and the incoming beat
-  assign aligned = DATA_W'({in_data, prev_data} >> {offset, 3'b000});
+  assign aligned = head_uci ? in_data : DATA_W'({in_data, prev_data} >> {offset, 3'b000});
 
   always_comb begin
     for (int j = 0; j < LLRS_PER_CYCLE; j++) scaled[j] = scale_llr(aligned[j], head_scale);
@@ -319,12 +388,13 @@ module ly_llrin
           err_seen <= err_seen || in_err;
         end
 
-        if (head_aborted) begin
+        if (emit) first_sent <= 1'b1;
+
+        if (head_aborted || head_uci) begin
           have_prev <= 1'b0;
-        end else if (emit) begin
-          out_left   <= out_left - E_W'(emit_count);
-          first_sent <= 1'b1;
-          have_prev  <= rbuf_pop;
+        end else if (emit_block) begin
+          out_left  <= out_left - E_W'(emit_count);
+          have_prev <= rbuf_pop;
           if (rbuf_pop) prev_data <= in_data;
         end else if (rbuf_pop) begin
           have_prev <= 1'b1;
@@ -362,7 +432,7 @@ module ly_llrin
         llr.buffer <= head_buffer;
         llr.llr <= emit_tail ? '0 : scaled;
         llr.count <= emit_tail ? '0 : emit_count;
-        llr.err <= emit_tail || (emit_last && (err_seen || (rbuf_pop && in_err)));
+        llr.err <= emit_tail || (head_uci ? in_err : (emit_last && (err_seen || (rbuf_pop && in_err))));
       end
     end
   end

@@ -88,9 +88,21 @@ module ly_top
   ly_hd_if hd ();
   ly_pcrc_if pcrc ();
   ly_verdict_if verdict ();
+  ly_walk_if walk ();
+  ly_cursor_if reload_cursor ();
 
   // No UCI writer yet
   assign stat.ev_uci_write_err = 1'b0;
+
+  // No UCI walker yet, so a UCI block waits for its walk request
+  assign walk.req_ready = 1'b0;
+  assign walk.fetch_valid = 1'b0;
+  assign walk.fetch_beat = '0;
+  assign walk.fetch_beats = '0;
+  assign walk.fetch_last = 1'b0;
+  assign reload_cursor.valid = 1'b0;
+  assign reload_cursor.buffer = '0;
+  assign reload_cursor.cursor = '0;
 
   // Registers and interrupt
   ly_reg u_reg (
@@ -193,7 +205,9 @@ module ly_top
       .dispatch(dispatch.dst),
       .rd(llr_rd.req),
       .llr(llr.src),
-      .ctl(ctl.load)
+      .ctl(ctl.load),
+      .walk(walk.load),
+      .reload_cursor(reload_cursor.dst)
   );
 
   ly_ratercv u_ratercv (

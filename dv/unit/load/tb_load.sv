@@ -33,6 +33,18 @@ module tb_load;
   ly_rd_if sb_rd ();
   ly_wr_if sb_wr ();
   ly_wr_if res_wr ();
+  ly_walk_if walk ();
+  ly_cursor_if reload_cursor ();
+
+  // No UCI block here, so the walker side stays idle
+  assign walk.req_ready = 1'b0;
+  assign walk.fetch_valid = 1'b0;
+  assign walk.fetch_beat = '0;
+  assign walk.fetch_beats = '0;
+  assign walk.fetch_last = 1'b0;
+  assign reload_cursor.valid = 1'b0;
+  assign reload_cursor.buffer = '0;
+  assign reload_cursor.cursor = '0;
 
   ly_llrin u_llrin (
       .clk(clk),
@@ -40,7 +52,9 @@ module tb_load;
       .dispatch(dispatch),
       .rd(rd),
       .llr(llr),
-      .ctl(ctl)
+      .ctl(ctl),
+      .walk(walk),
+      .reload_cursor(reload_cursor)
   );
 
   ly_ratercv u_ratercv (
