@@ -239,7 +239,7 @@ module tb_llrin_uci;
     end
     for (int b = 0; b < blocks; b++) begin
       int id;
-      new_block(1'b1, grid, $urandom_range(1, 60000), id);
+      new_block(1'b1, grid, ($urandom_range(0, 3) == 0) ? $urandom_range(1, 31) : $urandom_range(32, 60000), id);
       add_run(id, first[b], last[b], longest);
       command_fields_check(id);
       if (!longest) begin
@@ -310,6 +310,15 @@ module tb_llrin_uci;
     add_plain_block(5000, 1'b1);
     add_uci_job(900, 3, 1, 1'b1);
 
+    // Deadline stops in the cycle after dispatch, which most often come
+    // before the walker takes the request
+    repeat (6) begin
+      add_uci_job($urandom_range(4, 40), 1, 0, 1'b0);
+      block_abort_on[block_count-1] = ABORT_DELAY;
+      block_abort_at[block_count-1] = 0;
+      add_plain_block($urandom_range(1, 400), 1'b0);
+    end
+
     // Rate part: plain and UCI blocks of the same beats, back to back
     for (int i = 0; i < RATE_BLOCKS; i++) begin
       int id;
@@ -356,6 +365,7 @@ module tb_llrin_uci;
   bit block_requested[MAX_BLOCKS];
   bit abort_armed[MAX_BLOCKS];
   longint abort_cycle[MAX_BLOCKS];
+  longint abort_pulse[MAX_BLOCKS];
   longint first_cycle[MAX_BLOCKS];
   longint last_cycle[MAX_BLOCKS];
   int done_count;
@@ -430,6 +440,7 @@ module tb_llrin_uci;
         ctl.abort_stage[b] <= 1'b1;
         abort_armed[id] = 1'b0;
         block_aborted[id] = 1'b1;
+        abort_pulse[id] = cycle;
       end
     end
   end
@@ -630,9 +641,13 @@ module tb_llrin_uci;
   end
 
   // LLR stream against the expected beats of each block, in dispatch order.
-  // A stopped block may end early with the tail beat.
+  // A stopped block ends with the tail beat, unless its last beat had left
+  // before the stop. The unit sees the pulse one cycle after we raise it, and
+  // a beat it makes in that cycle shows on the port in the next.
   int llr_beat;
   bit llr_hold;
+  bit beat_seen;
+  longint beat_since;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -645,9 +660,14 @@ module tb_llrin_uci;
   end
 
   always @(posedge clk) begin
+    if (rst_n && llr.valid && !beat_seen) begin
+      beat_seen  = 1'b1;
+      beat_since = cycle;
+    end
     if (rst_n && llr.valid && llr.ready) begin
       int id;
       int expected_beats;
+      beat_seen = 1'b0;
       if (llr_queue.size() == 0) fail("LLR beat without a block");
       id = llr_queue[0];
       last_progress <= cycle;
@@ -667,6 +687,7 @@ module tb_llrin_uci;
         finish_block(id);
       end else begin
         if (llr_beat >= expected_beats) fail($sformatf("block %0d: too many beats", id));
+        if (block_aborted[id] && beat_since > abort_pulse[id] + 2) fail($sformatf("block %0d: beat %0d sent after its deadline stop", id, llr_beat));
         if (block_uci[id]) check_uci_beat(id);
         else check_plain_beat(id, expected_beats);
         if (llr.last != (llr_beat + 1 == expected_beats)) fail($sformatf("block %0d: last flag on beat %0d", id, llr_beat));
@@ -790,6 +811,7 @@ module tb_llrin_uci;
     llr_beat = 0;
     plain_open = 1'b0;
     walking = 1'b0;
+    beat_seen = 1'b0;
     for (int b = 0; b < STAGE_BUFFERS; b++) begin
       buffer_busy[b] = 1'b0;
       buffer_block[b] = 0;
