@@ -26,6 +26,7 @@ ly_stat_if.sv
 ly_tag_if.sv
 ly_ucirec_if.sv
 ly_verdict_if.sv
+ly_walk_if.sv
 ly_wr_if.sv
 ly_ucitag_if.sv
 ly_top.sv

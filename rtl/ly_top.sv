@@ -92,6 +92,7 @@ module ly_top
   ly_pcrc_if pcrc ();
   ly_verdict_if verdict ();
   ly_cursor_if start_cursor ();
+  ly_walk_if walk ();
   ly_cursor_if reload_cursor ();
 
   // No UCI unit yet: its write port stays idle, and every tag reads as drained
@@ -111,6 +112,16 @@ module ly_top
 
   assign unused_uci_wires = ^{uci_wr.aw_ready, uci_wr.w_ready, uci_wr.b_valid, uci_wr.b_err, uci_tag.query_tag, uci_tag.query_c,
                               uci_tag.clear_valid, uci_tag.clear_tag};
+
+  // No UCI walker yet, so a UCI block waits for its walk request
+  assign walk.req_ready = 1'b0;
+  assign walk.fetch_valid = 1'b0;
+  assign walk.fetch_beat = '0;
+  assign walk.fetch_beats = '0;
+  assign walk.fetch_last = 1'b0;
+  assign reload_cursor.valid = 1'b0;
+  assign reload_cursor.buffer = '0;
+  assign reload_cursor.cursor = '0;
 
   // Registers and interrupt
   ly_reg u_reg (
@@ -226,7 +237,9 @@ module ly_top
       .dispatch(dispatch.dst),
       .rd(llr_rd.req),
       .llr(llr.src),
-      .ctl(ctl.load)
+      .ctl(ctl.load),
+      .walk(walk.load),
+      .reload_cursor(reload_cursor.dst)
   );
 
   ly_ratercv u_ratercv (
