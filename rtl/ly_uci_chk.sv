@@ -13,6 +13,7 @@ module ly_uci_chk
     input uci_cursor_t req_cursor,
     input logic [COUNT_W-1:0] req_ulsch,
     input logic req_last,
+    input logic stop,
     input logic beat_valid,
     input logic beat_ready,
     input logic [BEAT_W-1:0] beat_index,
@@ -57,13 +58,14 @@ module ly_uci_chk
   assert property (@(posedge clk) disable iff (!rst_n) req_valid && !req_ready |=> req_valid && $stable(
       {req_record, req_qbytes, req_first, req_origin, req_cursor, req_ulsch, req_last}
   ));
+  // A stop withdraws the walk's beat on purpose
   beat_held :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid && !beat_ready |=> beat_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid && !beat_ready && !stop |=> beat_valid && $stable(
       {beat_index, beat_class, beat_cb_end, beat_cb_end_byte, beat_walk_end, beat_grid_end}
   ));
-  // The end of a walk and the load of the next drop the queued plans on purpose
+  // The end of a walk, a stop and the load of the next drop the queued plans on purpose
   plan_held :
-  assert property (@(posedge clk) disable iff (!rst_n) plan_valid && !plan_ready && !load && !walk_over |=> plan_valid && $stable(plan));
+  assert property (@(posedge clk) disable iff (!rst_n) plan_valid && !plan_ready && !load && !walk_over && !stop |=> plan_valid && $stable(plan));
   qbytes_legal :
   assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> (req_qbytes >= QBYTES_W'(1)) && (req_qbytes <= QBYTES_W'(BEAT_BYTES)));
 
@@ -105,7 +107,9 @@ module ly_uci_chk
       marked <= '0;
       saved_cursor <= '0;
     end else begin
-      if (req_valid && req_ready) begin
+      if (stop) begin
+        chained <= 1'b0;
+      end else if (req_valid && req_ready) begin
         if (req_first) begin
           chained <= 1'b1;
           marked  <= '0;
@@ -147,7 +151,7 @@ module ly_uci_chk
 
   always_ff @(posedge clk) begin
     if (!rst_n) walk_ended <= 1'b0;
-    else if (req_valid && req_ready) walk_ended <= 1'b0;
+    else if ((req_valid && req_ready) || stop) walk_ended <= 1'b0;
     else if (beat_valid && beat_ready && beat_walk_end) walk_ended <= 1'b1;
   end
 
@@ -208,6 +212,8 @@ module ly_uci_chk
     if (!rst_n) begin
       bytes_chained <= 1'b0;
       bytes_seen <= '0;
+    end else if (stop) begin
+      bytes_chained <= 1'b0;
     end else if (req_valid && req_ready) begin
       if (req_first) begin
         bytes_chained <= 1'b1;
@@ -242,6 +248,7 @@ bind ly_uci_walk ly_uci_chk u_ly_uci_chk (
     .req_cursor(req_cursor),
     .req_ulsch(req_ulsch),
     .req_last(req_last),
+    .stop(stop),
     .beat_valid(beat_valid),
     .beat_ready(beat_ready),
     .beat_index(beat_index),

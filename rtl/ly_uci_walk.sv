@@ -22,6 +22,7 @@ module ly_uci_walk
     input uci_cursor_t req_cursor,
     input logic [COUNT_W-1:0] req_ulsch,
     input logic req_last,
+    input logic stop,
     output logic beat_valid,
     input logic beat_ready,
     output logic [BEAT_W-1:0] beat_index,
@@ -50,6 +51,7 @@ module ly_uci_walk
   uci_cursor_t start_cursor;
   logic last_block;
   logic load;
+  logic flush;
   logic walk_over;
   logic [CHUNK_RES:0][START_W-1:0] step_bytes;
 
@@ -129,10 +131,13 @@ module ly_uci_walk
   // Request and load
   assign req_ready = (state == WALK_IDLE) && rst_n;
   assign load = (state == WALK_LOAD);
+  assign flush = load || stop;
   assign walk_over = (state == WALK_RUN) && !front_on && !pipe_busy;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      state <= WALK_IDLE;
+    end else if (stop) begin
       state <= WALK_IDLE;
     end else begin
       case (state)
@@ -163,7 +168,7 @@ module ly_uci_walk
       .clk(clk),
       .rst_n(rst_n),
       .start(load),
-      .stop(walk_over),
+      .stop(walk_over || stop),
       .record(record),
       .start_hop(start_cursor.hop),
       .start_symbol(start_cursor.symbol),
@@ -209,6 +214,8 @@ module ly_uci_walk
       front_re <= '0;
       front_beat <= '0;
       front_offset <= '0;
+    end else if (stop) begin
+      front_on <= 1'b0;
     end else if (load) begin
       front_on <= 1'b1;
       front_re <= start_cursor.re;
@@ -228,7 +235,7 @@ module ly_uci_walk
   // Chunk register ahead of the class stages
   always_ff @(posedge clk) begin
     if (!rst_n) stage_valid[0] <= 1'b0;
-    else if (load) stage_valid[0] <= 1'b0;
+    else if (flush) stage_valid[0] <= 1'b0;
     else if (advance) stage_valid[0] <= issue;
   end
 
@@ -250,7 +257,7 @@ module ly_uci_walk
         .rst_n(rst_n),
         .advance(advance),
         .ack_small(record.ack_small),
-        .load(load),
+        .load(flush),
         .load_index(start_cursor.index[c]),
         .load_phase(start_cursor.phase[c]),
         .in_valid(stage_valid[c]),
@@ -325,8 +332,8 @@ module ly_uci_walk
       end_pending  <= 1'b0;
       cursor_valid <= 1'b0;
     end else begin
-      end_pending  <= cut;
-      cursor_valid <= end_pending;
+      end_pending  <= cut && !stop;
+      cursor_valid <= end_pending && !stop;
     end
   end
 
@@ -367,7 +374,7 @@ module ly_uci_walk
   // Beat stage
   always_ff @(posedge clk) begin
     if (!rst_n) out_valid <= 1'b0;
-    else if (load) out_valid <= 1'b0;
+    else if (flush) out_valid <= 1'b0;
     else if (advance) out_valid <= cut_valid;
   end
 
@@ -388,7 +395,7 @@ module ly_uci_walk
   ly_uci_beat u_beat (
       .clk(clk),
       .rst_n(rst_n),
-      .start(load),
+      .start(flush),
       .start_beat(start_cursor.beat),
       .step_bytes(step_bytes),
       .advance(advance),

@@ -60,6 +60,7 @@ module tb_uci;
       .req_cursor(req_cursor),
       .req_ulsch(req_ulsch),
       .req_last(req_last),
+      .stop(1'b0),
       .beat_valid(beat_valid),
       .beat_ready(beat_ready),
       .beat_index(beat_index),
