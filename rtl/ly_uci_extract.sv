@@ -4,7 +4,9 @@
 // network that compacts each stream to its first bytes, and the packer that
 // turns the UL-SCH stream into beats of 32 LLRs for rate recovery. A beat read
 // with an error gives zeros everywhere, fails the block only when it held
-// UL-SCH LLRs, and marks its UCI bytes as lost.
+// UL-SCH LLRs, and marks its UCI bytes as lost. A stop beat ends a block that
+// the deadline cut short: the LLRs held for it are dropped, an empty beat with
+// err set goes to rate recovery, and its class streams close as lost.
 module ly_uci_extract
   import ly_pkg::CH_W;
   import ly_uci_pkg::byte_class_e;
@@ -27,6 +29,8 @@ module ly_uci_extract
     input logic in_last,
     input logic in_burst_end,
     input logic [CREDIT_W-1:0] in_credit,
+    input logic in_stop,
+    input logic in_drop_uci,
 
     output logic out_valid,
     input logic out_ready,
@@ -56,6 +60,8 @@ module ly_uci_extract
     logic [CREDIT_W-1:0] credit;
     logic ulsch_err;
     logic lost;
+    logic stop;
+    logic drop_uci;
   } side_t;
 
   // Input stage
@@ -67,6 +73,8 @@ module ly_uci_extract
   logic s1_last;
   logic s1_burst_end;
   logic [CREDIT_W-1:0] s1_credit;
+  logic s1_stop;
+  logic s1_drop_uci;
 
   // Prefix stage
   logic [STREAMS-1:0][BEAT_BYTES-1:0] select;
@@ -129,6 +137,8 @@ module ly_uci_extract
       s1_last <= in_last;
       s1_burst_end <= in_burst_end;
       s1_credit <= in_credit;
+      s1_stop <= in_stop;
+      s1_drop_uci <= in_drop_uci;
     end
   end
 
@@ -167,7 +177,9 @@ module ly_uci_extract
     s1_side.burst_end = s1_burst_end;
     s1_side.credit = s1_credit;
     s1_side.ulsch_err = s1_error && (|has_ulsch);
-    s1_side.lost = s1_error && (|has_uci);
+    s1_side.lost = (s1_error && (|has_uci)) || s1_stop;
+    s1_side.stop = s1_stop;
+    s1_side.drop_uci = s1_drop_uci;
   end
 
   assign s1_ready = !s2_valid || s2_ready;
@@ -242,9 +254,9 @@ module ly_uci_extract
   end
 
   // Fork. Each side takes the beat once, and the stage moves on when both have.
-  assign uci_valid = rst_n && s3_valid && !uci_done;
+  assign uci_valid = rst_n && s3_valid && !uci_done && !s3_side.drop_uci;
   assign uci_fire  = uci_valid && uci_ready;
-  assign s3_ready  = (uci_done || uci_fire) && (ulsch_done || pack_take);
+  assign s3_ready  = (uci_done || uci_fire || s3_side.drop_uci) && (ulsch_done || pack_take);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -288,7 +300,7 @@ module ly_uci_extract
     for (int b = 0; b < BEAT_BYTES; b++) window[b] = moved[b] | acc[b];
   end
 
-  assign emit_full = pack_take && (total > (COUNT_W + 1)'(BEAT_BYTES));
+  assign emit_full = pack_take && !s3_side.stop && (total > (COUNT_W + 1)'(BEAT_BYTES));
   assign emit_last = pack_take && s3_side.last && !emit_full;
   assign emit_tail = tail_pending && out_free;
 
@@ -309,7 +321,7 @@ module ly_uci_extract
         fill <= FILL_W'(total - (COUNT_W + 1)'(BEAT_BYTES));
         tail_pending <= s3_side.last;
         err_seen <= err_seen || s3_side.ulsch_err;
-      end else if (s3_side.last) begin
+      end else if (s3_side.last || s3_side.stop) begin
         acc <= '0;
         fill <= '0;
         err_seen <= 1'b0;
@@ -342,6 +354,14 @@ module ly_uci_extract
         out_first <= first_next;
         out_last <= 1'b1;
         out_err <= err_seen;
+        first_next <= 1'b1;
+      end else if (pack_take && s3_side.stop) begin
+        out_full <= 1'b1;
+        out_llr <= '0;
+        out_count <= '0;
+        out_first <= first_next;
+        out_last <= 1'b1;
+        out_err <= 1'b1;
         first_next <= 1'b1;
       end else if (emit_full || emit_last) begin
         out_full <= 1'b1;

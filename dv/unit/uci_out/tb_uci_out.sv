@@ -148,6 +148,8 @@ module tb_uci_out;
       .in_last(in_last),
       .in_burst_end(in_burst_end),
       .in_credit(in_credit),
+      .in_stop(1'b0),
+      .in_drop_uci(1'b0),
       .out_valid(out_valid),
       .out_ready(out_ready),
       .out_llr(out_llr),
