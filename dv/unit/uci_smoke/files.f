@@ -17,3 +17,4 @@ rtl/ly_uci.sv
 rtl/ly_uci_chk.sv
 rtl/ly_uci_extract_chk.sv
 rtl/ly_uci_out_chk.sv
+rtl/ly_uci_top_chk.sv
