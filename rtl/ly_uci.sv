@@ -640,11 +640,13 @@ module ly_uci
   assign llr_out.buffer = pass_valid ? pass_buffer : outq_head.buffer;
 
   // Writer blocks in order. The first block of a job starts each class at its
-  // place in the area, and a later one where its UE's last block closed.
+  // place in the area, and a later one where its UE's last block closed. A
+  // block that is not walked writes nothing, and takes the area's starts so
+  // that its bounds stay inside the area.
   always_comb begin
     wq_entry.tag = set_cb.tag;
     wq_entry.ue = set_cb.ue;
-    wq_entry.first = set_first;
+    wq_entry.first = set_first || set_skip;
     wq_entry.start = area_start;
     wq_entry.area_end = area_end;
   end

@@ -109,7 +109,7 @@ module ly_uci_top_chk
   command_inside_grid :
   assert property (@(posedge clk) disable iff (!rst_n) fetch_valid |-> (GRID_W'(fetch_beat) + GRID_W'(fetch_beats) - 1 <= grid_last_beat[fetch_seq]));
   command_inside_page :
-  assert property (@(posedge clk) disable iff (!rst_n) fetch_valid |-> (8'(page_beat[fetch_seq]) + 8'(fetch_beat[6:0]) + 8'(fetch_beats) <= 8'd128));
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_valid |-> (8'(7'(page_beat[fetch_seq] + fetch_beat[6:0])) + 8'(fetch_beats) <= 8'd128));
   command_held :
   assert property (@(posedge clk) disable iff (!rst_n) fetch_valid && !fetch_ready |=> seq_aborted_now[$past(
       fetch_seq

@@ -1,19 +1,16 @@
-// Directed smoke test of ly_uci: a block without UCI, then the two-block UCI
-// example of the interface specification (Q = 2, N = 4) on a grid that starts
-// 8 bytes into a beat
+// Directed smoke test of ly_uci on the two-block UCI example of the interface
+// specification (Q = 2, N = 4): two UEs' jobs interleaved with blocks without
+// UCI, one grid across a 4 KB page, a reload, and a job stopped by its deadline
 module tb_uci_smoke;
   import ly_pkg::*;
   import ly_uci_pkg::uci_record_t;
+  import ly_uci_pkg::uci_cursor_t;
 
-  localparam longint WATCHDOG = 20000;
+  localparam longint WATCHDOG = 40000;
   localparam int ERRORS_MAX = 20;
   localparam int unsigned GRID_RES = 42;
   localparam int unsigned QB = 2;
-  localparam int unsigned ORIGIN = 8;
-  localparam logic [ADDR_W-1:0] GRID_ADDR = 40'h10_0000_1008;
-  localparam logic [ADDR_W-1:0] OUT_ADDR = 40'h00_0002_0040;
-  localparam int unsigned TAG = 3;
-  localparam int unsigned UE = 1;
+  localparam int unsigned AREA_BYTES = 34;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -36,8 +33,20 @@ module tb_uci_smoke;
   // RE classes of the example: U UL-SCH, A HARQ-ACK, 1 and 2 CSI parts
   string re_class = {"UUUUUU", "A1A1A1A1A111", "12U2U2U2UUUU", "UUUUUUUUUUUU"};
 
-  function automatic logic [CH_W-1:0] grid_llr(int unsigned b);
-    return CH_W'(((b * 7 + 3) % 63) - 31);
+  // Jobs by tag: grid and UCI area addresses
+  logic [ADDR_W-1:0] grid_addr[int];
+  logic [ADDR_W-1:0] out_addr[int];
+  initial begin
+    grid_addr[3] = 40'h10_0000_1008;
+    out_addr[3]  = 40'h00_0002_0040;
+    grid_addr[5] = 40'h10_0000_1ff4;
+    out_addr[5]  = 40'h00_0002_0400;
+    grid_addr[7] = 40'h10_0000_3000;
+    out_addr[7]  = 40'h00_0002_0800;
+  end
+
+  function automatic logic [CH_W-1:0] grid_llr(int unsigned job, int unsigned b);
+    return CH_W'(((b * 7 + job * 5 + 3) % 63) - 31);
   endfunction
 
   ly_walk_if walk ();
@@ -64,11 +73,12 @@ module tb_uci_smoke;
       .stat(stat)
   );
 
-  always_comb for (int b = 0; b < STAGE_BUFFERS; b++) ctl.abort_stage[b] = 1'b0;
+  logic abort_now = 1'b0;
+  always_comb for (int b = 0; b < STAGE_BUFFERS; b++) ctl.abort_stage[b] = (b == 0) && abort_now;
 
   // Record store
-  uci_record_t record;
-  initial begin
+  function automatic uci_record_t record_of(int unsigned job);
+    uci_record_t record;
     record = '0;
     record.symbols = 4'd4;
     record.dmrs = 14'b1;
@@ -79,25 +89,28 @@ module tb_uci_smoke;
     record.reserved[0] = 16'd5;
     record.csi1[0] = 16'd8;
     record.csi2[0] = 16'd4;
-    record.out_addr = OUT_ADDR;
-  end
+    record.out_addr = out_addr[job];
+    return record;
+  endfunction
 
   always_ff @(posedge clk) begin
     if (rec.rd_valid) begin
-      if (rec.rd_tag != TAG_W'(TAG)) fail($sformatf("record read for tag %0d", rec.rd_tag));
-      rec.rd_record <= record;
+      if (!out_addr.exists(int'(rec.rd_tag))) fail($sformatf("record read for tag %0d", rec.rd_tag));
+      else rec.rd_record <= record_of(int'(rec.rd_tag));
     end
   end
 
-  // Fetch: every command is taken and its beats return a few cycles later
+  // Fetch: commands are taken while the block is not stopped
   int unsigned fetch_q[$];
   bit fetch_last_q[$];
   int unsigned commands = 0;
-  assign walk.fetch_ready = 1'b1;
+  int unsigned command_beats = 0;
+  assign walk.fetch_ready = !abort_now;
 
   always_ff @(posedge clk) begin
-    if (rst_n && walk.fetch_valid) begin
+    if (rst_n && walk.fetch_valid && walk.fetch_ready) begin
       commands++;
+      command_beats += walk.fetch_beats;
       if (walk.fetch_beats == 0 || walk.fetch_beats > BURST_MAX) fail($sformatf("command of %0d beats", walk.fetch_beats));
       for (int i = 0; i < walk.fetch_beats; i++) begin
         fetch_q.push_back(walk.fetch_beat + i);
@@ -106,25 +119,24 @@ module tb_uci_smoke;
     end
   end
 
-  function automatic cb_t block(int unsigned index, bit uci, int unsigned e);
+  function automatic cb_t block(int unsigned job, int unsigned ue, int unsigned index, bit uci, bit reload, int unsigned e);
     cb_t cb;
     cb = '0;
-    cb.tag = TAG_W'(TAG);
-    cb.ue = UE_W'(UE);
+    cb.tag = TAG_W'(job);
+    cb.ue = UE_W'(ue);
     cb.cb = C_W'(index);
     cb.c = C_W'(2);
     cb.last = (index == 1);
     cb.uci = uci;
+    cb.reload = reload;
     cb.qm = 4'd2;
     cb.layers = 3'd1;
     cb.e = E_W'(e);
-    cb.llr_addr = GRID_ADDR;
+    cb.llr_addr = uci ? grid_addr[job] : 40'h20_0000_0000;
     return cb;
   endfunction
 
-  // Drive one block's beats on llr_in
-  bit in_first;
-  task automatic send_beat(cb_t cb, logic [LLRS_PER_CYCLE-1:0][CH_W-1:0] llr, int unsigned count, bit first, bit last);
+  task automatic send_beat(cb_t cb, logic [LLRS_PER_CYCLE-1:0][CH_W-1:0] llr, int unsigned count, bit first, bit last, bit err);
     llr_in.valid <= 1'b1;
     llr_in.cb <= cb;
     llr_in.buffer <= '0;
@@ -132,28 +144,50 @@ module tb_uci_smoke;
     llr_in.count <= ($clog2(LLRS_PER_CYCLE + 1))'(count);
     llr_in.first <= first;
     llr_in.last <= last;
-    llr_in.err <= 1'b0;
+    llr_in.err <= err;
     @(posedge clk);
     while (!llr_in.ready) @(posedge clk);
     llr_in.valid <= 1'b0;
   endtask
 
-  task automatic run_uci_block(int unsigned index, int unsigned e);
+  task automatic run_plain_block(int unsigned llrs);
+    logic [LLRS_PER_CYCLE-1:0][CH_W-1:0] llr;
+    for (int base = 0; base < llrs; base += 32) begin
+      for (int i = 0; i < LLRS_PER_CYCLE; i++) llr[i] = CH_W'(base + i);
+      send_beat(block(0, 0, 0, 1'b0, 1'b0, llrs), llr, (llrs - base > 32) ? 32 : llrs - base, base == 0, base + 32 >= llrs, 1'b0);
+    end
+  endtask
+
+  // One UCI block as the LLR fetch would load it. A stop after some beats
+  // raises the deadline stop, drops the rest and ends with the tail beat.
+  task automatic run_uci_block(int unsigned job, int unsigned ue, int unsigned index, int unsigned e, bit reload, uci_cursor_t cursor,
+                               int stop_after);
     cb_t cb;
     bit first;
     bit done;
+    int unsigned sent;
     logic [LLRS_PER_CYCLE-1:0][CH_W-1:0] llr;
-    cb = block(index, 1'b1, e);
+    cb = block(job, ue, index, 1'b1, reload, e);
     walk.req_valid <= 1'b1;
     walk.req_cb <= cb;
     walk.req_buffer <= '0;
-    walk.req_cursor <= '0;
+    walk.req_cursor <= cursor;
     @(posedge clk);
     while (!walk.req_ready) @(posedge clk);
     walk.req_valid <= 1'b0;
     first = 1'b1;
     done  = 1'b0;
+    sent  = 0;
     while (!done) begin
+      if (stop_after >= 0 && sent == stop_after) begin
+        abort_now <= 1'b1;
+        repeat (4) @(posedge clk);
+        fetch_q.delete();
+        fetch_last_q.delete();
+        send_beat(cb, '0, 0, first, 1'b1, 1'b1);
+        abort_now <= 1'b0;
+        break;
+      end
       if (fetch_q.size() == 0) begin
         @(posedge clk);
         continue;
@@ -161,32 +195,46 @@ module tb_uci_smoke;
       repeat (3) @(posedge clk);
       for (int i = 0; i < LLRS_PER_CYCLE; i++) begin
         int signed b;
-        b = int'(fetch_q[0]) * 32 + i - int'(ORIGIN);
-        llr[i] = (b >= 0 && b < GRID_RES * QB) ? grid_llr(b) : '0;
+        b = int'(fetch_q[0]) * 32 + i - int'(grid_addr[job][4:0]);
+        llr[i] = (b >= 0 && b < GRID_RES * QB) ? grid_llr(job, b) : '0;
       end
       done = fetch_last_q[0];
       void'(fetch_q.pop_front());
       void'(fetch_last_q.pop_front());
-      send_beat(cb, llr, 32, first, done);
+      send_beat(cb, llr, 32, first, done, 1'b0);
       first = 1'b0;
+      sent++;
     end
   endtask
 
-  // Rate recovery side
+  // Rate recovery side: the LLRs of each block as they leave
+  typedef struct {
+    int unsigned job;
+    int unsigned index;
+    bit uci;
+    bit err;
+    bit tail;
+    int unsigned llrs;
+  } out_block_t;
   logic [CH_W-1:0] out_llrs[$];
-  int unsigned out_blocks[$];
-  int unsigned out_counts[$];
-  bit out_uci[$];
-  assign llr_out.ready = 1'b1;
+  logic [CH_W-1:0] block_llrs[$][$];
+  out_block_t out_blocks[$];
+  bit out_open = 1'b0;
+  logic out_ready = 1'b1;
+  assign llr_out.ready = out_ready;
+  always_ff @(posedge clk) out_ready <= ($urandom_range(0, 3) != 0);
 
   always_ff @(posedge clk) begin
-    if (rst_n && llr_out.valid) begin
+    if (rst_n && llr_out.valid && llr_out.ready) begin
+      if (llr_out.first == out_open) fail($sformatf("first flag %0b with a block open %0b", llr_out.first, out_open));
       for (int i = 0; i < llr_out.count; i++) out_llrs.push_back(llr_out.llr[i]);
-      if (llr_out.err) fail("LLR beat with err");
+      if (!llr_out.last && llr_out.count != 32) fail($sformatf("beat of %0d LLRs commands_before the last", llr_out.count));
+      if (llr_out.err && !llr_out.last) fail("err commands_before the last beat");
+      out_open = !llr_out.last;
       if (llr_out.last) begin
-        out_blocks.push_back(llr_out.cb.cb);
-        out_counts.push_back(out_llrs.size());
-        out_uci.push_back(llr_out.cb.uci);
+        out_blocks.push_back('{llr_out.cb.tag, llr_out.cb.cb, llr_out.cb.uci, llr_out.err, llr_out.count == 0, out_llrs.size()});
+        block_llrs.push_back(out_llrs);
+        out_llrs.delete();
       end
     end
   end
@@ -196,7 +244,6 @@ module tb_uci_smoke;
   int unsigned bursts = 0;
   int unsigned w_left = 0;
   longint w_addr;
-  int unsigned b_due = 0;
   assign wr.aw_ready = (w_left == 0);
   assign wr.w_ready  = 1'b1;
 
@@ -222,67 +269,139 @@ module tb_uci_smoke;
     end
   end
 
+  // Start cursors by job and block, for the reload
+  uci_cursor_t cursors[int];
   int unsigned cursor_pulses = 0;
-  always_ff @(posedge clk) if (rst_n && start_cursor.valid) cursor_pulses++;
+  always_ff @(posedge clk) begin
+    if (rst_n && start_cursor.valid) begin
+      cursor_pulses++;
+      cursors[cursor_pulses] = start_cursor.cursor;
+    end
+  end
 
-  // Expected streams
-  task automatic check();
+  // Expected streams of a job
+  function automatic void expected(int unsigned job, ref logic [CH_W-1:0] ulsch[$], ref logic [7:0] area[$]);
+    string order = "A12";
+    ulsch.delete();
+    area.delete();
+    for (int g = 0; g < GRID_RES; g++) if (re_class[g] == "U") for (int q = 0; q < QB; q++) ulsch.push_back(grid_llr(job, g * QB + q));
+    for (int k = 0; k < 3; k++)
+    for (int g = 0; g < GRID_RES; g++)
+    if (re_class[g] == order[k]) for (int q = 0; q < QB; q++) area.push_back(8'(signed'(grid_llr(job, g * QB + q))));
+  endfunction
+
+  task automatic check_block(int unsigned n, int unsigned job, int unsigned index, bit uci, int unsigned llrs);
     logic [CH_W-1:0] ulsch[$];
     logic [7:0] area[$];
     int unsigned wrong;
-    for (int g = 0; g < GRID_RES; g++) if (re_class[g] == "U") for (int q = 0; q < QB; q++) ulsch.push_back(grid_llr(g * QB + q));
-    foreach (re_class[g]) if (re_class[g] == "A") for (int q = 0; q < QB; q++) area.push_back(8'(signed'(grid_llr(g * QB + q))));
-    foreach (re_class[g]) if (re_class[g] == "1") for (int q = 0; q < QB; q++) area.push_back(8'(signed'(grid_llr(g * QB + q))));
-    foreach (re_class[g]) if (re_class[g] == "2") for (int q = 0; q < QB; q++) area.push_back(8'(signed'(grid_llr(g * QB + q))));
-
-    // The block without UCI came first with its 40 LLRs
-    if (out_blocks.size() != 3) fail($sformatf("%0d blocks out, 3 expected", out_blocks.size()));
-    else begin
-      if (out_uci[0] || out_counts[0] != 40) fail($sformatf("first block uci %0b with %0d LLRs", out_uci[0], out_counts[0]));
-      if (out_counts[1] != 40 + 24 || out_counts[2] != 40 + 24 + 26)
-        fail($sformatf("UCI blocks end at %0d and %0d LLRs", out_counts[1], out_counts[2]));
-      for (int i = 0; i < 40; i++) if (out_llrs[i] != CH_W'(i)) fail($sformatf("pass-through LLR %0d is %0d", i, out_llrs[i]));
-      wrong = 0;
-      for (int i = 0; i < 50; i++) if (out_llrs[40+i] != ulsch[i]) wrong++;
-      if (wrong) fail($sformatf("%0d UL-SCH LLRs wrong", wrong));
+    if (n >= out_blocks.size()) begin
+      fail($sformatf("block %0d missing", n));
+      return;
     end
-
-    if (written.size() != 34) fail($sformatf("%0d UCI bytes written, 34 expected", written.size()));
+    if (out_blocks[n].uci != uci || (uci && (out_blocks[n].job != job || out_blocks[n].index != index)))
+      fail($sformatf("block %0d is tag %0d index %0d, %0d %0d expected", n, out_blocks[n].job, out_blocks[n].index, job, index));
+    if (out_blocks[n].llrs != llrs || out_blocks[n].err) fail($sformatf("block %0d: %0d LLRs err %0b", n, out_blocks[n].llrs, out_blocks[n].err));
     wrong = 0;
-    foreach (area[i]) if (!written.exists(OUT_ADDR + i) || written[OUT_ADDR+i] != area[i]) wrong++;
-    if (wrong) fail($sformatf("%0d UCI bytes wrong or missing", wrong));
-    if (cursor_pulses != 2) fail($sformatf("%0d start cursor pulses", cursor_pulses));
+    expected(job, ulsch, area);
+    for (int i = 0; i < block_llrs[n].size() && i < llrs; i++) begin
+      if (!uci && block_llrs[n][i] != CH_W'(i)) wrong++;
+      if (uci && block_llrs[n][i] != ulsch[(index==1?24 : 0)+i]) wrong++;
+    end
+    if (wrong) fail($sformatf("block %0d: %0d LLRs wrong", n, wrong));
+  endtask
+
+  task automatic check_area(int unsigned job, bit whole);
+    logic [CH_W-1:0] ulsch[$];
+    logic [7:0] area[$];
+    int unsigned missing;
+    int unsigned wrong;
+    expected(job, ulsch, area);
+    missing = 0;
+    wrong   = 0;
+    foreach (area[i]) begin
+      if (!written.exists(out_addr[job] + i)) missing++;
+      else if (written[out_addr[job]+i] != area[i]) wrong++;
+    end
+    if (wrong || (whole && missing)) fail($sformatf("tag %0d area: %0d bytes missing, %0d wrong", job, missing, wrong));
+  endtask
+
+  task automatic query(int unsigned job, bit complete);
+    tag.query_tag <= TAG_W'(job);
+    tag.query_c   <= C_W'(2);
+    @(posedge clk);
+    @(posedge clk);
+    if (!tag.drained) fail($sformatf("tag %0d not drained", job));
+    if (tag.complete != complete) fail($sformatf("tag %0d complete %0b", job, tag.complete));
   endtask
 
   initial begin
-    logic [LLRS_PER_CYCLE-1:0][CH_W-1:0] llr;
+    int unsigned outside;
     walk.req_valid = 1'b0;
     llr_in.valid = 1'b0;
-    tag.query_tag = TAG_W'(TAG);
-    tag.query_c = C_W'(2);
+    tag.query_tag = '0;
+    tag.query_c = '0;
     tag.clear_valid = 1'b0;
     tag.clear_tag = '0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
 
-    // A block without UCI, 40 LLRs in two beats
-    for (int i = 0; i < LLRS_PER_CYCLE; i++) llr[i] = CH_W'(i);
-    send_beat(block(0, 1'b0, 40), llr, 32, 1'b1, 1'b0);
-    for (int i = 0; i < LLRS_PER_CYCLE; i++) llr[i] = CH_W'(32 + i);
-    send_beat(block(0, 1'b0, 40), llr, 8, 1'b0, 1'b1);
-
-    run_uci_block(0, 24);
+    // Two jobs interleaved with blocks without UCI
+    run_plain_block(40);
+    run_uci_block(3, 1, 0, 24, 1'b0, '0, -1);
+    run_uci_block(5, 2, 0, 24, 1'b0, '0, -1);
+    run_plain_block(8);
     repeat (30) @(posedge clk);
-    run_uci_block(1, 26);
-    repeat (200) @(posedge clk);
+    run_uci_block(3, 1, 1, 26, 1'b0, '0, -1);
+    run_uci_block(5, 2, 1, 26, 1'b0, '0, -1);
+    repeat (100) @(posedge clk);
+    query(3, 1'b1);
+    query(5, 1'b1);
 
-    @(posedge clk);
-    @(posedge clk);
-    if (!tag.drained) fail("tag not drained");
-    if (!tag.complete) fail("tag not complete");
-    check();
-    $display("smoke: %0d commands, %0d bursts, %0d UCI bytes, %0d LLRs out", commands, bursts, written.size(), out_llrs.size());
+    // Reload of the second job's last block from its start cursor
+    begin
+      int unsigned commands_before;
+      int unsigned bytes;
+      commands_before = commands;
+      bytes = written.size();
+      run_uci_block(5, 2, 1, 26, 1'b1, cursors[4], -1);
+      repeat (100) @(posedge clk);
+      if (written.size() != bytes) fail("the reload wrote UCI");
+      if (commands - commands_before != 1) fail($sformatf("the reload took %0d commands", commands - commands_before));
+    end
+
+    // A job stopped by its deadline after one beat, and its second block not walked
+    run_uci_block(7, 3, 0, 24, 1'b0, '0, 1);
+    run_uci_block(7, 3, 1, 26, 1'b0, '0, 0);
+    repeat (100) @(posedge clk);
+    query(7, 1'b0);
+
+    check_block(0, 0, 0, 1'b0, 40);
+    check_block(1, 3, 0, 1'b1, 24);
+    check_block(2, 5, 0, 1'b1, 24);
+    check_block(3, 0, 0, 1'b0, 8);
+    check_block(4, 3, 1, 1'b1, 26);
+    check_block(5, 5, 1, 1'b1, 26);
+    check_block(6, 5, 1, 1'b1, 26);
+    if (out_blocks.size() != 9) fail($sformatf("%0d blocks out, 9 expected", out_blocks.size()));
+    for (int n = 7; n < 9 && n < out_blocks.size(); n++) begin
+      if (!out_blocks[n].tail || !out_blocks[n].err || out_blocks[n].job != 7) fail($sformatf("block %0d does not end with the tail", n));
+    end
+    check_area(3, 1'b1);
+    check_area(5, 1'b1);
+    check_area(7, 1'b0);
+    outside = 0;
+    foreach (written[a]) begin
+      bit in_area;
+      in_area = 0;
+      foreach (out_addr[j]) if (a >= out_addr[j] && a < out_addr[j] + AREA_BYTES) in_area = 1;
+      if (!in_area) outside++;
+    end
+    if (outside) fail($sformatf("%0d bytes written outside the areas", outside));
+    if (cursor_pulses != 6) fail($sformatf("%0d start cursor pulses, 6 expected", cursor_pulses));
+    if (u_dut.room != 64) fail($sformatf("write buffer room %0d after the run", u_dut.room));
+    $display("smoke: %0d commands of %0d beats, %0d bursts, %0d UCI bytes, %0d blocks out", commands, command_beats, bursts, written.size(),
+             out_blocks.size());
     if (failures == 0) $display("PASS: smoke");
     else $display("FAIL: %0d errors", failures);
     $finish;
