@@ -72,6 +72,7 @@ module ly_tb_axi_chk (
     id_limit[2] = 12;
     id_limit[3] = 12;
     id_limit[4] = 4;
+    id_limit[5] = 4;
   end
 
   function automatic bit strobed_known(logic [255:0] data, logic [31:0] strobe);

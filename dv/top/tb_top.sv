@@ -30,6 +30,7 @@ module tb_top;
   localparam int IRQ_SLACK = 64;
   localparam int UTIL_SAMPLE_MIN = 1000;
   localparam int RESULT_ID = 4;
+  localparam int UCI_ID = 5;
   localparam int CLOSE_GAP = 8;
   localparam real CLOCK_NS = 3.0;
 
@@ -252,6 +253,44 @@ module tb_top;
     if (m_axi_awvalid && m_axi_awready && m_axi_awaddr >= sb_window_lo && m_axi_awaddr < sb_window_hi)
       sb_write_beats <= sb_write_beats + m_axi_awlen + 1;
   end
+
+  // LLR read beats at the port, from the first LLR burst after llrrate_start to the last beat returned
+  longint  llr_rate_beats = 0;
+  longint  llr_rate_first = -1;
+  longint  llr_rate_last = -1;
+  real     llr_rate_kept[string];
+
+  always @(posedge clk) begin
+    if (m_axi_arvalid && m_axi_arready && m_axi_arid == 1 && llr_rate_first < 0) llr_rate_first <= cycle;
+    if (m_axi_rvalid && m_axi_rready && m_axi_rid == 1 && llr_rate_first >= 0) begin
+      llr_rate_beats <= llr_rate_beats + 1;
+      llr_rate_last  <= cycle;
+    end
+  end
+
+  function automatic void report_llr_rate(string label, int line_no);
+    real rate;
+    if (llr_rate_beats == 0 || llr_rate_last < llr_rate_first) begin
+      fail($sformatf("program line %0d: no LLR beat read for %s", line_no, label));
+      return;
+    end
+    rate = real'(llr_rate_beats) / (llr_rate_last - llr_rate_first + 1);
+    llr_rate_kept[label] = rate;
+    $display("LLR load %s: %0d beats in %0d cycles, %0.3f beats a cycle", label, llr_rate_beats, llr_rate_last - llr_rate_first + 1, rate);
+    $display("figure load_rate_%s %0.3f beats_per_cycle", label, rate);
+  endfunction
+
+  function automatic void report_llr_ratio(string with_uci, string without_uci, int minimum, int line_no);
+    real percent;
+    if (!llr_rate_kept.exists(with_uci) || !llr_rate_kept.exists(without_uci) || llr_rate_kept[without_uci] <= 0.0) begin
+      fail($sformatf("program line %0d: no load rates %s and %s", line_no, with_uci, without_uci));
+      return;
+    end
+    percent = 100.0 * llr_rate_kept[with_uci] / llr_rate_kept[without_uci];
+    $display("load rate %s: %0.1f%% of %s (target at least %0d%%)", with_uci, percent, without_uci, minimum);
+    $display("figure load_ratio_%s %0.1f %%", with_uci, percent);
+    if (percent < minimum) fail($sformatf("program line %0d: load rate of %s below its target", line_no, with_uci));
+  endfunction
 
   task automatic load_reloads();
     int             fd;
@@ -491,6 +530,8 @@ module tb_top;
     int             mismatches;
     int             unwritten;
     int             outside;
+    int             twice;
+    logic   [ 31:0] uci_strobes[longint];
     fd = $fopen(path("expect.txt"), "r");
     if (fd == 0) begin
       fail("cannot open expect.txt");
@@ -533,6 +574,21 @@ module tb_top;
         outside++;
         if (outside <= 10) fail($sformatf("write outside the expected regions: line 0x%010h strobes %08h", l * 32, stray));
       end
+    end
+
+    // A UCI byte goes out once at most, whatever its burst's response
+    twice = 0;
+    foreach (u_mem.write_log[w]) begin
+      longint      uci_line;
+      logic [31:0] strobes;
+      if (int'(u_mem.write_log[w].id) != UCI_ID) continue;
+      uci_line = u_mem.write_log[w].line;
+      strobes  = u_mem.write_log[w].strb;
+      if (uci_strobes.exists(uci_line) && (uci_strobes[uci_line] & strobes) != 0) begin
+        twice++;
+        if (twice <= 10) fail($sformatf("UCI bytes written twice: line 0x%010h strobes %08h", uci_line * 32, uci_strobes[uci_line] & strobes));
+      end
+      uci_strobes[uci_line] = (uci_strobes.exists(uci_line) ? uci_strobes[uci_line] : 32'h0) | strobes;
     end
     $display("regions: %0d bytes compared, %0d differ, %0d never written, %0d lines written outside", compared, mismatches, unwritten, outside);
     $display("code blocks checked against their reloaded outcome: %0d", reloads_seen);
@@ -705,7 +761,7 @@ module tb_top;
   localparam int LLR_ID = 1;
   localparam int SB_READ_ID = 2;
   localparam int SB_WRITE_ID = 3;
-  localparam int REQUESTERS = 5;
+  localparam int REQUESTERS = 6;
   int      reads_open          [REQUESTERS];
   int      writes_open         [REQUESTERS];
   bit      result_write_is_ring[         $];
@@ -2017,6 +2073,21 @@ module tb_top;
         "order": begin
           need($sscanf(text, "%s %h %d", command, a, b), 3, line_no);
           report_record_order(a, int'(b));
+        end
+        "llrrate_start": begin
+          llr_rate_beats = 0;
+          llr_rate_first = -1;
+          llr_rate_last  = -1;
+        end
+        "llrrate": begin
+          string label;
+          need($sscanf(text, "%s %s", command, label), 2, line_no);
+          report_llr_rate(label, line_no);
+        end
+        "llrratio": begin
+          string with_uci, without_uci;
+          need($sscanf(text, "%s %s %s %d", command, with_uci, without_uci, a), 4, line_no);
+          report_llr_ratio(with_uci, without_uci, int'(a), line_no);
         end
         "print":  $display("%s", text.substr(6, text.len() - 2));
         default:  fail($sformatf("program line %0d: unknown command %s", line_no, command));
