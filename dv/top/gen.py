@@ -4,16 +4,18 @@
 Usage: gen.py OUTDIR BUILD CASE [SEED] (writes OUTDIR/CASE/).
 """
 
+import copy
 import json
 import pathlib
 import sys
+import types
 import zlib
 
 import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent / "model"))
 
-from lymodel import block, decoder, load, transmit  # noqa: E402
+from lymodel import block, decoder, load, transmit, uci  # noqa: E402
 
 LINE = 32
 UE_SPACE = 0x400_0000
@@ -21,6 +23,7 @@ SPACE_BASE = 0x12_0000_0000
 EPOCH_SPACE = 0x10_0000_0000
 DESC_OFFSET = 0x000_0000
 CPL_OFFSET = 0x001_0000
+RECORD_OFFSET = 0x002_0000
 LLR_OFFSET = 0x010_0000
 SB_OFFSET = 0x100_0000
 SB_SIZE = 0x100_0000
@@ -105,6 +108,7 @@ class Ue:
         self.next_harq = 0
         self.used_harq = set()
         self.cfg = 0
+        self.record = self.base + RECORD_OFFSET
 
 
 class Case:
@@ -129,6 +133,12 @@ class Case:
         self.desc_slots = set()
         self.tb_bits = {}
         self.watchdog = 400_000
+        self.uci_counter = None
+
+    def show_uci_counter(self):
+        """Expect counter 0x0088 in the register map, before anything is programmed."""
+        self.uci_counter = True
+        self.model = block.Block(self.build, self.memory, uci_counter=True)
 
     # Register and memory access, mirrored into the model
 
@@ -196,8 +206,11 @@ class Case:
 
     def post(self, ue, tb, qm=2, rv=0, layers=1, e=None, g=None, ncb=None, harq=None, ndi=None, iter_cap=8,
              snr=12.0, amplitude=10.0, llr_mode="awgn", sw_tag=None, sb_offset=None, deadline=FAR_DEADLINE,
-             bound=False, out=None, status=None, overrides=None, scale=None, cb_snr=None):
-        """Write one descriptor and its LLRs; the doorbell comes separately."""
+             bound=False, out=None, status=None, overrides=None, scale=None, cb_snr=None, record=None, record_edit=None,
+             uci_out=None, phase=None):
+        """Write one descriptor and its LLRs; the doorbell comes separately. With a UCI record the LLRs are the
+        PUSCH grid it places, the E values follow from its UL-SCH REs unless given, and record_edit may change the
+        record that goes to memory after the grid is made."""
         graph, zc, kp, c = tb.graph, tb.zc, tb.kp, tb.c
         # Unrelated jobs spread over the processes, so their soft buffers don't overlap
         if harq is None:
@@ -213,6 +226,8 @@ class Case:
         ncb = ncb or n_full
         shape = load.CodeShape(graph, zc, kp, ncb)
         unit = qm * layers
+        if record is not None and e is None:
+            g = unit * uci.ulsch_res(record)
         if e is None:
             g = g or 2 * c * kp
             symbols = g // unit
@@ -226,9 +241,9 @@ class Case:
         # LLRs of every code block, back to back at any alignment
         if scale is None:
             scale = 0
-        llr_start = ue.llr + int(self.rng.integers(0, 32))
+        llr_start = ue.llr + (int(self.rng.integers(0, 32)) if phase is None else phase)
         stream = []
-        for index in range(c):
+        for index in range(c if record is None else 0):
             e_cb = e_first if index < c_first else e_rest
             bits = transmit.rate_match(tb.codewords[index], shape, rv, e_cb, qm) if e_cb else np.zeros(0, np.int8)
             level = amplitude * (1 << scale)
@@ -244,10 +259,29 @@ class Case:
                 values = np.clip(transmit.llrs(self.rng, bits, level, sigma).astype(np.int16), -127, 127).astype(np.int8)
             stream.append(values.tobytes())
         llr_bytes = b"".join(stream)
+        if record is not None:
+            record = copy.deepcopy(record)
+            level = amplitude * (1 << scale)
+            sigma = level / 10 ** (snr / 20)
+            if llr_mode == "noise":
+                level, sigma = 0.0, level
+            rates = types.SimpleNamespace(graph=graph, zc=zc, kp=kp, ncb=ncb, rv=rv, qm=qm, layers=layers,
+                                          e_of=lambda index: e_first if index < c_first else e_rest)
+            grid = transmit.uci_grid(self.rng, rates, record, tb.codewords, level, sigma)
+            llr_bytes = grid.llrs
         self.put(llr_start, llr_bytes)
         ue.llr = (llr_start + len(llr_bytes) + 64) & ~31
 
         payload_bytes = (kp - 24 * (c > 1)) // 8
+        if record is not None:
+            if uci_out is None:
+                uci_out = ue.res
+                ue.res = (uci_out + uci.output_bytes(record, unit) + 63) & ~31
+            record.out_addr = uci_out
+            stored = record_edit(copy.deepcopy(record)) if record_edit else record
+            record_address = ue.record
+            ue.record += uci.RECORD_BYTES
+            self.put(record_address, uci.pack_record(stored))
         if out is None:
             out = ue.res + int(self.rng.integers(0, 32))
             ue.res = (out + c * payload_bytes + 63) & ~31
@@ -269,6 +303,8 @@ class Case:
                       filler=GRAPH_INFO[graph] * zc - kp, c=c, c_first=c_first, harq=harq, ndi=ndi,
                       iter_cap=iter_cap, ncb=ncb, e_first=e_first, e_rest=e_rest, deadline=deadline,
                       sw_tag=sw_tag, sb_offset=sb_offset, llr_addr=llr_start, out_addr=out, status_addr=status)
+        if record is not None:
+            fields.update(uci_present=1, uci_addr=record_address)
         fields.update(overrides or {})
         descriptor = block.Descriptor(**fields)
         address = ue.base + DESC_OFFSET + block.DESC_BYTES * slot
@@ -285,6 +321,7 @@ class Case:
         relative = descriptor.deadline if descriptor.deadline < 1 << 31 else descriptor.deadline - (1 << 32)
         self.cmd(f"deadline {address + 20:010x} {relative} {bound_ue} {bound_tag}")
         self.tb_bits[(ue.number, sw_tag)] = c * payload_bytes * 8 - (24 if tb.tbcrc24 else 16)
+        descriptor.record = record
         return descriptor
 
     def set_format(self, ue, form):
@@ -339,7 +376,7 @@ class Case:
             self.unknown.append((address, len(data)))
         self.cmd(command or f"reset {cycles}")
         self.epoch += 1
-        self.model = block.Block(self.build, self.memory)
+        self.model = block.Block(self.build, self.memory, uci_counter=self.uci_counter)
         self.ues = {}
 
     def reset_in(self, phase, count, delay, cycles=20, limit=200_000):
@@ -2992,6 +3029,737 @@ def deadline_at_dispatch(case):
     case.finish()
 
 
+# UCI on the PUSCH
+
+# NL * Qm -> (Qm, layers)
+UCI_SHAPES = {1: (1, 1), 2: (2, 1), 6: (6, 1), 8: (8, 1), 18: (6, 3), 24: (8, 3), 32: (8, 4)}
+UCI_SNR = 12
+UCI_BLOCK_E = 448
+UCI_LOAD_TARGET = 85
+UCI_LOAD_BEATS = 64
+ID_UCI = 5
+
+
+def uci_record(data_res, dmrs=(), hopping=False, small_ack=False, reserved=(0, 0), ack=(0, 0), csi1=(0, 0),
+               csi2=(0, 0)):
+    res = list(data_res) + [0] * (uci.SYMBOLS_MAX - len(data_res))
+    return uci.UciRecord(len(data_res), hopping, small_ack, sum(1 << l for l in dmrs), res, list(reserved), list(ack),
+                         list(csi1), list(csi2), 0)
+
+
+def padded(record, res, symbol=0):
+    """The record with the data REs of one symbol set so that the grid holds res UL-SCH REs."""
+    found = copy.deepcopy(record)
+    found.data_res[symbol] += res - uci.ulsch_res(found)
+    if found.data_res[symbol] < 0:
+        raise RuntimeError(f"symbol {symbol} can't take the UL-SCH REs that the record leaves")
+    return found
+
+
+def spread_record(res, ack=0, csi1=0, csi2=0, symbols=14, dmrs=(2, 11)):
+    """Data REs spread evenly over the symbols, the first DMRS symbol taking what the UL-SCH count leaves."""
+    each = (res + ack + csi1 + csi2) // symbols
+    record = uci_record([each] * symbols, dmrs, reserved=(ack, 0), csi1=(csi1, 0), csi2=(csi2, 0))
+    return padded(record, res, dmrs[0])
+
+
+def block_res(q, c, e=UCI_BLOCK_E):
+    return c * -(-e // q)
+
+
+def uci_job(case, ue, record, q=2, c=1, tb=None, res=None, pad=0, **options):
+    """A UCI job at Q = q, by default of c small code blocks with the record padded on symbol pad to fit them."""
+    qm, layers = UCI_SHAPES[q]
+    tb = tb or case.new_tb(2, 24, 224, c=c)
+    if res is None and "e" not in options:
+        res = max(block_res(q, tb.c), uci.ulsch_res(record))
+    if res:
+        record = padded(record, res, pad)
+    options.setdefault("snr", UCI_SNR)
+    return case.post(ue, tb, qm=qm, layers=layers, record=record, **options)
+
+
+def labels_of(record, symbols=None):
+    grid = uci.place(record)
+    return {label for l, row in enumerate(grid) if symbols is None or l in symbols for label in row}
+
+
+def expect(condition, text):
+    if not condition:
+        raise RuntimeError(text)
+
+
+def uci_all_clean(case):
+    """Every job accepted, passed and, where it has UCI, complete with a UCI byte written."""
+    bad = [hex(entry.sw_tag) for entry in case.model.completions
+           if entry.rejected or not entry.tb_pass or (entry.uci_present and not entry.uci_complete)]
+    expect(not bad, f"jobs {bad} are not clean, so they show little of the demultiplexing")
+    expect(any(entry.uci_present for entry in case.model.completions), "no job carries UCI")
+
+
+def uci_harq_ack(case):
+    """HARQ-ACK of more than two bits, placed directly from l1 ahead of CSI, within a symbol and across two."""
+    case.show_uci_counter()
+    case.start()
+    ue = case.add_ue(2)
+    spread = uci_record([0, 24, 24, 24], dmrs=[0], reserved=(11, 0), csi1=(6, 0), csi2=(9, 0))
+    across = uci_record([0, 20, 20, 20], dmrs=[0], reserved=(30, 0), csi2=(4, 0))
+    for record, q in ((spread, 2), (across, 6), (spread, 24)):
+        descriptor = uci_job(case, ue, record, q=q, c=2)
+        labels = labels_of(descriptor.record)
+        expect(uci.ACK in labels and not labels & {uci.ACK_ON_ULSCH, uci.ACK_ON_CSI2}, f"labels {labels}")
+    expect(sum(row.count(uci.ACK) > 0 for row in uci.place(descriptor.record)) >= 1, "no HARQ-ACK")
+    case.doorbell(ue)
+    case.finish()
+    uci_all_clean(case)
+
+
+def uci_small_ack(case):
+    """HARQ-ACK of at most two bits in the reserved set, punctured over UL-SCH and over CSI part 2."""
+    case.show_uci_counter()
+    case.start()
+    ue = case.add_ue(3)
+    mixed = uci_record([0, 12, 12, 12], dmrs=[0], small_ack=True, reserved=(6, 0), ack=(4, 0), csi1=(5, 0),
+                       csi2=(3, 0))
+    every = uci_record([0, 24, 24, 24], dmrs=[0], small_ack=True, reserved=(16, 0), ack=(16, 0), csi1=(8, 0),
+                       csi2=(20, 0))
+    for record, q in ((mixed, 2), (every, 2), (mixed, 18)):
+        descriptor = uci_job(case, ue, record, q=q, c=2)
+        grid = uci.place(descriptor.record)
+        labels = labels_of(descriptor.record)
+        expect(uci.ACK not in labels, f"labels {labels}")
+        if record is mixed:
+            expect({uci.ACK_ON_ULSCH, uci.ACK_ON_CSI2} <= labels, f"labels {labels}")
+        else:
+            expect(sum(row.count(uci.ACK_ON_CSI2) for row in grid) == 16, "HARQ-ACK does not take every reserved RE")
+    case.doorbell(ue)
+    case.finish()
+    uci_all_clean(case)
+
+
+def uci_csi1(case):
+    """CSI part 1 alone, on a grid without DMRS (no l1) and on one with a DMRS symbol."""
+    case.show_uci_counter()
+    case.start()
+    ue = case.add_ue(4)
+    bare = uci_record([40, 40, 40], csi1=(50, 0))
+    with_dmrs = uci_record([0, 30, 30], dmrs=[0], csi1=(45, 0))
+    for record, q, pad in ((bare, 2, 2), (with_dmrs, 6, 0)):
+        descriptor = uci_job(case, ue, record, q=q, c=2, pad=pad)
+        expect(labels_of(descriptor.record) == {uci.ULSCH, uci.CSI1}, "not CSI part 1 alone")
+    case.doorbell(ue)
+    case.finish()
+    uci_all_clean(case)
+
+
+def uci_csi1_csi2(case):
+    case.show_uci_counter()
+    case.start()
+    ue = case.add_ue(5)
+    record = uci_record([0, 30, 30, 30], dmrs=[0], csi1=(20, 0), csi2=(35, 0))
+    for q in (2, 24):
+        descriptor = uci_job(case, ue, record, q=q, c=2)
+        expect(labels_of(descriptor.record) == {uci.ULSCH, uci.CSI1, uci.CSI2}, "not CSI parts 1 and 2")
+    case.doorbell(ue)
+    case.finish()
+    uci_all_clean(case)
+
+
+def uci_hopping(case):
+    """HARQ-ACK, CSI part 1 and CSI part 2 in both hops, with an odd symbol count and either HARQ-ACK size."""
+    case.show_uci_counter()
+    case.start()
+    ue = case.add_ue(6)
+    large = uci_record([0, 20, 20, 10, 20, 20, 20], dmrs=[0, 3], hopping=True, reserved=(8, 6), csi1=(10, 14),
+                       csi2=(12, 20))
+    small = uci_record([0, 20, 20, 10, 20, 20, 20], dmrs=[0, 3], hopping=True, small_ack=True, reserved=(6, 4),
+                       ack=(3, 4), csi1=(5, 5), csi2=(6, 6))
+    for record, q in ((large, 2), (small, 6), (large, 32)):
+        descriptor = uci_job(case, ue, record, q=q, c=2)
+        for symbols in ((0, 1, 2), (3, 4, 5, 6)):
+            labels = labels_of(descriptor.record, symbols)
+            expect(labels & set(uci.ACK_LABELS) and uci.CSI1 in labels and uci.CSI2 in labels,
+                   f"hop of symbols {symbols} lacks a class: {labels}")
+    case.doorbell(ue)
+    case.finish()
+    uci_all_clean(case)
+
+
+def uci_symbol_end(case):
+    """HARQ-ACK and CSI part 1 that each end exactly at the end of a symbol."""
+    case.show_uci_counter()
+    case.start()
+    ue = case.add_ue(7)
+    record = uci_record([0, 16, 16, 16], dmrs=[0], reserved=(16, 0), csi1=(16, 0), csi2=(5, 0))
+    for q in (2, 18):
+        descriptor = uci_job(case, ue, record, q=q, c=2)
+        grid = uci.place(descriptor.record)
+        expect(set(grid[1]) == {uci.ACK} and set(grid[2]) == {uci.CSI1} and uci.CSI1 not in grid[3],
+               "the classes do not end at the symbols' ends")
+    case.doorbell(ue)
+    case.finish()
+    uci_all_clean(case)
+
+
+def uci_one_re(case):
+    """Classes whose last symbol holds one RE of them."""
+    case.show_uci_counter()
+    case.start()
+    ue = case.add_ue(8)
+    record = uci_record([0, 16, 16, 16], dmrs=[0], reserved=(17, 0), csi1=(16, 0), csi2=(1, 0))
+    for q in (2, 6):
+        descriptor = uci_job(case, ue, record, q=q, c=2)
+        grid = uci.place(descriptor.record)
+        expect(grid[2].count(uci.ACK) == 1 and grid[3].count(uci.CSI1) == 1 and grid[3].count(uci.CSI2) == 1,
+               "a class's last symbol holds more than one of its REs")
+    case.doorbell(ue)
+    case.finish()
+    uci_all_clean(case)
+
+
+def uci_dmrs_data(case):
+    """DMRS symbols with data REs, which carry UL-SCH only, between symbols with UCI."""
+    case.show_uci_counter()
+    case.start()
+    ue = case.add_ue(9)
+    record = uci_record([0, 24, 24, 24, 18, 24, 24, 24], dmrs=[0, 4], reserved=(30, 0), csi1=(20, 0), csi2=(60, 0))
+    for q in (2, 18):
+        descriptor = uci_job(case, ue, record, q=q, c=2)
+        grid = uci.place(descriptor.record)
+        expect(set(grid[4]) == {uci.ULSCH} and labels_of(descriptor.record, (5,)) - {uci.ULSCH},
+               "the DMRS symbol with data REs is not passed over by UCI")
+    case.doorbell(ue)
+    case.finish()
+    uci_all_clean(case)
+
+
+def uci_two_dmrs(case):
+    """Two DMRS groups: l1 follows the first, and HARQ-ACK steps over the second."""
+    case.show_uci_counter()
+    case.start()
+    ue = case.add_ue(10)
+    record = uci_record([16, 16, 0, 16, 16, 16, 16, 16, 16, 6, 16, 16], dmrs=[2, 9], reserved=(100, 0), csi1=(20, 0),
+                        csi2=(10, 0))
+    for q in (2, 6):
+        descriptor = uci_job(case, ue, record, q=q, c=2, pad=2)
+        grid = uci.place(descriptor.record)
+        expect(uci.ACK not in grid[1] + grid[2] + grid[9] and grid[3][0] == uci.ACK and uci.ACK in grid[10],
+               "HARQ-ACK does not start after the first DMRS group and step over the second")
+    case.doorbell(ue)
+    case.finish()
+    uci_all_clean(case)
+
+
+def uci_double_dmrs(case):
+    """Double-symbol DMRS, so l1 is the symbol after the pair."""
+    case.show_uci_counter()
+    case.start()
+    ue = case.add_ue(11)
+    record = uci_record([16, 16, 0, 8, 16, 16, 16, 16, 16, 16], dmrs=[2, 3], reserved=(20, 0), csi1=(10, 0),
+                        csi2=(12, 0))
+    small = uci_record([16, 16, 0, 8, 16, 16, 16, 16, 16, 16], dmrs=[2, 3], small_ack=True, reserved=(20, 0),
+                       ack=(7, 0), csi1=(10, 0), csi2=(12, 0))
+    for each, q in ((record, 2), (small, 24)):
+        descriptor = uci_job(case, ue, each, q=q, c=2, pad=2)
+        grid = uci.place(descriptor.record)
+        first = min(l for l, row in enumerate(grid) if set(row) & set(uci.ACK_LABELS))
+        expect(first == 4 and set(grid[3]) == {uci.ULSCH}, f"HARQ-ACK starts at symbol {first}")
+    case.doorbell(ue)
+    case.finish()
+    uci_all_clean(case)
+
+
+def uci_ptrs(case):
+    """PT-RS shown only through the per-symbol RE counts, so the classes step differently in each symbol."""
+    case.show_uci_counter()
+    case.start()
+    ue = case.add_ue(12)
+    record = uci_record([48, 44, 0, 47, 44, 48, 43, 44, 48, 44, 45, 44], dmrs=[2], reserved=(60, 0), csi1=(70, 0),
+                        csi2=(80, 0))
+    for q in (2, 6):
+        descriptor = uci_job(case, ue, record, q=q, c=3, pad=2)
+        steps = {plan.counts[name] for hop in uci.place_counts(descriptor.record) for plan in hop
+                 for name in ("R", "1", "2") if plan.counts[name][0]}
+        expect(len({d for _, d in steps}) >= 3, f"steps {sorted(steps)} are too few to show the counts")
+    case.doorbell(ue)
+    case.finish()
+    uci_all_clean(case)
+
+
+def uci_q(case):
+    """Every class at NL * Qm of 1, 2, 6, 18, 24 and 32, the grid at a random phase, three code blocks a job."""
+    case.show_uci_counter()
+    case.watchdog = 800_000
+    case.start()
+    ue = case.add_ue(13 % case.ue_count)
+    record = uci_record([0, 24, 24, 24, 24], dmrs=[0], small_ack=True, reserved=(10, 0), ack=(6, 0), csi1=(12, 0),
+                        csi2=(4, 0))
+    for q in (1, 2, 6, 18, 24, 32):
+        descriptor = uci_job(case, ue, record, q=q, c=3)
+        expect(labels_of(descriptor.record) == {uci.ULSCH, uci.ACK_ON_ULSCH, uci.ACK_ON_CSI2, uci.CSI1, uci.CSI2},
+               "a class is missing")
+    case.doorbell(ue)
+    case.finish()
+    uci_all_clean(case)
+
+
+def uci_cb_boundary(case):
+    """Code-block boundaries inside a mixed symbol, on a UCI RE and between UL-SCH REs, and trailing UCI.
+
+    With hopping, hop 1's only symbol that is not DMRS is full of CSI part 1, so the grid ends in UCI after the
+    last UL-SCH RE and the last code block's range takes it.
+    """
+    case.show_uci_counter()
+    case.start()
+    ue = case.add_ue(14 % case.ue_count)
+    on_uci = uci_record([220, 40, 204, 16], dmrs=[0, 2], hopping=True, csi1=(20, 16))
+    between = uci_record([220, 40, 204, 16], dmrs=[0, 2], hopping=True, csi1=(10, 16))
+    for record, q, first, kind in ((on_uci, 2, 223, uci.CSI1), (on_uci, 6, 223, uci.CSI1),
+                                   (between, 2, 222, uci.ULSCH)):
+        rest = uci.ulsch_res(record) - first
+        descriptor = uci_job(case, ue, record, q=q, tb=case.new_tb(2, 24, 224, c=2), e=(q * first, q * rest))
+        es = uci.e_list(descriptor)
+        entries = uci.walk(record, q, es)
+        ranges = uci.block_ranges(record, q, es, descriptor.llr_addr)
+        after = next(entry for entry in entries if entry.offset == ranges[0].end)
+        last_ulsch = max(entry.offset for entry in entries if entry.block is not None)
+        expect(after.symbol == 1 and after.label == kind, f"block 1 starts at {after}")
+        expect(all(entry.label == uci.CSI1 for entry in entries if entry.offset > last_ulsch),
+               "the grid does not end in UCI")
+        expect(ranges[-1].end == q * record.grid_res() and ranges[-1].end > last_ulsch + q,
+               "the last block's range does not take the trailing UCI")
+    case.doorbell(ue)
+    case.finish()
+    uci_all_clean(case)
+
+
+def uci_evict_reload(case):
+    """A 4-bit first transmission with UCI evicted and reloaded from its LLRs, which writes no UCI again."""
+    case.show_uci_counter()
+    case.watchdog = 4_000_000
+    case.start()
+    hog = case.add_ue(0, form=FOUR)
+    late = case.add_ue(1, form=FOUR)
+    tb = case.new_tb(1, 64, 1376, c=case.contexts)
+    res = case.contexts * 1376 * 5 // 8
+    record = spread_record(res, ack=res // 30, csi1=res // 25, csi2=res // 30)
+    case.post(hog, tb, qm=2, record=record, harq=0, ndi=0, snr=1.5, iter_cap=25)
+    case.doorbell(hog)
+    evict_late(case, late)
+    case.sync()
+    case.cmd(f"atleast {0x5C:04x} 1")
+    case.finish()
+    entry = case.model.completions[0]
+    expect(entry.uci_present and entry.uci_complete, "the UCI job is not complete")
+
+
+def grid_line(descriptor, beat):
+    """Address range of a grid beat, beats counted from the one that holds the grid's first byte."""
+    line = (descriptor.llr_addr & ~31) + 32 * beat
+    return f"{line:010x} {line + 32:010x}"
+
+
+def lone_beats(ranges, block):
+    """Beats of a block's range that no other block's range overlaps."""
+    others = set().union(*[set(item.beats) for item in ranges if item.block != block])
+    return sorted(set(ranges[block].beats) - others)
+
+
+def uci_read_errors(case):
+    """LLR read errors on a UCI-only beat, on a beat with UL-SCH and UCI, and on trailing UCI."""
+    case.show_uci_counter()
+    case.start()
+    ue = case.add_ue(5)
+    # Hop 0 has a run of CSI part 1 in symbol 1, and hop 1 ends the grid with symbols full of UCI
+    record = uci_record([200, 100, 100, 200, 40, 40], dmrs=[0, 3], hopping=True, csi1=(70, 40), csi2=(0, 40))
+    plans = (("uci only", 1), ("mixed", 1), ("trailing", 2))
+    for sequence, (kind, block_index) in enumerate(plans):
+        descriptor = uci_job(case, ue, record, q=2, tb=case.new_tb(2, 24, 224, c=3), harq=sequence)
+        es = uci.e_list(descriptor)
+        ranges = uci.block_ranges(descriptor.record, 2, es, descriptor.llr_addr)
+        last_ulsch = max(entry.offset for entry in uci.walk(descriptor.record, 2, es) if entry.block is not None)
+        lone = lone_beats(ranges, block_index)
+        item = ranges[block_index]
+        if kind == "mixed":
+            beats = [b for b in lone if b in item.ulsch_beats and b in item.uci_beats]
+        else:
+            beats = [b for b in lone if b in item.uci_only_beats]
+        if kind == "trailing":
+            beats = [b for b in beats if b > uci.beat_of(last_ulsch + 1, descriptor.llr_addr % 32)]
+        expect(beats, f"no {kind} beat in block {block_index}")
+        beat = beats[len(beats) // 2]
+        case.cmd(f"errr {grid_line(descriptor, beat)} 1 {RESP_SLVERR} {ID_LLR} 1")
+        case.doorbell(ue)
+        case.sync(events={("llr_beats", ue.number, sequence, block_index): [beat]})
+        case.cmd("errclr")
+        case.expect_reg(block.REG_IRQ_STATUS)
+        case.write(block.REG_IRQ_STATUS, 0x10)
+    case.finish()
+    outcomes = [(entry.error, entry.uci_complete) for entry in case.model.completions]
+    expect(outcomes == [(0, False), (block.ERR_LLR_READ, False), (0, False)], f"outcomes {outcomes}")
+
+
+def uci_write_error(case):
+    """SLVERR on a UCI write: IRQ_STATUS bit 2, UCI complete clear and the job's error code unchanged."""
+    case.show_uci_counter()
+    case.start()
+    ue = case.add_ue(9)
+    record = uci_record([0, 40, 40, 40], dmrs=[0], reserved=(20, 0), csi1=(30, 0), csi2=(40, 0))
+    descriptor = uci_job(case, ue, record, q=6, c=2)
+    middle = descriptor.record.out_addr + uci.output_bytes(descriptor.record, 6) // 2
+    case.cmd(f"errw {error_line(middle)} 1 {RESP_SLVERR} {ID_UCI}")
+    case.doorbell(ue)
+    case.sync(events={("uci_write", ue.number, 0): True})
+    case.cmd("errclr")
+    case.expect_reg(block.REG_IRQ_STATUS)
+    case.write(block.REG_IRQ_STATUS, 0x4)
+    uci_job(case, ue, record, q=6, c=2)
+    case.doorbell(ue)
+    case.finish()
+    outcomes = [(entry.error, entry.uci_complete) for entry in case.model.completions]
+    expect(outcomes == [(0, False), (0, True)], f"outcomes {outcomes}")
+
+
+def uci_deadline(case):
+    """A deadline that passes while code block 0 loads, so blocks 1 and 2 never load and UCI is incomplete."""
+    case.show_uci_counter()
+    case.watchdog = 600_000
+    case.start()
+    ue = case.add_ue(6)
+    case.cmd("latid 0 5 20")
+    case.cmd("latid 1 3000 3000")
+    tb = case.new_tb(1, 64, 1376, c=3)
+    record = spread_record(3 * 1376, ack=100, csi1=150, csi2=120)
+    case.post(ue, tb, qm=2, record=record, deadline=900, bound=True, harq=1)
+    case.doorbell(ue)
+    # A UE has one code block at most in its first load phase, and block 0's reads return after the deadline
+    case.sync(events={("deadline", ue.number, 0, 0): "loading", ("deadline", ue.number, 0, 1): "waiting",
+                      ("deadline", ue.number, 0, 2): "waiting"})
+    case.cmd("latid 1 -1 -1")
+    case.post(ue, tb, qm=2, record=record, harq=1, snr=10)
+    case.doorbell(ue)
+    case.finish()
+    outcomes = [(entry.error, entry.uci_complete) for entry in case.model.completions]
+    expect(outcomes == [(block.ERR_DEADLINE, False), (0, True)], f"outcomes {outcomes}")
+
+
+def uci_validation(case):
+    """The UCI validation rules at their boundaries, their order, and UCI record read errors."""
+    case.show_uci_counter()
+    case.watchdog = 1_000_000
+    case.start()
+    ue = case.add_ue(4, ring=64, cpl=64)
+    other = case.add_ue(5)
+    other.res = other.res_base + 0x1000
+    expected = []
+
+    fenced = ue.base + LLR_OFFSET + 0x80_0000
+    case.cmd(f"fence {fenced:010x} {fenced + 0x10_0000:010x}")
+    spare = [fenced]
+    accepted = [0]
+
+    # Rejected jobs keep to process 15, so that the NDI toggles of the others follow their own entries
+    def job(tag, error, record, owner=None, q=2, edit=None, **options):
+        owner = owner or ue
+        if error:
+            options.setdefault("harq", block.HARQ_PROCESSES - 1)
+        else:
+            options.setdefault("harq", accepted[0] % (block.HARQ_PROCESSES - 1))
+            accepted[0] += 1
+        if error:
+            owner.llr, spare[0] = spare[0], owner.llr
+        descriptor = uci_job(case, owner, record, q=q, sw_tag=tag, record_edit=edit, **options)
+        if error:
+            owner.llr, spare[0] = spare[0], owner.llr
+        expected.append((tag, error))
+        return descriptor
+
+    def edit(**fields):
+        def change(found):
+            for name, value in fields.items():
+                if isinstance(value, dict):
+                    for index, item in value.items():
+                        getattr(found, name)[index] = item
+                else:
+                    setattr(found, name, value)
+            return found
+        return change
+
+    base = uci_record([0, 12, 12, 12], dmrs=[0], reserved=(4, 0), csi1=(6, 0), csi2=(6, 0))
+    job(0x400, 0, base)
+
+    # Record read errors, and the order DESC_READ, UCI_READ, NO_ULSCH, GRAPH
+    rec = ue.record
+    case.cmd(f"errr {rec:010x} {rec + 64:010x} 1 {RESP_SLVERR} {ID_DESC}")
+    job(0x401, block.ERR_UCI_READ, base)
+    rec = ue.record
+    case.cmd(f"errr {rec + 32:010x} {rec + 64:010x} 1 {RESP_DECERR} {ID_DESC} 1")
+    job(0x402, block.ERR_UCI_READ, base, overrides={"c": 0, "c_first": 0})
+    rec = ue.record
+    slot = ue.base + DESC_OFFSET + block.DESC_BYTES * ue.slot
+    case.cmd(f"errr {slot:010x} {slot + 64:010x} 1 {RESP_SLVERR} {ID_DESC}")
+    case.cmd(f"errr {rec:010x} {rec + 64:010x} 1 {RESP_SLVERR} {ID_DESC}")
+    job(0x403, block.ERR_DESC_READ, base)
+    job(0x404, block.ERR_NO_ULSCH, base, overrides={"c": 0, "c_first": 0})
+    job(0x405, block.ERR_NO_ULSCH, base, overrides={"c": 0, "c_first": 0, "zc": 25})
+    job(0x406, 0, base)
+
+    # UCI_RANGE
+    job(0x410, block.ERR_UCI_RANGE, base, edit=edit(symbols=0))
+    job(0x411, block.ERR_UCI_RANGE, base, edit=edit(symbols=15))
+    fourteen = uci_record([0] + [4] * 13, dmrs=[0, 7], reserved=(6, 0), csi1=(9, 0), csi2=(8, 0))
+    job(0x412, 0, fourteen)
+    job(0x413, block.ERR_UCI_RANGE, base, edit=edit(data_res={2: 3277}))
+    widest = uci_record([3276, 12, 12], dmrs=[0], csi1=(6, 0), csi2=(6, 0))
+    job(0x414, 0, widest, q=1, res=False)
+    job(0x415, 0, base, edit=edit(data_res={4: 4095}))
+    job(0x416, block.ERR_UCI_RANGE, base, edit=edit(symbols=1, hopping=True, data_res={0: 40}))
+    pair = uci_record([200, 30], hopping=True, csi1=(5, 6))
+    job(0x417, 0, pair, res=224)
+    job(0x418, block.ERR_UCI_RANGE, base, edit=edit(reserved={1: 1}))
+    job(0x419, block.ERR_UCI_RANGE, base, edit=edit(csi2={1: 1}))
+    job(0x41A, block.ERR_UCI_RANGE, base, edit=edit(ack={0: 1}))
+    job(0x41B, block.ERR_UCI_RANGE, base, edit=edit(ack={1: 1}))
+
+    # UCI_FIT, with l1 at symbol 2, so U = 30 and U1 = 20
+    shape = [10, 0, 10, 10]
+    job(0x420, 0, uci_record(shape, dmrs=[1], reserved=(20, 0)), pad=1)
+    job(0x421, block.ERR_UCI_FIT, uci_record(shape, dmrs=[1], reserved=(20, 0)), pad=1, edit=edit(reserved={0: 21}))
+    job(0x422, 0, uci_record(shape, dmrs=[1], reserved=(5, 0), csi1=(25, 0)), pad=1)
+    job(0x423, block.ERR_UCI_FIT, uci_record(shape, dmrs=[1], reserved=(5, 0), csi1=(25, 0)), pad=1,
+        edit=edit(csi1={0: 26}))
+    job(0x424, 0, uci_record(shape, dmrs=[1], reserved=(5, 0), csi1=(10, 0), csi2=(15, 0)), pad=1)
+    job(0x425, block.ERR_UCI_FIT, uci_record(shape, dmrs=[1], reserved=(5, 0), csi1=(10, 0), csi2=(15, 0)), pad=1,
+        edit=edit(csi2={0: 16}))
+    reserved_free = uci_record(shape, dmrs=[1], small_ack=True, reserved=(5, 0), ack=(5, 0), csi1=(10, 0), csi2=(20, 0))
+    job(0x426, 0, reserved_free, pad=1)
+    job(0x427, block.ERR_UCI_FIT, reserved_free, pad=1, edit=edit(csi2={0: 21}))
+    job(0x428, block.ERR_UCI_FIT, reserved_free, pad=1, edit=edit(ack={0: 6}))
+    # No DMRS symbol, so no l1 and R must be zero
+    job(0x429, block.ERR_UCI_FIT, uci_record([300, 10], csi1=(4, 0)), edit=edit(reserved={0: 1}))
+    # Hop 1 over its own REs while the sums over both hops fit
+    hops = uci_record([100, 20, 100, 20], dmrs=[0, 2], hopping=True, csi1=(2, 20))
+    job(0x42A, 0, hops)
+    job(0x42B, block.ERR_UCI_FIT, hops, edit=edit(csi1={1: 21}))
+
+    # UCI_ULSCH: reserved REs count as UL-SCH with bit 5 set, HARQ-ACK REs don't with it clear
+    small = uci_record([0, 12, 12, 12], dmrs=[0], small_ack=True, reserved=(6, 0), ack=(3, 0), csi1=(5, 0),
+                       csi2=(4, 0))
+    res = block_res(2, 1)
+    job(0x430, block.ERR_UCI_ULSCH, base, overrides={"e_first": 2 * res + 2, "e_rest": 2 * res + 2})
+    job(0x431, block.ERR_UCI_ULSCH, base, overrides={"e_first": 2 * res - 2, "e_rest": 2 * res - 2})
+    job(0x432, 0, small)
+    job(0x433, block.ERR_UCI_ULSCH, small, overrides={"e_first": 2 * (res - 6), "e_rest": 2 * (res - 6)})
+
+    # UCI_OUT_RANGE, with an area of exactly one beat
+    beat = uci_record([0, 12, 12, 12], dmrs=[0], reserved=(4, 0), csi1=(6, 0), csi2=(6, 0))
+    expect(uci.output_bytes(beat, 2) == 32, "the area is not one beat")
+    job(0x440, block.ERR_UCI_OUT_RANGE, beat, edit=edit(out_addr=ue.res_base + 0x8000 + 16))
+    job(0x441, block.ERR_UCI_OUT_RANGE, beat, edit=edit(out_addr=ue.res_base + 0x8000 + 1))
+    job(0x442, 0, beat, owner=other, uci_out=other.res_limit - 32)
+    job(0x443, block.ERR_UCI_OUT_RANGE, beat, uci_out=ue.res_limit)
+    job(0x444, 0, beat, owner=other, uci_out=other.res_base)
+    job(0x445, block.ERR_UCI_OUT_RANGE, beat, uci_out=ue.res_base - 32)
+
+    # Order of the rules after DEADLINE_RANGE
+    job(0x450, block.ERR_DEADLINE_RANGE, base, edit=edit(symbols=0), overrides={"deadline": (1 << 32) - 100})
+    job(0x451, block.ERR_RESULT_RANGE, base, edit=edit(symbols=0), overrides={"status_addr": ue.res_base + 4})
+    job(0x452, block.ERR_UCI_RANGE, base, edit=edit(symbols=1, hopping=True, csi1={0: 40}))
+    job(0x453, block.ERR_UCI_FIT, base, edit=edit(csi1={0: 40}), overrides={"e_first": 2, "e_rest": 2})
+    job(0x454, block.ERR_UCI_ULSCH, base, edit=edit(out_addr=ue.res_base + 8),
+        overrides={"e_first": 2 * res + 2, "e_rest": 2 * res + 2})
+    job(0x455, 0, base)
+    case.doorbell(ue)
+    case.doorbell(other)
+    case.sync(events={("uci_read", ue.number, 1): True, ("uci_read", ue.number, 2): True,
+                      ("desc_read", ue.number, 3): True})
+    case.cmd("errclr")
+    case.finish()
+
+    seen = {entry.sw_tag: entry.error for entry in case.model.completions}
+    wrong = [(hex(tag), seen.get(tag), error) for tag, error in expected if seen.get(tag) != error]
+    expect(not wrong, f"the model's error codes differ from the plan: {wrong}")
+    failed = [hex(entry.sw_tag) for entry in case.model.completions
+              if not entry.rejected and not (entry.tb_pass and entry.uci_complete)]
+    expect(not failed, f"accepted jobs {failed} are not clean")
+    flagged = [hex(entry.sw_tag) for entry in case.model.completions if entry.rejected and entry.uci_present]
+    expect(not flagged, f"rejected jobs {flagged} show UCI present")
+
+
+def uci_scale_change(case):
+    """A new scale shift written while UCI jobs wait for their LLRs: their UCI bytes keep the old one."""
+    case.show_uci_counter()
+    case.watchdog = 1_000_000
+    case.start()
+    ue = case.add_ue(7, scale=1)
+    case.cmd(f"latid {ID_LLR} 1500 2500")
+    record = uci_record([0, 20, 20, 20], dmrs=[0], reserved=(8, 0), csi1=(12, 0), csi2=(16, 0))
+    for _ in range(2):
+        uci_job(case, ue, record, q=6, c=2, scale=1, amplitude=20)
+    case.doorbell(ue)
+    case.sync(wait=False)
+    case.cmd(f"poll {ue_reg(ue.number, 0x18):04x} 00000002 0000ffff 20000")
+    ue.cfg = 3 | 1 << 8
+    case.write(ue_reg(ue.number, 0x04), ue.cfg)
+    case.sync()
+    case.cmd(f"latid {ID_LLR} -1 -1")
+    uci_job(case, ue, record, q=6, c=2, scale=3, amplitude=20)
+    case.doorbell(ue)
+    case.finish()
+    uci_all_clean(case)
+
+
+def uci_reset(case):
+    """Reset while UCI jobs of two UEs load their grids, then fresh UCI jobs."""
+    requester, bursts, delays = RESET_PHASES["load1"]
+    case.show_uci_counter()
+    case.watchdog = 1_500_000
+    case.start()
+    record = uci_record([0, 40, 40, 40, 40], dmrs=[0], small_ack=True, reserved=(20, 0), ack=(6, 0), csi1=(25, 0),
+                        csi2=(30, 0))
+
+    def jobs(ues, processes):
+        for ue in ues:
+            for harq in processes:
+                uci_job(case, ue, record, q=6, tb=case.new_tb(1, 32, 680, c=2), res=2 * 680 * 2 // 6, harq=harq, snr=8)
+            case.doorbell(ue)
+
+    ues = [case.add_ue(number) for number in RESET_UES]
+    for processes in ((0, 1), (2, 3)):
+        case.cmd(f"latid {requester} 150 400")
+        jobs(ues, processes)
+        case.sync(wait=False)
+        case.reset_in("load1", int(case.rng.integers(*bursts)), int(case.rng.integers(0, delays)))
+        case.cmd(f"latid {requester} -1 -1")
+        case.write(block.REG_CTRL, 1)
+        ues = [case.add_ue(number) for number in RESET_UES]
+        jobs(ues, processes)
+        case.sync()
+    case.finish()
+    uci_all_clean(case)
+
+
+def uci_traffic(case, ues, jobs, record, q, noisy=None, snr=11, with_uci=None):
+    """The throughput workload's code blocks, with the record's UCI on the grids of the UEs in with_uci."""
+    qm, layers = UCI_SHAPES[q]
+    with_uci = ues if with_uci is None else with_uci
+    for _ in range(jobs):
+        for ue in ues:
+            tb = case.new_tb(1, 384, 8448, c=2)
+            mode = "noise" if ue is noisy else "awgn"
+            if ue in with_uci:
+                case.post(ue, tb, qm=qm, layers=layers, record=record, llr_mode=mode, snr=snr, amplitude=10,
+                          iter_cap=8)
+            else:
+                case.post(ue, tb, qm=8, g=2 * 9400 // 8 * 8, llr_mode=mode, snr=snr, amplitude=10, iter_cap=8)
+    for ue in ues:
+        case.doorbell(ue)
+
+
+def throughput_record(q):
+    """About 15% UCI on a grid of 14 symbols whose UL-SCH REs give two code blocks near E = 9400."""
+    res = 2 * (9400 // q)
+    grid = res * 100 // 85
+    uci_res = grid - res
+    record = spread_record(res, ack=uci_res * 2 // 10, csi1=uci_res * 4 // 10,
+                           csi2=uci_res - uci_res * 2 // 10 - uci_res * 4 // 10)
+    share = record.uci_res() / record.grid_res()
+    expect(0.14 <= share <= 0.16, f"UCI takes {share:.3f} of the grid")
+    return record
+
+
+def uci_throughput(case):
+    """The throughput case with about 15% of every grid's REs carrying UCI, at 256QAM and four layers."""
+    case.show_uci_counter()
+    case.watchdog = 3_000_000
+    case.start()
+    case.cmd("lat 0 200")
+    case.cmd("stall 20 10 20 20 10")
+    record = throughput_record(32)
+    ues = [case.add_ue(number, ring=16, cpl=16, weight=1 + number) for number in range(4)]
+    case.cmd(f"print uci_throughput ({case.build} build): UCI on {100 * record.uci_res() / record.grid_res():.1f}% "
+             f"of each grid's REs at Q = 32")
+    case.cmd("tput_start")
+    uci_traffic(case, ues, 3, record, 32)
+    case.sync()
+    mask = sum(1 << ue.number for ue in ues)
+    case.cmd(f"tput {mask:x} {TARGET_MBPS[case.build]} uci")
+    case.finish()
+
+
+def uci_isolation(case):
+    """The isolation measurement with UCI jobs on two of the three UEs beside a UE without UCI and the noise UE."""
+    case.show_uci_counter()
+    case.watchdog = 5_000_000
+    case.start()
+    case.cmd("lat 0 200")
+    case.cmd("stall 20 10 20 20 10")
+    record = throughput_record(8)
+    ues = [case.add_ue(number, ring=16, cpl=16) for number in range(4)]
+    good = ues[:3]
+    carriers = ues[1:3]
+    mask = sum(1 << ue.number for ue in good)
+    case.cmd(f"print uci_isolation ({case.build} build): {ISOLATION_JOBS} jobs of two code blocks per UE in each run, "
+             f"UCI on UEs 1 and 2")
+    case.cmd("tput_start")
+    uci_traffic(case, good, ISOLATION_JOBS, record, 8, with_uci=carriers)
+    case.sync()
+    case.cmd(f"tput {mask:x} 0 alone")
+    case.cmd("tput_start")
+    uci_traffic(case, ues, ISOLATION_JOBS, record, 8, noisy=ues[3], with_uci=carriers)
+    case.sync()
+    case.cmd(f"tput {mask:x} 0 beside_noise")
+    case.cmd(f"ues {mask | 1 << ues[3].number:x}")
+    case.cmd(f"share {mask:x} {int(ISOLATION_SHARE * 100)}")
+    case.finish()
+
+
+def load_rate_record(q):
+    """Twelve data symbols of UCI_LOAD_BEATS beats and two DMRS symbols, with 60% of symbols 0, 3 and 7 in UCI:
+    CSI part 1 in hop 0, HARQ-ACK after hop 0's DMRS and CSI part 2 in hop 1, 15% of the grid's REs."""
+    each = UCI_LOAD_BEATS * 32 // q
+    data_res = [each] * 14
+    data_res[2] = data_res[11] = 0
+    part = each * 6 // 10
+    record = uci_record(data_res, dmrs=[2, 11], hopping=True, reserved=(part, 0), csi1=(part, 0), csi2=(0, part))
+    grid = uci.place(record)
+    held = {l for l, row in enumerate(grid) if set(row) - {uci.ULSCH}}
+    expect(held == {0, 3, 7}, f"UCI in symbols {sorted(held)}")
+    share = record.uci_res() / record.grid_res()
+    expect(0.145 <= share <= 0.155, f"UCI takes {share:.3f} of the grid")
+    return record
+
+
+def uci_load_rate(case):
+    """LLR beats a cycle of one UCI job against the same job without UCI, at Q of 2 and 18."""
+    case.show_uci_counter()
+    case.watchdog = 1_000_000
+    case.start()
+    case.cmd("lat 0 200")
+    case.cmd("stall 20 10 20 20 10")
+    ue = case.add_ue(2)
+    for q in (2, 18):
+        qm, layers = UCI_SHAPES[q]
+        record = load_rate_record(q)
+        e = q * uci.ulsch_res(record)
+        tb = case.new_tb(1, 384, 8448)
+        case.cmd(f"print uci_load_rate ({case.build} build), Q = {q}: {record.grid_res()} REs, "
+                 f"{record.uci_res()} of them UCI, E = {e}")
+        case.cmd("llrrate_start")
+        case.post(ue, tb, qm=qm, layers=layers, e=e, snr=UCI_SNR)
+        case.doorbell(ue)
+        case.sync()
+        case.cmd(f"llrrate plain_q{q}")
+        case.cmd("llrrate_start")
+        case.post(ue, tb, qm=qm, layers=layers, record=record, snr=UCI_SNR)
+        case.doorbell(ue)
+        case.sync()
+        case.cmd(f"llrrate uci_q{q}")
+        case.cmd(f"llrratio uci_q{q} plain_q{q} {UCI_LOAD_TARGET}")
+    case.finish()
+    uci_all_clean(case)
+
+
 CASES = {
     "registers": registers,
     "bg2_single": bg2_single,
@@ -3081,6 +3849,29 @@ CASES = {
     "weight_change": weight_change,
     "ring_size_min": ring_size_min,
     "deadline_at_dispatch": deadline_at_dispatch,
+    "uci_harq_ack": uci_harq_ack,
+    "uci_small_ack": uci_small_ack,
+    "uci_csi1": uci_csi1,
+    "uci_csi1_csi2": uci_csi1_csi2,
+    "uci_hopping": uci_hopping,
+    "uci_symbol_end": uci_symbol_end,
+    "uci_one_re": uci_one_re,
+    "uci_dmrs_data": uci_dmrs_data,
+    "uci_two_dmrs": uci_two_dmrs,
+    "uci_double_dmrs": uci_double_dmrs,
+    "uci_ptrs": uci_ptrs,
+    "uci_q": uci_q,
+    "uci_cb_boundary": uci_cb_boundary,
+    "uci_evict_reload": uci_evict_reload,
+    "uci_read_errors": uci_read_errors,
+    "uci_write_error": uci_write_error,
+    "uci_deadline": uci_deadline,
+    "uci_validation": uci_validation,
+    "uci_scale_change": uci_scale_change,
+    "uci_reset": uci_reset,
+    "uci_isolation": uci_isolation,
+    "uci_load_rate": uci_load_rate,
+    "uci_throughput": uci_throughput,
 }
 
 
