@@ -134,6 +134,7 @@ class Case:
         self.tb_bits = {}
         self.watchdog = 400_000
         self.uci_counter = None
+        self.uci_posted = []
 
     def show_uci_counter(self):
         """Expect counter 0x0088 in the register map, before anything is programmed."""
@@ -322,6 +323,8 @@ class Case:
         self.cmd(f"deadline {address + 20:010x} {relative} {bound_ue} {bound_tag}")
         self.tb_bits[(ue.number, sw_tag)] = c * payload_bytes * 8 - (24 if tb.tbcrc24 else 16)
         descriptor.record = record
+        if record is not None:
+            self.uci_posted.append((ue.number, descriptor))
         return descriptor
 
     def set_format(self, ue, form):
@@ -3097,11 +3100,30 @@ def uci_all_clean(case):
     expect(any(entry.uci_present for entry in case.model.completions), "no job carries UCI")
 
 
+def watch_grids(case, ue):
+    """Count the LLR beats read from the UE's grids from here on."""
+    low = ue.base + LLR_OFFSET
+    case.cmd(f"beats {ID_LLR} {low:010x} {low + 0x80_0000:010x}")
+
+
+def check_grids(case, ue):
+    """Every first load reads each beat of its range once, and no other beat of the UE's grids is read."""
+    accepted = {(entry.ue, entry.sw_tag) for entry in case.model.completions if not entry.rejected}
+    count = 0
+    for number, descriptor in case.uci_posted:
+        if number == ue.number and (number, descriptor.sw_tag) in accepted:
+            ranges = uci.block_ranges(descriptor.record, descriptor.layers * descriptor.qm, uci.e_list(descriptor),
+                                      descriptor.llr_addr)
+            count += sum(len(item.beats) for item in ranges)
+    case.cmd(f"beatcheck {count}")
+
+
 def uci_harq_ack(case):
     """HARQ-ACK of more than two bits, placed directly from l1 ahead of CSI, within a symbol and across two."""
     case.show_uci_counter()
     case.start()
     ue = case.add_ue(2)
+    watch_grids(case, ue)
     spread = uci_record([0, 24, 24, 24], dmrs=[0], reserved=(11, 0), csi1=(6, 0), csi2=(9, 0))
     across = uci_record([0, 20, 20, 20], dmrs=[0], reserved=(30, 0), csi2=(4, 0))
     for record, q in ((spread, 2), (across, 6), (spread, 24)):
@@ -3111,6 +3133,7 @@ def uci_harq_ack(case):
     expect(sum(row.count(uci.ACK) > 0 for row in uci.place(descriptor.record)) >= 1, "no HARQ-ACK")
     case.doorbell(ue)
     case.finish()
+    check_grids(case, ue)
     uci_all_clean(case)
 
 
@@ -3119,6 +3142,7 @@ def uci_small_ack(case):
     case.show_uci_counter()
     case.start()
     ue = case.add_ue(3)
+    watch_grids(case, ue)
     mixed = uci_record([0, 12, 12, 12], dmrs=[0], small_ack=True, reserved=(6, 0), ack=(4, 0), csi1=(5, 0),
                        csi2=(3, 0))
     every = uci_record([0, 24, 24, 24], dmrs=[0], small_ack=True, reserved=(16, 0), ack=(16, 0), csi1=(8, 0),
@@ -3134,6 +3158,7 @@ def uci_small_ack(case):
             expect(sum(row.count(uci.ACK_ON_CSI2) for row in grid) == 16, "HARQ-ACK does not take every reserved RE")
     case.doorbell(ue)
     case.finish()
+    check_grids(case, ue)
     uci_all_clean(case)
 
 
@@ -3142,6 +3167,7 @@ def uci_csi1(case):
     case.show_uci_counter()
     case.start()
     ue = case.add_ue(4)
+    watch_grids(case, ue)
     bare = uci_record([40, 40, 40], csi1=(50, 0))
     with_dmrs = uci_record([0, 30, 30], dmrs=[0], csi1=(45, 0))
     for record, q, pad in ((bare, 2, 2), (with_dmrs, 6, 0)):
@@ -3149,6 +3175,7 @@ def uci_csi1(case):
         expect(labels_of(descriptor.record) == {uci.ULSCH, uci.CSI1}, "not CSI part 1 alone")
     case.doorbell(ue)
     case.finish()
+    check_grids(case, ue)
     uci_all_clean(case)
 
 
@@ -3156,12 +3183,14 @@ def uci_csi1_csi2(case):
     case.show_uci_counter()
     case.start()
     ue = case.add_ue(5)
+    watch_grids(case, ue)
     record = uci_record([0, 30, 30, 30], dmrs=[0], csi1=(20, 0), csi2=(35, 0))
     for q in (2, 24):
         descriptor = uci_job(case, ue, record, q=q, c=2)
         expect(labels_of(descriptor.record) == {uci.ULSCH, uci.CSI1, uci.CSI2}, "not CSI parts 1 and 2")
     case.doorbell(ue)
     case.finish()
+    check_grids(case, ue)
     uci_all_clean(case)
 
 
@@ -3170,6 +3199,7 @@ def uci_hopping(case):
     case.show_uci_counter()
     case.start()
     ue = case.add_ue(6)
+    watch_grids(case, ue)
     large = uci_record([0, 20, 20, 10, 20, 20, 20], dmrs=[0, 3], hopping=True, reserved=(8, 6), csi1=(10, 14),
                        csi2=(12, 20))
     small = uci_record([0, 20, 20, 10, 20, 20, 20], dmrs=[0, 3], hopping=True, small_ack=True, reserved=(6, 4),
@@ -3182,6 +3212,7 @@ def uci_hopping(case):
                    f"hop of symbols {symbols} lacks a class: {labels}")
     case.doorbell(ue)
     case.finish()
+    check_grids(case, ue)
     uci_all_clean(case)
 
 
@@ -3190,6 +3221,7 @@ def uci_symbol_end(case):
     case.show_uci_counter()
     case.start()
     ue = case.add_ue(7)
+    watch_grids(case, ue)
     record = uci_record([0, 16, 16, 16], dmrs=[0], reserved=(16, 0), csi1=(16, 0), csi2=(5, 0))
     for q in (2, 18):
         descriptor = uci_job(case, ue, record, q=q, c=2)
@@ -3198,6 +3230,7 @@ def uci_symbol_end(case):
                "the classes do not end at the symbols' ends")
     case.doorbell(ue)
     case.finish()
+    check_grids(case, ue)
     uci_all_clean(case)
 
 
@@ -3206,6 +3239,7 @@ def uci_one_re(case):
     case.show_uci_counter()
     case.start()
     ue = case.add_ue(8)
+    watch_grids(case, ue)
     record = uci_record([0, 16, 16, 16], dmrs=[0], reserved=(17, 0), csi1=(16, 0), csi2=(1, 0))
     for q in (2, 6):
         descriptor = uci_job(case, ue, record, q=q, c=2)
@@ -3214,6 +3248,7 @@ def uci_one_re(case):
                "a class's last symbol holds more than one of its REs")
     case.doorbell(ue)
     case.finish()
+    check_grids(case, ue)
     uci_all_clean(case)
 
 
@@ -3222,6 +3257,7 @@ def uci_dmrs_data(case):
     case.show_uci_counter()
     case.start()
     ue = case.add_ue(9)
+    watch_grids(case, ue)
     record = uci_record([0, 24, 24, 24, 18, 24, 24, 24], dmrs=[0, 4], reserved=(30, 0), csi1=(20, 0), csi2=(60, 0))
     for q in (2, 18):
         descriptor = uci_job(case, ue, record, q=q, c=2)
@@ -3230,6 +3266,7 @@ def uci_dmrs_data(case):
                "the DMRS symbol with data REs is not passed over by UCI")
     case.doorbell(ue)
     case.finish()
+    check_grids(case, ue)
     uci_all_clean(case)
 
 
@@ -3238,6 +3275,7 @@ def uci_two_dmrs(case):
     case.show_uci_counter()
     case.start()
     ue = case.add_ue(10)
+    watch_grids(case, ue)
     record = uci_record([16, 16, 0, 16, 16, 16, 16, 16, 16, 6, 16, 16], dmrs=[2, 9], reserved=(100, 0), csi1=(20, 0),
                         csi2=(10, 0))
     for q in (2, 6):
@@ -3247,6 +3285,7 @@ def uci_two_dmrs(case):
                "HARQ-ACK does not start after the first DMRS group and step over the second")
     case.doorbell(ue)
     case.finish()
+    check_grids(case, ue)
     uci_all_clean(case)
 
 
@@ -3255,6 +3294,7 @@ def uci_double_dmrs(case):
     case.show_uci_counter()
     case.start()
     ue = case.add_ue(11)
+    watch_grids(case, ue)
     record = uci_record([16, 16, 0, 8, 16, 16, 16, 16, 16, 16], dmrs=[2, 3], reserved=(20, 0), csi1=(10, 0),
                         csi2=(12, 0))
     small = uci_record([16, 16, 0, 8, 16, 16, 16, 16, 16, 16], dmrs=[2, 3], small_ack=True, reserved=(20, 0),
@@ -3266,6 +3306,7 @@ def uci_double_dmrs(case):
         expect(first == 4 and set(grid[3]) == {uci.ULSCH}, f"HARQ-ACK starts at symbol {first}")
     case.doorbell(ue)
     case.finish()
+    check_grids(case, ue)
     uci_all_clean(case)
 
 
@@ -3274,6 +3315,7 @@ def uci_ptrs(case):
     case.show_uci_counter()
     case.start()
     ue = case.add_ue(12)
+    watch_grids(case, ue)
     record = uci_record([48, 44, 0, 47, 44, 48, 43, 44, 48, 44, 45, 44], dmrs=[2], reserved=(60, 0), csi1=(70, 0),
                         csi2=(80, 0))
     for q in (2, 6):
@@ -3283,6 +3325,7 @@ def uci_ptrs(case):
         expect(len({d for _, d in steps}) >= 3, f"steps {sorted(steps)} are too few to show the counts")
     case.doorbell(ue)
     case.finish()
+    check_grids(case, ue)
     uci_all_clean(case)
 
 
@@ -3292,6 +3335,7 @@ def uci_q(case):
     case.watchdog = 800_000
     case.start()
     ue = case.add_ue(13 % case.ue_count)
+    watch_grids(case, ue)
     record = uci_record([0, 24, 24, 24, 24], dmrs=[0], small_ack=True, reserved=(10, 0), ack=(6, 0), csi1=(12, 0),
                         csi2=(4, 0))
     for q in (1, 2, 6, 18, 24, 32):
@@ -3300,6 +3344,7 @@ def uci_q(case):
                "a class is missing")
     case.doorbell(ue)
     case.finish()
+    check_grids(case, ue)
     uci_all_clean(case)
 
 
@@ -3312,6 +3357,7 @@ def uci_cb_boundary(case):
     case.show_uci_counter()
     case.start()
     ue = case.add_ue(14 % case.ue_count)
+    watch_grids(case, ue)
     on_uci = uci_record([220, 40, 204, 16], dmrs=[0, 2], hopping=True, csi1=(20, 16))
     between = uci_record([220, 40, 204, 16], dmrs=[0, 2], hopping=True, csi1=(10, 16))
     for record, q, first, kind in ((on_uci, 2, 223, uci.CSI1), (on_uci, 6, 223, uci.CSI1),
@@ -3330,6 +3376,7 @@ def uci_cb_boundary(case):
                "the last block's range does not take the trailing UCI")
     case.doorbell(ue)
     case.finish()
+    check_grids(case, ue)
     uci_all_clean(case)
 
 
@@ -3370,6 +3417,7 @@ def uci_read_errors(case):
     case.show_uci_counter()
     case.start()
     ue = case.add_ue(5)
+    watch_grids(case, ue)
     # Hop 0 has a run of CSI part 1 in symbol 1, and hop 1 ends the grid with symbols full of UCI
     record = uci_record([200, 100, 100, 200, 40, 40], dmrs=[0, 3], hopping=True, csi1=(70, 40), csi2=(0, 40))
     plans = (("uci only", 1), ("mixed", 1), ("trailing", 2))
@@ -3395,6 +3443,7 @@ def uci_read_errors(case):
         case.expect_reg(block.REG_IRQ_STATUS)
         case.write(block.REG_IRQ_STATUS, 0x10)
     case.finish()
+    check_grids(case, ue)
     outcomes = [(entry.error, entry.uci_complete) for entry in case.model.completions]
     expect(outcomes == [(0, False), (block.ERR_LLR_READ, False), (0, False)], f"outcomes {outcomes}")
 
@@ -3404,6 +3453,7 @@ def uci_write_error(case):
     case.show_uci_counter()
     case.start()
     ue = case.add_ue(9)
+    watch_grids(case, ue)
     record = uci_record([0, 40, 40, 40], dmrs=[0], reserved=(20, 0), csi1=(30, 0), csi2=(40, 0))
     descriptor = uci_job(case, ue, record, q=6, c=2)
     middle = descriptor.record.out_addr + uci.output_bytes(descriptor.record, 6) // 2
@@ -3416,6 +3466,7 @@ def uci_write_error(case):
     uci_job(case, ue, record, q=6, c=2)
     case.doorbell(ue)
     case.finish()
+    check_grids(case, ue)
     outcomes = [(entry.error, entry.uci_complete) for entry in case.model.completions]
     expect(outcomes == [(0, False), (0, True)], f"outcomes {outcomes}")
 
@@ -3449,6 +3500,7 @@ def uci_validation(case):
     case.watchdog = 1_000_000
     case.start()
     ue = case.add_ue(4, ring=64, cpl=64)
+    watch_grids(case, ue)
     other = case.add_ue(5)
     other.res = other.res_base + 0x1000
     expected = []
@@ -3575,6 +3627,7 @@ def uci_validation(case):
                       ("desc_read", ue.number, 3): True})
     case.cmd("errclr")
     case.finish()
+    check_grids(case, ue)
 
     seen = {entry.sw_tag: entry.error for entry in case.model.completions}
     wrong = [(hex(tag), seen.get(tag), error) for tag, error in expected if seen.get(tag) != error]
@@ -3592,6 +3645,7 @@ def uci_scale_change(case):
     case.watchdog = 1_000_000
     case.start()
     ue = case.add_ue(7, scale=1)
+    watch_grids(case, ue)
     case.cmd(f"latid {ID_LLR} 1500 2500")
     record = uci_record([0, 20, 20, 20], dmrs=[0], reserved=(8, 0), csi1=(12, 0), csi2=(16, 0))
     for _ in range(2):
@@ -3606,7 +3660,13 @@ def uci_scale_change(case):
     uci_job(case, ue, record, q=6, c=2, scale=3, amplitude=20)
     case.doorbell(ue)
     case.finish()
+    check_grids(case, ue)
     uci_all_clean(case)
+    # Under the new shift no byte could pass 16
+    for _, descriptor in case.uci_posted[:2]:
+        area = np.frombuffer(case.model.expected.data.read(descriptor.record.out_addr,
+                                                           uci.output_bytes(descriptor.record, 6)), dtype=np.int8)
+        expect(np.abs(area.astype(int)).max() > 16, "the UCI bytes do not show the old shift")
 
 
 def uci_reset(case):
