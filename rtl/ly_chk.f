@@ -23,6 +23,10 @@ ly_slice_chk.sv
 ly_tbcrc_chk.sv
 ly_term_chk.sv
 ly_term_unload_chk.sv
+ly_uci_chk.sv
+ly_uci_extract_chk.sv
+ly_uci_out_chk.sv
+ly_uci_top_chk.sv
 ly_wr_chk.sv
 ly_ctx_fv_chk.sv
 ly_harq_fv_chk.sv

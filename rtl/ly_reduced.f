@@ -6,6 +6,7 @@ ly_ldpc_pkg.sv
 ly_tbcrc_pkg.sv
 ly_wr_pkg.sv
 ly_uci_pkg.sv
+ly_uci_out_pkg.sv
 ly_cb_if.sv
 ly_cfg_if.sv
 ly_core_bank_if.sv
@@ -68,6 +69,16 @@ ly_sched_share.sv
 ly_sched_view.sv
 ly_shifter.sv
 ly_slice.sv
+ly_uci_plan.sv
+ly_uci_class.sv
+ly_uci_beat.sv
+ly_uci_walk.sv
+ly_uci_fetch.sv
+ly_uci_extract.sv
+ly_uci_wr_pack.sv
+ly_uci_wr_buf.sv
+ly_uci_wr.sv
+ly_uci.sv
 ly_tbcrc.sv
 ly_term.sv
 ly_term_unload.sv

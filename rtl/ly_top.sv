@@ -82,6 +82,7 @@ module ly_top
   ly_cb_if phase2 ();
   ly_cb_if loaded ();
   ly_ctl_if ctl ();
+  ly_llr_if grid_llr ();
   ly_llr_if llr ();
   ly_stage_if stage ();
   ly_load_if load ();
@@ -94,34 +95,6 @@ module ly_top
   ly_cursor_if start_cursor ();
   ly_walk_if walk ();
   ly_cursor_if reload_cursor ();
-
-  // No UCI unit yet: its write port stays idle, and every tag reads as drained
-  // with UCI complete clear
-  assign stat.ev_uci_write_err = 1'b0;
-  assign uci_wr.aw_valid = 1'b0;
-  assign uci_wr.aw_addr = '0;
-  assign uci_wr.aw_len = '0;
-  assign uci_wr.w_valid = 1'b0;
-  assign uci_wr.w_data = '0;
-  assign uci_wr.w_strb = '0;
-  assign uci_wr.w_last = 1'b0;
-  assign uci_tag.drained = 1'b1;
-  assign uci_tag.complete = 1'b0;
-
-  logic unused_uci_wires;
-
-  assign unused_uci_wires = ^{uci_wr.aw_ready, uci_wr.w_ready, uci_wr.b_valid, uci_wr.b_err, uci_tag.query_tag, uci_tag.query_c,
-                              uci_tag.clear_valid, uci_tag.clear_tag};
-
-  // No UCI walker yet, so a UCI block waits for its walk request
-  assign walk.req_ready = 1'b0;
-  assign walk.fetch_valid = 1'b0;
-  assign walk.fetch_beat = '0;
-  assign walk.fetch_beats = '0;
-  assign walk.fetch_last = 1'b0;
-  assign reload_cursor.valid = 1'b0;
-  assign reload_cursor.buffer = '0;
-  assign reload_cursor.cursor = '0;
 
   // Registers and interrupt
   ly_reg u_reg (
@@ -203,10 +176,6 @@ module ly_top
       .uci_rec(uci_rec.store)
   );
 
-  // Stored records have no reader yet
-  assign uci_rec.rd_valid = 1'b0;
-  assign uci_rec.rd_tag   = '0;
-
   // Code-block dispatch, contexts and deadlines
   ly_sched u_sched (
       .clk(clk),
@@ -225,21 +194,31 @@ module ly_top
       .reload_cursor(reload_cursor.src)
   );
 
-  // No walker yet, so no start cursors
-  assign start_cursor.valid  = 1'b0;
-  assign start_cursor.buffer = '0;
-  assign start_cursor.cursor = '0;
-
   // Load phase 1
   ly_llrin u_llrin (
       .clk(clk),
       .rst_n(rst_n),
       .dispatch(dispatch.dst),
       .rd(llr_rd.req),
-      .llr(llr.src),
+      .llr(grid_llr.src),
       .ctl(ctl.load),
       .walk(walk.load),
       .reload_cursor(reload_cursor.dst)
+  );
+
+  // UCI demultiplexing ahead of rate recovery
+  ly_uci u_uci (
+      .clk(clk),
+      .rst_n(rst_n),
+      .walk(walk.walk),
+      .llr_in(grid_llr.dst),
+      .llr_out(llr.src),
+      .ctl(ctl.load),
+      .rec(uci_rec.reader),
+      .start_cursor(start_cursor.src),
+      .tag(uci_tag.uci),
+      .wr(uci_wr.req),
+      .stat(stat.uci)
   );
 
   ly_ratercv u_ratercv (
