@@ -17,7 +17,7 @@ UE = 5
 SB_BASE = 0x20_0500_0000
 SB_LIMIT = SB_BASE + 0x100_0000
 RES_BASE = 0xA0_0500_0000
-RES_LIMIT = RES_BASE + 0x10_0000
+RES_LIMIT = RES_BASE + 0x40_0000
 RECORD_REGION = 0x40_0000_0000
 CYCLE = 1000
 DEADLINE_AHEAD = 100000
@@ -252,6 +252,11 @@ def out_cases():
     last = (RES_LIMIT - odd_total) // 32 * 32
     at("out_odd_at_limit", odd, last, block.ERR_NONE, descriptor(q=3))
     at("out_odd_over_limit", odd, last + 32, uci.ERR_UCI_OUT_RANGE, descriptor(q=3))
+    # The largest area a fitting record can have, about 2.7 MB
+    largest = record([3276] * 14, dmrs=(0,), small_ack=True, reserved=(42588, 0), ack=(42588, 0), csi2=(42588, 0))
+    largest_total = uci.output_bytes(largest, 32)
+    at("out_largest_at_limit", largest, RES_LIMIT - largest_total, block.ERR_NONE)
+    at("out_largest_over_limit", largest, RES_LIMIT - largest_total + 32, uci.ERR_UCI_OUT_RANGE)
     # No UCI RE at all
     empty = record(GRID_RES, dmrs=(2, 11), hopping=True)
     at("out_empty_at_limit", empty, RES_LIMIT, block.ERR_NONE)
