@@ -188,9 +188,10 @@ module ly_jobq_check
   //
   // The sequencer starts when a job with a record is captured and holds it in
   // stage 1 until its last step. Steps 0 to 13 walk the symbols and sum the
-  // data REs of the grid and of each hop, the three steps after step 0 also
-  // add up the record's counts, and the products of the UL-SCH and output
-  // rules are formed by shift and add, a bit of the multiplier a step.
+  // data REs of the grid and of each hop, steps 0 to 2 also add up the
+  // record's counts, and the products of the UL-SCH and output rules are then
+  // formed by shift and add, one bit of the multiplier a step. The products
+  // hold 152 blocks of the largest E.
   localparam int unsigned SYMBOLS = ly_uci_pkg::SYMBOLS_MAX;
   localparam int unsigned SYMBOL_W = ly_uci_pkg::SYMBOL_W;
   localparam int unsigned RE_W = ly_uci_pkg::RE_W;
