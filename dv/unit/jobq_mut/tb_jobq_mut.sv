@@ -100,16 +100,16 @@ module tb_jobq_mut;
     out_addr = res_base(u) + 64'h101;
     status_addr = res_base(u) + 64'h8000;
     foreach (w[i]) w[i] = '0;
-    w[0]  = 32'd384 | (32'd0 << 16) | (32'd8 << 20) | (32'd4 << 24) | (32'd1 << 28);
-    w[1]  = 32'd8448;
-    w[2]  = 32'd3 | (32'd1 << 8) | (32'd2 << 16) | (32'd1 << 20) | (32'd8 << 24);
-    w[3]  = 32'd25344;
-    w[4]  = 32'd9376 | (32'd9408 << 16);
-    w[5]  = 32'(counter + 64'd100000);
-    w[6]  = sw_tag;
-    w[7]  = 32'h1000;
-    w[8]  = 32'h0000_0003;
-    w[9]  = 32'h30;
+    w[0] = 32'd384 | (32'd0 << 16) | (32'd8 << 20) | (32'd4 << 24) | (32'd1 << 28);
+    w[1] = 32'd8448;
+    w[2] = 32'd3 | (32'd1 << 8) | (32'd2 << 16) | (32'd1 << 20) | (32'd8 << 24);
+    w[3] = 32'd25344;
+    w[4] = 32'd9376 | (32'd9408 << 16);
+    w[5] = 32'(counter + 64'd100000);
+    w[6] = sw_tag;
+    w[7] = 32'h1000;
+    w[8] = 32'h0000_0003;
+    w[9] = 32'h30;
     w[10] = out_addr[31:0];
     w[11] = 32'(out_addr[39:32]);
     w[12] = status_addr[31:0];
@@ -144,9 +144,9 @@ module tb_jobq_mut;
         word_addr = (reqs[0] + 32 * beat) / 4;
         for (int i = 0; i < 8; i++) data[32*i+:32] = words.exists(word_addr + i) ? words[word_addr+i] : 32'h0;
         rd.r_valid <= 1'b1;
-        rd.r_data  <= data;
-        rd.r_last  <= (beat == 1);
-        rd.r_err   <= 1'b0;
+        rd.r_data <= data;
+        rd.r_last <= (beat == 1);
+        rd.r_err <= 1'b0;
         if (beat == 1) begin
           beat = 0;
           wait_cycles = 0;
@@ -160,8 +160,8 @@ module tb_jobq_mut;
   assign rd.ar_ready = rst_n;
 
   // Job ports, always ready; tags are never released here
-  int   jobs_seen;
-  int   sched_seen;
+  int jobs_seen;
+  int sched_seen;
   job_t last_job;
   err_e last_err;
 
@@ -198,7 +198,7 @@ module tb_jobq_mut;
     for (int u = 0; u < UES; u++) desc_prod[u] = 0;
     repeat (4) @(posedge clk);
     reads_seen = 0;
-    jobs_seen  = 0;
+    jobs_seen = 0;
     sched_seen = 0;
     rst_n <= 1'b1;
   endtask
@@ -211,8 +211,8 @@ module tb_jobq_mut;
       @(posedge clk);
       if (rd.ar_valid || wr_job.valid || sched_job.valid) active++;
     end
-    check(active == 0 && reads_seen == 0 && jobs_seen == 0, $sformatf(
-          "%s: %0d active cycles, %0d reads, %0d jobs from empty rings", name, active, reads_seen, jobs_seen));
+    check(active == 0 && reads_seen == 0 && jobs_seen == 0, $sformatf("%s: %0d active cycles, %0d reads, %0d jobs from empty rings", name,
+                                                                     active, reads_seen, jobs_seen));
     for (int u = 0; u < UES; u++) check(stat.desc_cons[u] == 0, $sformatf("%s: UE %0d consumer index %0d", name, u, stat.desc_cons[u]));
   endtask
 
@@ -223,8 +223,8 @@ module tb_jobq_mut;
     check(reads_seen == 1 && last_read == desc_base(TEST_UE), $sformatf("%s: %0d reads, last at %0h", name, reads_seen, last_read));
     check(jobs_seen == 1 && sched_seen == 1, $sformatf("%s: %0d jobs to the writer, %0d to the scheduler", name, jobs_seen, sched_seen));
     if (jobs_seen == 1) begin
-      check(int'(last_job.ue) == TEST_UE && last_err == ERR_NONE && last_job.desc.sw_tag == sw_tag, $sformatf(
-            "%s: job of UE %0d, error %s, tag %0h", name, last_job.ue, last_err.name(), last_job.desc.sw_tag));
+      check(int'(last_job.ue) == TEST_UE && last_err == ERR_NONE && last_job.desc.sw_tag == sw_tag,
+            $sformatf("%s: job of UE %0d, error %s, tag %0h", name, last_job.ue, last_err.name(), last_job.desc.sw_tag));
     end
     check(stat.desc_cons[TEST_UE] == 1, $sformatf("%s: consumer index %0d", name, stat.desc_cons[TEST_UE]));
   endtask
