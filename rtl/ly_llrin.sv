@@ -194,7 +194,7 @@ module ly_llrin
   assign issue_beats = req_uci ? walk.fetch_beats : burst_beats;
   assign issue_last = req_uci ? walk.fetch_last : (req_left == BEATS_W'(burst_beats));
   assign fetch_addr = req_addr + (ADDR_W'(walk.fetch_beat) << OFFSET_W);
-  assign walk.fetch_ready = issue_ready && req_uci && walk_taken && (credit >= CREDIT_W'(walk.fetch_beats));
+  assign walk.fetch_ready = rst_n && issue_ready && req_uci && walk_taken && (credit >= CREDIT_W'(walk.fetch_beats));
   assign issue = req_uci ? (walk.fetch_valid && walk.fetch_ready) : (issue_ready && (credit >= CREDIT_W'(burst_beats)));
 
   // Walk request in dispatch order. There is at most one, because the request

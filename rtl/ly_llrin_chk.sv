@@ -445,7 +445,7 @@ module ly_llrin_chk
   saturated :
   assert property (@(posedge clk) disable iff (!rst_n) llr_valid |-> !has_minus_32(llr_llr));
   quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !ar_valid && !llr_valid && !dispatch_ready);
+  assert property (@(posedge clk) !rst_n |-> !ar_valid && !llr_valid && !dispatch_ready && !walk_req_valid && !walk_fetch_ready);
 
   // Coverage of the stream's shapes
   cover_first_last :
