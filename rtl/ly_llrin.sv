@@ -35,6 +35,8 @@ module ly_llrin
   localparam int unsigned BUFFER_SLOTS = 1 << BUF_W;
   localparam int unsigned RBUF_W = DATA_W + 1;
   localparam int unsigned COUNT_W = $clog2(LLRS_PER_CYCLE + 1);
+  localparam int unsigned FETCH_W = ly_uci_pkg::BEAT_W;
+  localparam int unsigned HIGH_W = ADDR_W - OFFSET_W - FETCH_W;
 
   // Code blocks between dispatch and their last beat
   logic [ENTRIES-1:0] entry_valid;
@@ -80,6 +82,8 @@ module ly_llrin
   logic [BURST_W-1:0] issue_beats;
   logic issue_last;
   logic [ADDR_W-1:0] fetch_addr;
+  logic [FETCH_W:0] fetch_low;
+  logic [HIGH_W-1:0] req_high_next;
 
   // Walk request and fetch commands of a UCI block
   logic req_uci;
@@ -95,6 +99,8 @@ module ly_llrin
   logic err_seen;
   logic have_prev;
   logic [DATA_W-1:0] prev_data;
+  logic prev_err;
+  logic prev_last;
   logic rbuf_valid;
   logic rbuf_pop;
   logic [RBUF_W-1:0] rbuf_head;
@@ -193,7 +199,10 @@ module ly_llrin
   assign issue_ready = req_busy && !req_abort && !ar_pending && (outstanding < OUTSTANDING_W'(QUOTA_RD_LLR));
   assign issue_beats = req_uci ? walk.fetch_beats : burst_beats;
   assign issue_last = req_uci ? walk.fetch_last : (req_left == BEATS_W'(burst_beats));
-  assign fetch_addr = req_addr + (ADDR_W'(walk.fetch_beat) << OFFSET_W);
+  // Command address as a short add and a carry select, with the upper part's
+  // increment made at dispatch, because fetch_beat arrives late in the cycle
+  assign fetch_low = {1'b0, req_addr[OFFSET_W+:FETCH_W]} + {1'b0, walk.fetch_beat};
+  assign fetch_addr = {fetch_low[FETCH_W] ? req_high_next : req_addr[ADDR_W-1-:HIGH_W], fetch_low[FETCH_W-1:0], OFFSET_W'(0)};
   assign walk.fetch_ready = rst_n && issue_ready && req_uci && walk_taken && (credit >= CREDIT_W'(walk.fetch_beats));
   assign issue = req_uci ? (walk.fetch_valid && walk.fetch_ready) : (issue_ready && (credit >= CREDIT_W'(burst_beats)));
 
@@ -212,9 +221,11 @@ module ly_llrin
       walk_pending <= 1'b0;
       walk_taken <= 1'b0;
       walk_cursor <= '0;
+      req_high_next <= '0;
     end else begin
       if (accept) begin
         req_uci <= dispatch.cb.uci;
+        req_high_next <= dispatch.cb.llr_addr[ADDR_W-1-:HIGH_W] + 1'b1;
         walk_pending <= dispatch.cb.uci;
         walk_taken <= 1'b0;
         walk_cursor <= reload_cursor.valid ? reload_cursor.cursor : '0;
@@ -327,32 +338,34 @@ module ly_llrin
   end
 
   // Output side: aligned beats of the head entry, or for a UCI block its
-  // memory beats as they return. A returned beat is the block's last when the
-  // command with fetch_last has been issued and no other beat is due.
+  // memory beats as they return. A UCI beat waits in prev_data, where the
+  // funnel at offset 0 passes it whole, so the LLR path gets no extra mux. It
+  // is the block's last when, as it is taken, the command with fetch_last has
+  // been issued and no other beat is due.
   assign head_uci = head_cb.uci;
   assign need_next = (offset != '0) && (out_left > E_W'(BEAT_BYTES - offset));
   assign out_free = !out_valid || llr.ready;
   assign drain_done = head_req_done && (head_received == head_issued);
   assign beat_last = head_req_done && (head_received + 1'b1 == head_issued);
   assign emit_block = head_started && !head_aborted && !head_uci && have_prev && (!need_next || rbuf_valid) && out_free;
-  assign emit_beat = head_started && !head_aborted && head_uci && rbuf_valid && out_free;
+  assign emit_beat = head_started && !head_aborted && head_uci && have_prev && out_free;
   assign emit = emit_block || emit_beat;
   assign emit_tail = head_started && head_aborted && drain_done && out_free;
   assign emit_count = (head_uci || out_left > E_W'(LLRS_PER_CYCLE)) ? COUNT_W'(LLRS_PER_CYCLE) : COUNT_W'(out_left);
-  assign emit_last = emit_tail || (emit_block && out_left <= E_W'(LLRS_PER_CYCLE)) || (emit_beat && beat_last);
+  assign emit_last = emit_tail || (emit_block && out_left <= E_W'(LLRS_PER_CYCLE)) || (emit_beat && prev_last);
 
   always_comb begin
     rbuf_pop = 1'b0;
     if (head_started && rbuf_valid) begin
       if (head_aborted) rbuf_pop = (head_received != head_issued);
-      else if (head_uci) rbuf_pop = emit_beat;
+      else if (head_uci) rbuf_pop = !have_prev || (emit_beat && !prev_last);
       else if (emit_block) rbuf_pop = need_next || (out_left > E_W'(LLRS_PER_CYCLE));
       else rbuf_pop = !have_prev;
     end
   end
 
   // Funnel shift across the previous and the incoming beat
-  assign aligned = head_uci ? in_data : DATA_W'({in_data, prev_data} >> {offset, 3'b000});
+  assign aligned = DATA_W'({in_data, prev_data} >> {offset, 3'b000});
 
   always_comb begin
     for (int j = 0; j < LLRS_PER_CYCLE; j++) scaled[j] = scale_llr(aligned[j], head_scale);
@@ -370,13 +383,15 @@ module ly_llrin
       err_seen <= 1'b0;
       have_prev <= 1'b0;
       prev_data <= '0;
+      prev_err <= 1'b0;
+      prev_last <= 1'b0;
     end else begin
       if (!head_started) begin
         if (head_valid) begin
           head_started <= 1'b1;
           head_received <= '0;
           out_left <= head_cb.e;
-          offset <= head_cb.llr_addr[OFFSET_W-1:0];
+          offset <= head_cb.uci ? '0 : head_cb.llr_addr[OFFSET_W-1:0];
           head_scale <= head_cb.scale;
           first_sent <= 1'b0;
           err_seen <= 1'b0;
@@ -390,8 +405,17 @@ module ly_llrin
 
         if (emit) first_sent <= 1'b1;
 
-        if (head_aborted || head_uci) begin
+        if (head_aborted) begin
           have_prev <= 1'b0;
+        end else if (head_uci) begin
+          if (rbuf_pop) begin
+            have_prev <= 1'b1;
+            prev_data <= in_data;
+            prev_err  <= in_err;
+            prev_last <= beat_last;
+          end else if (emit_beat) begin
+            have_prev <= 1'b0;
+          end
         end else if (emit_block) begin
           out_left  <= out_left - E_W'(emit_count);
           have_prev <= rbuf_pop;
@@ -432,7 +456,7 @@ module ly_llrin
         llr.buffer <= head_buffer;
         llr.llr <= emit_tail ? '0 : scaled;
         llr.count <= emit_tail ? '0 : emit_count;
-        llr.err <= emit_tail || (head_uci ? in_err : (emit_last && (err_seen || (rbuf_pop && in_err))));
+        llr.err <= emit_tail || (head_uci ? prev_err : (emit_last && (err_seen || (rbuf_pop && in_err))));
       end
     end
   end
