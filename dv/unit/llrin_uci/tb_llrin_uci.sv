@@ -288,6 +288,7 @@ module tb_llrin_uci;
   endtask
 
   task automatic make_blocks();
+    int edge_bits[2] = '{21, 32};
     block_count = 0;
     command_count = 0;
     beat_count = 0;
@@ -309,6 +310,13 @@ module tb_llrin_uci;
     add_uci_job(700, 2, 0, 1'b1);
     add_plain_block(5000, 1'b1);
     add_uci_job(900, 3, 1, 1'b1);
+
+    // Grids across a 2 MB and a 4 GB edge, where a command's address carries
+    // past the beat count's reach
+    foreach (edge_bits[i]) begin
+      next_addr = ((next_addr >> edge_bits[i]) + 1'b1 << edge_bits[i]) - ADDR_W'($urandom_range(3000, 9000));
+      add_uci_job($urandom_range(400, 700), 2, 1, 1'b0);
+    end
 
     // Deadline stops in the cycle after dispatch, which most often come
     // before the walker takes the request
