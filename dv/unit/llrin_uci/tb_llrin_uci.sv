@@ -11,8 +11,8 @@ module tb_llrin_uci;
   localparam int unsigned LATENCY_MAX = 200;
   localparam int unsigned PAGE_BEATS = 4096 / BEAT_BYTES;
   // Blocks of the rate part at the end, and the least share of the plain
-  // blocks' beats a cycle that the UCI blocks must reach there (the load-rate
-  // target of UCI jobs)
+  // blocks' beats a cycle that the UCI blocks must reach there. It is the
+  // load-rate target of UCI jobs, which the fetch alone has to meet as well.
   localparam int unsigned RATE_BLOCKS = 12;
   localparam int unsigned RATE_BEATS = 300;
   localparam real RATE_SHARE = 0.85;
