@@ -11,8 +11,8 @@ module tb_llrin_uci;
   localparam int unsigned LATENCY_MAX = 200;
   localparam int unsigned PAGE_BEATS = 4096 / BEAT_BYTES;
   // Blocks of the rate part at the end, and the least share of the plain
-  // blocks' beats a cycle that the UCI blocks must reach there (the load-rate
-  // target of UCI jobs)
+  // blocks' beats a cycle that the UCI blocks must reach there. It is the
+  // load-rate target of UCI jobs, which the fetch alone has to meet as well.
   localparam int unsigned RATE_BLOCKS = 12;
   localparam int unsigned RATE_BEATS = 300;
   localparam real RATE_SHARE = 0.85;
@@ -288,6 +288,7 @@ module tb_llrin_uci;
   endtask
 
   task automatic make_blocks();
+    int edge_bits[2] = '{21, 32};
     block_count = 0;
     command_count = 0;
     beat_count = 0;
@@ -309,6 +310,13 @@ module tb_llrin_uci;
     add_uci_job(700, 2, 0, 1'b1);
     add_plain_block(5000, 1'b1);
     add_uci_job(900, 3, 1, 1'b1);
+
+    // Grids across a 2 MB and a 4 GB edge, where a command's address carries
+    // past the beat count's reach
+    foreach (edge_bits[i]) begin
+      next_addr = ((next_addr >> edge_bits[i]) + 1'b1 << edge_bits[i]) - ADDR_W'($urandom_range(3000, 9000));
+      add_uci_job($urandom_range(400, 700), 2, 1, 1'b0);
+    end
 
     // Deadline stops in the cycle after dispatch, which most often come
     // before the walker takes the request
@@ -359,8 +367,6 @@ module tb_llrin_uci;
   int dispatch_block;
   bit buffer_busy[STAGE_BUFFERS];
   int buffer_block[STAGE_BUFFERS];
-  bit block_dispatched[MAX_BLOCKS];
-  bit block_done[MAX_BLOCKS];
   bit block_aborted[MAX_BLOCKS];
   bit block_requested[MAX_BLOCKS];
   bit abort_armed[MAX_BLOCKS];
@@ -398,7 +404,6 @@ module tb_llrin_uci;
         fail($sformatf("block %0d: dispatch into buffer %0d, busy with block %0d", dispatch_block, dispatch.buffer, buffer_block[dispatch.buffer]));
       buffer_busy[dispatch.buffer] = 1'b1;
       buffer_block[dispatch.buffer] = dispatch_block;
-      block_dispatched[dispatch_block] = 1'b1;
       abort_armed[dispatch_block] = block_abort_on[dispatch_block] == ABORT_DELAY;
       abort_cycle[dispatch_block] = cycle + longint'(block_abort_at[dispatch_block]);
       in_flight++;
@@ -759,7 +764,6 @@ module tb_llrin_uci;
     llr_beat = 0;
     last_cycle[id] = cycle;
     abort_armed[id] = 1'b0;
-    block_done[id] = 1'b1;
     in_flight--;
     done_count++;
     if (block_uci[id] && !block_aborted[id] && !block_requested[id]) fail($sformatf("block %0d: finished without a walk request", id));
@@ -835,8 +839,6 @@ module tb_llrin_uci;
     llr.ready = 1'b0;
     make_blocks();
     for (int i = 0; i < block_count; i++) begin
-      block_dispatched[i] = 1'b0;
-      block_done[i] = 1'b0;
       block_aborted[i] = 1'b0;
       block_requested[i] = 1'b0;
       abort_armed[i] = 1'b0;
