@@ -2451,8 +2451,11 @@ module tb_sched;
   // 4-bit soft buffers of new data, so each evicted block comes back through
   // phase 1, and the monitors check that each refill carries the start cursor
   // its own fresh load got. First the eviction cases, then a block evicted a
-  // second time after its refill took a context, then several UEs with jobs of
-  // several code blocks in a slow phase 1, and a mix of formats and UCI.
+  // second time after its refill took a context, two blocks in the pool at
+  // once, then several UEs with jobs of several code blocks in a slow phase 1,
+  // and a mix of formats and UCI. With two contexts the small build reaches
+  // neither the second eviction nor a pool entry other than the first, so there
+  // only each cursor's first trip from entry 0 is checked.
   function automatic int block_context(int tag, int cb);
     for (int k = 0; k < CTX_ALL; k++) if (core_busy[k] && int'(core_cb[k].tag) == tag && int'(core_cb[k].cb) == cb) return k;
     return -1;
