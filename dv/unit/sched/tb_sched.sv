@@ -401,8 +401,8 @@ module tb_sched;
 
         // One-block rule
         if (phase1_of_ue[dispatch.cb.ue] != 0) begin
-          $display("FAIL: UE %0d has tag %0d CB %0d dispatched beside another code block in its first load phase", dispatch.cb.ue,
-                   dispatch.cb.tag, dispatch.cb.cb);
+          $display("FAIL: UE %0d has tag %0d CB %0d dispatched beside another code block in its first load phase", dispatch.cb.ue, dispatch.cb.tag,
+                   dispatch.cb.cb);
           errors++;
           one_block_fails++;
         end
@@ -411,7 +411,7 @@ module tb_sched;
         // The walker takes a fresh UCI block some cycles into phase 1
         if (dispatch.cb.uci && !dispatch.cb.reload) begin
           cursor_owed[b] = 1;
-          cursor_at[b] = cycle_count + 1 + $urandom_range(p1_min);
+          cursor_at[b]   = cycle_count + 1 + $urandom_range(p1_min);
           cursor_queue.push_back(b);
         end
       end
@@ -452,7 +452,7 @@ module tb_sched;
         block_cursor[cb.tag][cb.cb] = uci_cursor_t'(bits);
         block_cursor_set[cb.tag][cb.cb] = 1;
         cursor_owed[b] = 0;
-        start_cursor.valid <= 1'b1;
+        start_cursor.valid  <= 1'b1;
         start_cursor.buffer <= BUF_W'(b);
         start_cursor.cursor <= uci_cursor_t'(bits);
       end
@@ -492,15 +492,15 @@ module tb_sched;
         errors++;
       end
       if (dispatch.valid && dispatch.ready && expect_valid) begin
-        int tag;
-        int cb;
+        int   tag;
+        int   cb;
         tag = int'(dispatch.cb.tag);
-        cb = int'(dispatch.cb.cb);
+        cb  = int'(dispatch.cb.cb);
         uci_refills_seen++;
         refill_count[tag][cb]++;
         if (refill_count[tag][cb] == 2) repeated_refills++;
         last_refill_tag = tag;
-        last_refill_cb = cb;
+        last_refill_cb  = cb;
         if (!block_cursor_set[tag][cb] || reload_cursor.cursor !== block_cursor[tag][cb]) begin
           string owner;
           owner = "no block's";
@@ -685,7 +685,7 @@ module tb_sched;
               evicted_pending[core_cb[k].tag][core_cb[k].cb] = 1;
               evict_count[core_cb[k].tag][core_cb[k].cb]++;
               evicted_tag_last = int'(core_cb[k].tag);
-              evicted_cb_last = int'(core_cb[k].cb);
+              evicted_cb_last  = int'(core_cb[k].cb);
               evictions_seen++;
               last_evict_at = cycle_count;
               evicted_slice_last = e;
@@ -2581,8 +2581,7 @@ module tb_sched;
     combined_pct = 50;
     uci_pct = 50;
     test_streams(UES, 3);
-    $display("UCI streams: %0d evictions, %0d UCI refills, %0d with their own start cursor", evictions_seen, uci_refills_seen,
-             uci_refills_checked);
+    $display("UCI streams: %0d evictions, %0d UCI refills, %0d with their own start cursor", evictions_seen, uci_refills_seen, uci_refills_checked);
     if (uci_refills_checked != uci_refills_seen) begin
       $display("FAIL: UCI streams: a refill came back without its own start cursor");
       errors++;
