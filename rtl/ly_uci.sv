@@ -186,6 +186,7 @@ module ly_uci
   // Input side
   logic in_uci;
   logic in_tail;
+  logic tail_seen;
   logic in_started;
   logic queue_clear;
   logic flush_pop;
@@ -273,7 +274,7 @@ module ly_uci
       blocks <= blocks + LEVEL_W'(block_alloc) - LEVEL_W'(block_free);
       if (block_free) in_seq <= in_seq + 1'b1;
       for (int s = 0; s < SEQS; s++) begin
-        if (seq_aborted_now[s]) seq_aborted[s] <= 1'b1;
+        if (seq_aborted_now[s] || (tail_seen && in_seq == SEQ_W'(s))) seq_aborted[s] <= 1'b1;
         if (set_done && set_skip && set_seq == SEQ_W'(s)) seq_walked[s] <= 1'b1;
         if (walking && walk_seq == SEQ_W'(s) && walk_req_ready) seq_walked[s] <= 1'b1;
         if (block_free && in_seq == SEQ_W'(s)) seq_live[s] <= 1'b0;
@@ -400,7 +401,9 @@ module ly_uci
   assign set_matched = set_cursor_ok && (set_saved.tag == set_cb.tag) && (set_saved.cb == set_cb.cb);
   assign set_skip = seq_aborted_now[set_seq] || (set_fresh && !set_first && !set_matched);
   assign set_cursor = set_first ? cursor_at_start(set_record, set_cb.llr_addr[4:0]) : (set_fresh ? set_saved.cursor : set_req_cursor);
-  assign walk_req_valid = (set_state == SET_WALK) && !set_skip && walk_req_ready;
+  // The walker takes a request only once we have seen it idle, so a stop
+  // that is still asserted for the walk before can never swallow it
+  assign walk_req_valid = (set_state == SET_WALK) && !set_skip && walk_req_ready && !walking;
   assign walk_start = walk_req_valid;
   assign set_done = (set_state == SET_WALK) && (set_skip || walk_start);
 
@@ -531,6 +534,7 @@ module ly_uci
   // that hands back the room the block still holds.
   assign in_uci = llr_in.valid && llr_in.cb.uci;
   assign in_tail = llr_in.last && (llr_in.count == '0);
+  assign tail_seen = in_uci && in_tail && (blocks != '0);
   assign queue_clear = (queue_level == '0) || (queue_valid && (queue_seq != in_seq));
   assign flush_pop = in_uci && in_tail && (blocks != '0) && queue_valid && (queue_seq == in_seq);
   assign stop_ready = (blocks != '0) && queue_clear && seq_walked[in_seq] && ext_in_ready && (in_started || outq_in_ready);

@@ -1,12 +1,17 @@
-// Directed smoke test of ly_uci on the two-block UCI example of the interface
-// specification (Q = 2, N = 4): two UEs' jobs interleaved with blocks without
-// UCI, one grid across a 4 KB page, a reload, and a job stopped by its deadline
+// Smoke test of ly_uci. The directed part runs the two-block UCI example of
+// the interface specification (Q = 2, N = 4): two UEs' jobs interleaved with
+// blocks without UCI, one grid across a 4 KB page, a reload, and a job stopped
+// by its deadline. The sweep then runs the generated jobs one after the other
+// and compares every code block's LLRs and UCI area with the model.
 module tb_uci_smoke;
   import ly_pkg::*;
   import ly_uci_pkg::uci_record_t;
   import ly_uci_pkg::uci_cursor_t;
+  import ly_uci_pkg::record_from_words;
 
-  localparam longint WATCHDOG = 40000;
+  localparam longint WATCHDOG = 2000000;
+  localparam int unsigned SWEEP_TAG = 9;
+  localparam int unsigned SWEEP_UE = 4;
   localparam int ERRORS_MAX = 20;
   localparam int unsigned GRID_RES = 42;
   localparam int unsigned QB = 2;
@@ -45,8 +50,21 @@ module tb_uci_smoke;
     out_addr[7]  = 40'h00_0002_0800;
   end
 
+  // Generated job of the sweep
+  uci_record_t sweep_record;
+  logic [7:0] sweep_grid[$];
+  int unsigned case_qm = 2;
+  int unsigned case_layers = 1;
+  int unsigned case_blocks = 2;
+  int unsigned latency_max = 3;
+
   function automatic logic [CH_W-1:0] grid_llr(int unsigned job, int unsigned b);
+    if (job == SWEEP_TAG) return CH_W'(sweep_grid[b]);
     return CH_W'(((b * 7 + job * 5 + 3) % 63) - 31);
+  endfunction
+
+  function automatic int unsigned grid_bytes(int unsigned job);
+    return (job == SWEEP_TAG) ? sweep_grid.size() : GRID_RES * QB;
   endfunction
 
   ly_walk_if walk ();
@@ -95,7 +113,8 @@ module tb_uci_smoke;
 
   always_ff @(posedge clk) begin
     if (rec.rd_valid) begin
-      if (!out_addr.exists(int'(rec.rd_tag))) fail($sformatf("record read for tag %0d", rec.rd_tag));
+      if (rec.rd_tag == TAG_W'(SWEEP_TAG)) rec.rd_record <= sweep_record;
+      else if (!out_addr.exists(int'(rec.rd_tag))) fail($sformatf("record read for tag %0d", rec.rd_tag));
       else rec.rd_record <= record_of(int'(rec.rd_tag));
     end
   end
@@ -125,12 +144,12 @@ module tb_uci_smoke;
     cb.tag = TAG_W'(job);
     cb.ue = UE_W'(ue);
     cb.cb = C_W'(index);
-    cb.c = C_W'(2);
-    cb.last = (index == 1);
+    cb.c = C_W'(job == SWEEP_TAG ? case_blocks : 2);
+    cb.last = (index + 1 == (job == SWEEP_TAG ? case_blocks : 2));
     cb.uci = uci;
     cb.reload = reload;
-    cb.qm = 4'd2;
-    cb.layers = 3'd1;
+    cb.qm = 4'(job == SWEEP_TAG ? case_qm : 2);
+    cb.layers = 3'(job == SWEEP_TAG ? case_layers : 1);
     cb.e = E_W'(e);
     cb.llr_addr = uci ? grid_addr[job] : 40'h20_0000_0000;
     return cb;
@@ -192,11 +211,11 @@ module tb_uci_smoke;
         @(posedge clk);
         continue;
       end
-      repeat (3) @(posedge clk);
+      repeat ($urandom_range(0, latency_max)) @(posedge clk);
       for (int i = 0; i < LLRS_PER_CYCLE; i++) begin
         int signed b;
         b = int'(fetch_q[0]) * 32 + i - int'(grid_addr[job][4:0]);
-        llr[i] = (b >= 0 && b < GRID_RES * QB) ? grid_llr(job, b) : '0;
+        llr[i] = (b >= 0 && b < grid_bytes(job)) ? grid_llr(job, b) : '0;
       end
       done = fetch_last_q[0];
       void'(fetch_q.pop_front());
@@ -221,8 +240,9 @@ module tb_uci_smoke;
   out_block_t out_blocks[$];
   bit out_open = 1'b0;
   logic out_ready = 1'b1;
+  int unsigned ready_pct = 75;
   assign llr_out.ready = out_ready;
-  always_ff @(posedge clk) out_ready <= ($urandom_range(0, 3) != 0);
+  always_ff @(posedge clk) out_ready <= ($urandom_range(0, 99) < ready_pct);
 
   always_ff @(posedge clk) begin
     if (rst_n && llr_out.valid && llr_out.ready) begin
@@ -239,12 +259,12 @@ module tb_uci_smoke;
     end
   end
 
-  // UCI writes
+  // UCI writes: bursts are taken in order, and W may come with its AW
   logic [7:0] written[longint];
   int unsigned bursts = 0;
-  int unsigned w_left = 0;
-  longint w_addr;
-  assign wr.aw_ready = (w_left == 0);
+  longint aw_addrs[$];
+  int unsigned aw_beats[$];
+  assign wr.aw_ready = 1'b1;
   assign wr.w_ready  = 1'b1;
 
   always_ff @(posedge clk) begin
@@ -252,20 +272,28 @@ module tb_uci_smoke;
     wr.b_err   <= 1'b0;
     if (rst_n && wr.aw_valid && wr.aw_ready) begin
       bursts++;
-      w_left <= wr.aw_len + 1;
-      w_addr <= wr.aw_addr;
+      aw_addrs.push_back(wr.aw_addr);
+      aw_beats.push_back(wr.aw_len + 1);
     end
     if (rst_n && wr.w_valid && wr.w_ready) begin
-      if (w_left == 0) fail("W beat without AW");
-      for (int b = 0; b < 32; b++) begin
-        if (wr.w_strb[b]) begin
-          if (written.exists(w_addr + b)) fail($sformatf("byte %0h written twice", w_addr + b));
-          written[w_addr+b] = wr.w_data[8*b+:8];
+      if (aw_addrs.size() == 0) begin
+        fail("W beat without AW");
+      end else begin
+        for (int b = 0; b < 32; b++) begin
+          if (wr.w_strb[b]) begin
+            if (written.exists(aw_addrs[0] + b)) fail($sformatf("byte %0h written twice", aw_addrs[0] + b));
+            written[aw_addrs[0]+b] = wr.w_data[8*b+:8];
+          end
+        end
+        aw_addrs[0] += 32;
+        aw_beats[0]--;
+        if ((aw_beats[0] == 0) != wr.w_last) fail("w_last not on the burst's last beat");
+        if (wr.w_last) begin
+          wr.b_valid <= 1'b1;
+          void'(aw_addrs.pop_front());
+          void'(aw_beats.pop_front());
         end
       end
-      w_addr <= w_addr + 32;
-      w_left <= w_left - 1;
-      if (wr.w_last) wr.b_valid <= 1'b1;
     end
   end
 
@@ -327,15 +355,138 @@ module tb_uci_smoke;
 
   task automatic query(int unsigned job, bit complete);
     tag.query_tag <= TAG_W'(job);
-    tag.query_c   <= C_W'(2);
+    tag.query_c   <= C_W'(job == SWEEP_TAG ? case_blocks : 2);
     @(posedge clk);
     @(posedge clk);
     if (!tag.drained) fail($sformatf("tag %0d not drained", job));
     if (tag.complete != complete) fail($sformatf("tag %0d complete %0b", job, tag.complete));
   endtask
 
+  // Sweep over the generated jobs
+  task automatic run_sweep(output int unsigned cases);
+    string case_dir;
+    int fd;
+    int code;
+    int index;
+    int grid_beat;
+    int origin;
+    int reload_count;
+    int count;
+    int unsigned value;
+    string kind;
+    logic [15:0][31:0] words;
+    int unsigned e_list[$];
+    logic [7:0] streams[$][$];
+    logic [7:0] area[$];
+    int unsigned reloads[$];
+    if (!$value$plusargs("cases=%s", case_dir)) case_dir = ".";
+    cases = 0;
+    forever begin
+      int unsigned first_out;
+      int unsigned first_pulse;
+      int unsigned wrong;
+      int unsigned missing;
+      int unsigned stray;
+      fd = $fopen($sformatf("%s/case_%03d.txt", case_dir, cases), "r");
+      if (fd == 0) break;
+      e_list.delete();
+      streams.delete();
+      area.delete();
+      reloads.delete();
+      sweep_grid.delete();
+      code = $fscanf(fd, "%s %d %d %d %d %d %d %d %d", kind, index, case_qm, case_layers, grid_beat, origin, case_blocks, reload_count, ready_pct);
+      if (code != 9 || kind != "P") fail($sformatf("case %0d: bad parameter line", cases));
+      forever begin
+        code = $fscanf(fd, "%s", kind);
+        if (code != 1) break;
+        if (kind == "R") begin
+          for (int w = 0; w < 16; w++) code = $fscanf(fd, "%h", words[w]);
+        end else if (kind == "G") begin
+          code = $fscanf(fd, "%d", count);
+          for (int i = 0; i < count; i++) begin
+            code = $fscanf(fd, "%h", value);
+            sweep_grid.push_back(8'(value));
+          end
+        end else if (kind == "B") begin
+          logic [7:0] stream[$];
+          int e;
+          code = $fscanf(fd, "%d %d", index, e);
+          e_list.push_back(e);
+          for (int i = 0; i < e; i++) begin
+            code = $fscanf(fd, "%h", value);
+            stream.push_back(8'(value));
+          end
+          streams.push_back(stream);
+        end else if (kind == "U") begin
+          code = $fscanf(fd, "%d", count);
+          for (int i = 0; i < count; i++) begin
+            code = $fscanf(fd, "%h", value);
+            area.push_back(8'(value));
+          end
+        end else if (kind == "L") begin
+          code = $fscanf(fd, "%d", index);
+          reloads.push_back(index);
+        end else begin
+          fail($sformatf("case %0d: unknown line %s", cases, kind));
+          break;
+        end
+      end
+      $fclose(fd);
+      if (e_list.size() != case_blocks || reloads.size() != reload_count) fail($sformatf("case %0d: %0d blocks read", cases, e_list.size()));
+
+      sweep_record = record_from_words(words);
+      grid_addr[SWEEP_TAG] = 40'h30_0000_0000 + 40'(grid_beat * 32 + origin);
+      out_addr[SWEEP_TAG] = sweep_record.out_addr;
+      latency_max = cases % 4;
+      written.delete();
+      first_out   = out_blocks.size();
+      first_pulse = cursor_pulses;
+
+      foreach (e_list[b]) run_uci_block(SWEEP_TAG, SWEEP_UE, b, e_list[b], 1'b0, '0, -1);
+      foreach (reloads[r]) run_uci_block(SWEEP_TAG, SWEEP_UE, reloads[r], e_list[reloads[r]], 1'b1, cursors[first_pulse+reloads[r]+1], -1);
+      while (out_blocks.size() < first_out + case_blocks + reloads.size()) @(posedge clk);
+      repeat (200) @(posedge clk);
+      query(SWEEP_TAG, 1'b1);
+
+      // Every block's LLRs, the reloads' too, and the whole area
+      for (int n = 0; n < case_blocks + reloads.size(); n++) begin
+        int unsigned b;
+        b = (n < case_blocks) ? n : reloads[n-case_blocks];
+        wrong = 0;
+        if (out_blocks[first_out+n].index != b || out_blocks[first_out+n].err || out_blocks[first_out+n].llrs != e_list[b])
+          fail($sformatf(
+               "case %0d output %0d: block %0d with %0d LLRs, block %0d with %0d expected",
+               cases,
+               n,
+               out_blocks[first_out+n].index,
+               out_blocks[first_out+n].llrs,
+               b,
+               e_list[b]
+               ));
+        else for (int i = 0; i < e_list[b]; i++) if (block_llrs[first_out+n][i] != CH_W'(streams[b][i])) wrong++;
+        if (wrong) fail($sformatf("case %0d block %0d: %0d LLRs wrong", cases, b, wrong));
+      end
+      wrong   = 0;
+      missing = 0;
+      foreach (area[i]) begin
+        if (!written.exists(out_addr[SWEEP_TAG] + i)) missing++;
+        else if (written[out_addr[SWEEP_TAG]+i] != area[i]) wrong++;
+      end
+      stray = written.size() - (area.size() - missing);
+      if (wrong || missing || stray)
+        fail($sformatf("case %0d area of %0d bytes: %0d missing, %0d wrong, %0d outside", cases, area.size(), missing, wrong, stray));
+      if (u_dut.room != 64) fail($sformatf("case %0d: write buffer room %0d after the job", cases, u_dut.room));
+      tag.clear_valid <= 1'b1;
+      tag.clear_tag   <= TAG_W'(SWEEP_TAG);
+      @(posedge clk);
+      tag.clear_valid <= 1'b0;
+      cases++;
+    end
+  endtask
+
   initial begin
     int unsigned outside;
+    int unsigned sweep_cases;
     walk.req_valid = 1'b0;
     llr_in.valid = 1'b0;
     tag.query_tag = '0;
@@ -400,7 +551,10 @@ module tb_uci_smoke;
     if (outside) fail($sformatf("%0d bytes written outside the areas", outside));
     if (cursor_pulses != 6) fail($sformatf("%0d start cursor pulses, 6 expected", cursor_pulses));
     if (u_dut.room != 64) fail($sformatf("write buffer room %0d after the run", u_dut.room));
-    $display("smoke: %0d commands of %0d beats, %0d bursts, %0d UCI bytes, %0d blocks out", commands, command_beats, bursts, written.size(),
+
+    run_sweep(sweep_cases);
+    if (sweep_cases == 0) fail("no generated case ran");
+    $display("smoke: %0d generated jobs, %0d commands of %0d beats, %0d bursts, %0d blocks out", sweep_cases, commands, command_beats, bursts,
              out_blocks.size());
     if (failures == 0) $display("PASS: smoke");
     else $display("FAIL: %0d errors", failures);
