@@ -166,6 +166,7 @@ module ly_uci
   uci_cursor_t walk_cursor;
 
   // Fetch and queue
+  logic [(1<<BUF_W)-1:0] stage_abort;
   logic [SEQS-1:0] seq_aborted_now;
   // Only the checker reads the command's block
   /* verilator lint_off UNUSEDSIGNAL */
@@ -258,8 +259,11 @@ module ly_uci
   assign alloc_seq   = in_seq + SEQ_W'(blocks);
   assign block_alloc = request_take;
 
+  // Deadline stops by buffer, padded to every value of a buffer number
   always_comb begin
-    for (int s = 0; s < SEQS; s++) seq_aborted_now[s] = seq_live[s] && (seq_aborted[s] || ctl.abort_stage[seq_buffer[s]]);
+    stage_abort = '0;
+    for (int b = 0; b < STAGE_BUFFERS; b++) stage_abort[b] = ctl.abort_stage[b];
+    for (int s = 0; s < SEQS; s++) seq_aborted_now[s] = seq_live[s] && (seq_aborted[s] || stage_abort[seq_buffer[s]]);
   end
 
   always_ff @(posedge clk) begin
