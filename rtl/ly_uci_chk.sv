@@ -88,6 +88,10 @@ module ly_uci_chk
   logic [HOPS-1:0][CLASSES-1:0][COUNT_W-1:0] marked_next;
   logic [HOPS-1:0][CLASSES-1:0][COUNT_W-1:0] expected;
 
+  // A block that ends inside the grid's last chunk leaves the rest of it to the next
+  logic walk_at_end;
+  assign walk_at_end = cut_chunk.grid_last && (kept_res == cut_chunk.res);
+
   always_comb begin
     marked_next = marked;
     for (int c = 0; c < CLASSES; c++) begin
@@ -118,14 +122,14 @@ module ly_uci_chk
         end
       end else if (cut_take) begin
         marked <= marked_next;
-        if (cut_chunk.grid_last) chained <= 1'b0;
+        if (walk_at_end) chained <= 1'b0;
       end
       if (cursor_valid) saved_cursor <= cursor;
     end
   end
 
   class_counts_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) cut_take && cut_chunk.grid_last && chained |-> (marked_next == expected));
+  assert property (@(posedge clk) disable iff (!rst_n) cut_take && walk_at_end && chained |-> (marked_next == expected));
 
   // Nothing past the grid's end
   logic [GRID_W-1:0] grid_res;

@@ -197,6 +197,10 @@ module ly_uci_top_chk
 
   assign counting = walking && walk_fresh && cut_take && !walk_stop;
 
+  // A block that ends inside the grid's last chunk leaves the rest of it to the next
+  logic walk_at_end;
+  assign walk_at_end = cut_chunk.grid_last && (kept_res == cut_chunk.res);
+
   always_comb begin
     marked_next = marked[walk_ue];
     for (int c = 0; c < CLASSES; c++) begin
@@ -225,13 +229,13 @@ module ly_uci_top_chk
       if (walk_stop && walk_fresh) chained[walk_ue] <= 1'b0;
       if (counting) begin
         marked[walk_ue] <= marked_next;
-        if (cut_chunk.grid_last) chained[walk_ue] <= 1'b0;
+        if (walk_at_end) chained[walk_ue] <= 1'b0;
       end
     end
   end
 
   class_counts_over_job :
-  assert property (@(posedge clk) disable iff (!rst_n) counting && cut_chunk.grid_last && chained[walk_ue] |-> (marked_next == expected[walk_ue]));
+  assert property (@(posedge clk) disable iff (!rst_n) counting && walk_at_end && chained[walk_ue] |-> (marked_next == expected[walk_ue]));
 
 endmodule
 

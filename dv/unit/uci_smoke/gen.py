@@ -24,10 +24,16 @@ SEEDS = {"large": 71, "small": 72}
 Q_FORMS = {1: (1, 1), 2: (2, 1), 3: (1, 3), 4: (4, 1), 6: (6, 1), 8: (8, 1), 12: (6, 2), 16: (8, 2), 18: (6, 3), 24: (8, 3), 32: (8, 4)}
 
 
-def write_case(out, index, record, q, grid_beat, origin, sizes, reloads, ready, rng):
+def write_case(out, index, record, q, grid_beat, origin, sizes, reloads, ready, rng, read_error=False):
     grid = rng.integers(-31, 32, size=q * record.grid_res()).astype(np.int8)
     es = [q * s for s in sizes]
-    streams, area = uci.extract(record, grid, q, es)
+    errors = []
+    if read_error:
+        block = int(rng.integers(0, len(sizes)))
+        errors.append((block, int(rng.choice(list(uci.block_ranges(record, q, es, llr_addr=origin)[block].beats)))))
+    result = uci.outcome(record, grid, q, es, llr_addr=origin, read_errors=errors)
+    streams, _ = uci.extract(record, grid, q, es)
+    area = result.output
     qm, layers = Q_FORMS[q]
     words = np.frombuffer(uci.pack_record(record), dtype="<u4")
     lines = [f"P {index} {qm} {layers} {grid_beat} {origin} {len(sizes)} {len(reloads)} {ready}",
@@ -38,6 +44,10 @@ def write_case(out, index, record, q, grid_beat, origin, sizes, reloads, ready, 
     lines.append(f"U {len(area)} " + " ".join(f"{v:02x}" for v in area))
     for block in reloads:
         lines.append(f"L {block}")
+    for block, beat in errors:
+        lines.append(f"E {block} {beat} " + " ".join(f"{int(v) & 0xFF:02x}" for v in result.streams[block]))
+    lines.append("F " + " ".join(["1" if block in result.failed else "0" for block in range(len(sizes))]))
+    lines.append(f"C {int(result.complete)}")
     (out / f"case_{index:03d}.txt").write_text("\n".join(lines) + "\n")
 
 
@@ -63,7 +73,7 @@ def main():
             sizes = walk_gen.block_sizes(record, q, rng, int(rng.integers(1, 5)), walk_gen.special_cuts(record, q, rng))
             reloads = [int(rng.integers(0, len(sizes)))] if rng.random() < 0.5 else []
             write_case(out, index, record, q, int(rng.integers(0, 128)), int(rng.integers(0, BEAT)), sizes, reloads,
-                       int(rng.choice([100, 70, 40])), rng)
+                       int(rng.choice([100, 70, 40])), rng, read_error=bool(rng.random() < 0.4))
             index += 1
 
     # Dense UCI over long symbols, so that bursts wait for room in the write buffer

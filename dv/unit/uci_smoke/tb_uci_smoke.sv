@@ -57,6 +57,8 @@ module tb_uci_smoke;
   int unsigned case_layers = 1;
   int unsigned case_blocks = 2;
   int unsigned latency_max = 3;
+  int err_block = -1;
+  int err_beat = -1;
 
   function automatic logic [CH_W-1:0] grid_llr(int unsigned job, int unsigned b);
     if (job == SWEEP_TAG) return CH_W'(sweep_grid[b]);
@@ -185,6 +187,7 @@ module tb_uci_smoke;
     bit first;
     bit done;
     int unsigned sent;
+    int fetch_beat_now;
     logic [LLRS_PER_CYCLE-1:0][CH_W-1:0] llr;
     cb = block(job, ue, index, 1'b1, reload, e);
     walk.req_valid <= 1'b1;
@@ -218,9 +221,11 @@ module tb_uci_smoke;
         llr[i] = (b >= 0 && b < grid_bytes(job)) ? grid_llr(job, b) : '0;
       end
       done = fetch_last_q[0];
+      fetch_beat_now = int'(fetch_q[0]);
       void'(fetch_q.pop_front());
       void'(fetch_last_q.pop_front());
-      send_beat(cb, llr, 32, first, done, 1'b0);
+      if (job == SWEEP_TAG && !reload && index == err_block && fetch_beat_now == err_beat) send_beat(cb, '0, 32, first, done, 1'b1);
+      else send_beat(cb, llr, 32, first, done, 1'b0);
       first = 1'b0;
       sent++;
     end
@@ -248,8 +253,8 @@ module tb_uci_smoke;
     if (rst_n && llr_out.valid && llr_out.ready) begin
       if (llr_out.first == out_open) fail($sformatf("first flag %0b with a block open %0b", llr_out.first, out_open));
       for (int i = 0; i < llr_out.count; i++) out_llrs.push_back(llr_out.llr[i]);
-      if (!llr_out.last && llr_out.count != 32) fail($sformatf("beat of %0d LLRs commands_before the last", llr_out.count));
-      if (llr_out.err && !llr_out.last) fail("err commands_before the last beat");
+      if (!llr_out.last && llr_out.count != 32) fail($sformatf("beat of %0d LLRs ahead of the last", llr_out.count));
+      if (llr_out.err && !llr_out.last) fail("err ahead of the last beat");
       out_open = !llr_out.last;
       if (llr_out.last) begin
         out_blocks.push_back('{llr_out.cb.tag, llr_out.cb.cb, llr_out.cb.uci, llr_out.err, llr_out.count == 0, out_llrs.size()});
@@ -378,7 +383,10 @@ module tb_uci_smoke;
     int unsigned e_list[$];
     logic [7:0] streams[$][$];
     logic [7:0] area[$];
+    logic [7:0] err_stream[$];
     int unsigned reloads[$];
+    bit failed[$];
+    int complete;
     if (!$value$plusargs("cases=%s", case_dir)) case_dir = ".";
     cases = 0;
     forever begin
@@ -394,6 +402,11 @@ module tb_uci_smoke;
       area.delete();
       reloads.delete();
       sweep_grid.delete();
+      err_stream.delete();
+      failed.delete();
+      err_block = -1;
+      err_beat = -1;
+      complete = 1;
       code = $fscanf(fd, "%s %d %d %d %d %d %d %d %d", kind, index, case_qm, case_layers, grid_beat, origin, case_blocks, reload_count, ready_pct);
       if (code != 9 || kind != "P") fail($sformatf("case %0d: bad parameter line", cases));
       forever begin
@@ -426,6 +439,19 @@ module tb_uci_smoke;
         end else if (kind == "L") begin
           code = $fscanf(fd, "%d", index);
           reloads.push_back(index);
+        end else if (kind == "E") begin
+          code = $fscanf(fd, "%d %d", err_block, err_beat);
+          for (int i = 0; i < e_list[err_block]; i++) begin
+            code = $fscanf(fd, "%h", value);
+            err_stream.push_back(8'(value));
+          end
+        end else if (kind == "F") begin
+          for (int b = 0; b < case_blocks; b++) begin
+            code = $fscanf(fd, "%d", value);
+            failed.push_back(value != 0);
+          end
+        end else if (kind == "C") begin
+          code = $fscanf(fd, "%d", complete);
         end else begin
           fail($sformatf("case %0d: unknown line %s", cases, kind));
           break;
@@ -435,6 +461,8 @@ module tb_uci_smoke;
       if (e_list.size() != case_blocks || reloads.size() != reload_count) fail($sformatf("case %0d: %0d blocks read", cases, e_list.size()));
 
       sweep_record = record_from_words(words);
+      $display("case %0d: Q %0d, %0d blocks, %0d reloads, read error in block %0d, from cycle %0d", cases, case_qm * case_layers, case_blocks,
+               reloads.size(), err_block, cycle);
       grid_addr[SWEEP_TAG] = 40'h30_0000_0000 + 40'(grid_beat * 32 + origin);
       out_addr[SWEEP_TAG] = sweep_record.out_addr;
       latency_max = cases % 4;
@@ -446,14 +474,14 @@ module tb_uci_smoke;
       foreach (reloads[r]) run_uci_block(SWEEP_TAG, SWEEP_UE, reloads[r], e_list[reloads[r]], 1'b1, cursors[first_pulse+reloads[r]+1], -1);
       while (out_blocks.size() < first_out + case_blocks + reloads.size()) @(posedge clk);
       repeat (200) @(posedge clk);
-      query(SWEEP_TAG, 1'b1);
+      query(SWEEP_TAG, complete != 0);
 
       // Every block's LLRs, the reloads' too, and the whole area
       for (int n = 0; n < case_blocks + reloads.size(); n++) begin
         int unsigned b;
         b = (n < case_blocks) ? n : reloads[n-case_blocks];
         wrong = 0;
-        if (out_blocks[first_out+n].index != b || out_blocks[first_out+n].err || out_blocks[first_out+n].llrs != e_list[b])
+        if (out_blocks[first_out+n].index != b || out_blocks[first_out+n].llrs != e_list[b])
           fail($sformatf(
                "case %0d output %0d: block %0d with %0d LLRs, block %0d with %0d expected",
                cases,
@@ -463,7 +491,13 @@ module tb_uci_smoke;
                b,
                e_list[b]
                ));
+        else if (n < case_blocks && b == err_block)
+          for (int i = 0; i < e_list[b]; i++) begin
+            if (block_llrs[first_out+n][i] != CH_W'(err_stream[i])) wrong++;
+          end
         else for (int i = 0; i < e_list[b]; i++) if (block_llrs[first_out+n][i] != CH_W'(streams[b][i])) wrong++;
+        if (out_blocks[first_out+n].err != (n < case_blocks && failed[b]))
+          fail($sformatf("case %0d output %0d: err %0b", cases, n, out_blocks[first_out+n].err));
         if (wrong) fail($sformatf("case %0d block %0d: %0d LLRs wrong", cases, b, wrong));
       end
       wrong   = 0;
