@@ -65,6 +65,17 @@ module ly_uci
     logic [BUF_W-1:0] buffer;
   } out_block_t;
 
+  typedef struct packed {
+    logic [BEAT_BYTES-1:0][CH_W-1:0] llr;
+    byte_class_e [BEAT_BYTES-1:0] classes;
+    logic error;
+    logic last;
+    logic burst_end;
+    logic [CREDIT_W-1:0] credit;
+    logic stop;
+    logic drop_uci;
+  } extract_in_t;
+
   typedef enum logic [1:0] {
     SET_IDLE,
     SET_RECORD,
@@ -205,6 +216,13 @@ module ly_uci
   // Extractor
   logic ext_in_valid;
   logic ext_in_ready;
+  extract_in_t ext_in;
+  extract_in_t skid_out;
+  logic skid_valid;
+  logic skid_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0] skid_level;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [BEAT_BYTES-1:0][CH_W-1:0] ext_llr;
   byte_class_e [BEAT_BYTES-1:0] ext_class;
   logic ext_error;
@@ -259,11 +277,13 @@ module ly_uci
   assign alloc_seq   = in_seq + SEQ_W'(blocks);
   assign block_alloc = request_take;
 
-  // Deadline stops by buffer, padded to every value of a buffer number
+  // Deadline stops by buffer, padded to every value of a buffer number. We act
+  // on a stop from the cycle after it, which keeps the stop off every path to
+  // our ports, and the LLR fetch already refuses the block's commands in that cycle.
   always_comb begin
     stage_abort = '0;
     for (int b = 0; b < STAGE_BUFFERS; b++) stage_abort[b] = ctl.abort_stage[b];
-    for (int s = 0; s < SEQS; s++) seq_aborted_now[s] = seq_live[s] && (seq_aborted[s] || stage_abort[seq_buffer[s]]);
+    for (int s = 0; s < SEQS; s++) seq_aborted_now[s] = seq_live[s] && seq_aborted[s];
   end
 
   always_ff @(posedge clk) begin
@@ -278,7 +298,7 @@ module ly_uci
       blocks <= blocks + LEVEL_W'(block_alloc) - LEVEL_W'(block_free);
       if (block_free) in_seq <= in_seq + 1'b1;
       for (int s = 0; s < SEQS; s++) begin
-        if (seq_aborted_now[s] || (tail_seen && in_seq == SEQ_W'(s))) seq_aborted[s] <= 1'b1;
+        if ((seq_live[s] && stage_abort[seq_buffer[s]]) || (tail_seen && in_seq == SEQ_W'(s))) seq_aborted[s] <= 1'b1;
         if (set_done && set_skip && set_seq == SEQ_W'(s)) seq_walked[s] <= 1'b1;
         if (walking && walk_seq == SEQ_W'(s) && walk_req_ready) seq_walked[s] <= 1'b1;
         if (block_free && in_seq == SEQ_W'(s)) seq_live[s] <= 1'b0;
@@ -558,20 +578,48 @@ module ly_uci
   end
 
   assign ext_in_valid = data_go || stop_go;
-  assign ext_llr = stop_go ? '0 : llr_in.llr;
-  assign ext_class = stop_go ? {BEAT_BYTES{BYTE_NONE}} : queue_class;
-  assign ext_error = llr_in.err || stop_go;
-  assign ext_last = llr_in.last;
-  assign ext_burst_end = stop_go || queue_burst_end;
-  assign ext_credit = stop_go ? CREDIT_W'(credit_open[in_seq]) : queue_credit;
-  assign ext_stop = stop_go;
-  assign ext_drop_uci = seq_reload[in_seq];
+  always_comb begin
+    ext_in.llr = stop_go ? '0 : llr_in.llr;
+    ext_in.classes = stop_go ? {BEAT_BYTES{BYTE_NONE}} : queue_class;
+    ext_in.error = llr_in.err || stop_go;
+    ext_in.last = llr_in.last;
+    ext_in.burst_end = stop_go || queue_burst_end;
+    ext_in.credit = stop_go ? CREDIT_W'(credit_open[in_seq]) : queue_credit;
+    ext_in.stop = stop_go;
+    ext_in.drop_uci = seq_reload[in_seq];
+  end
 
-  ly_uci_extract u_extract (
+  // Two beats ahead of the extractor, so that the extractor's ready chain
+  // does not reach the LLR fetch's ready in the same cycle
+  ly_fifo #(
+      .WIDTH($bits(extract_in_t)),
+      .DEPTH(2)
+  ) u_extract_skid (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(ext_in_valid),
       .in_ready(ext_in_ready),
+      .in_data(ext_in),
+      .out_valid(skid_valid),
+      .out_ready(skid_ready),
+      .out_data(skid_out),
+      .level(skid_level)
+  );
+
+  assign ext_llr = skid_out.llr;
+  assign ext_class = skid_out.classes;
+  assign ext_error = skid_out.error;
+  assign ext_last = skid_out.last;
+  assign ext_burst_end = skid_out.burst_end;
+  assign ext_credit = skid_out.credit;
+  assign ext_stop = skid_out.stop;
+  assign ext_drop_uci = skid_out.drop_uci;
+
+  ly_uci_extract u_extract (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(skid_valid),
+      .in_ready(skid_ready),
       .in_llr(ext_llr),
       .in_class(ext_class),
       .in_error(ext_error),
