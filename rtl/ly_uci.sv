@@ -311,8 +311,8 @@ module ly_uci
       // Room reserved for a block and not yet handed back through its beats
       for (int s = 0; s < SEQS; s++) begin
         credit_open[s] <= credit_open[s] + ((reserve_valid && reserve_seq == SEQ_W'(s)) ? CREDIT_SUM_W'(reserve_entries) : '0) -
-            ((data_go && queue_burst_end && in_seq == SEQ_W'(s)) ? CREDIT_SUM_W'(queue_credit) : '0) -
-            ((stop_go && in_seq == SEQ_W'(s)) ? credit_open[s] : '0);
+            ((data_go && !llr_in.last && queue_burst_end && in_seq == SEQ_W'(s)) ? CREDIT_SUM_W'(queue_credit) : '0) -
+            ((block_free && in_seq == SEQ_W'(s)) ? credit_open[s] : '0);
       end
     end
   end
@@ -522,6 +522,7 @@ module ly_uci
       .clk(clk),
       .rst_n(rst_n),
       .walk_seq(walk_seq),
+      .walk_new(walk_start),
       .walk_reload(walk_reload),
       .walk_drop(walk_stop),
       .page_beat(walk_page_beat),
@@ -554,8 +555,9 @@ module ly_uci
 
   // Input side. A returned beat of a UCI block takes its queue entry into the
   // extractor. The tail beat of a stopped block first drops the block's queue
-  // entries, once its walk can add no more, and then leaves as a stop beat
-  // that hands back the room the block still holds.
+  // entries, once its walk can add no more, and then leaves as a stop beat.
+  // A block's last beat or stop beat hands back all the room the block still
+  // holds, its flush entries included.
   assign in_uci = llr_in.valid && llr_in.cb.uci;
   assign in_tail = llr_in.last && (llr_in.count == '0);
   assign tail_seen = in_uci && in_tail && (blocks != '0);
@@ -584,7 +586,7 @@ module ly_uci
     ext_in.error = llr_in.err || stop_go;
     ext_in.last = llr_in.last;
     ext_in.burst_end = stop_go || queue_burst_end;
-    ext_in.credit = stop_go ? CREDIT_W'(credit_open[in_seq]) : queue_credit;
+    ext_in.credit = (stop_go || llr_in.last) ? CREDIT_W'(credit_open[in_seq]) : queue_credit;
     ext_in.stop = stop_go;
     ext_in.drop_uci = seq_reload[in_seq];
   end

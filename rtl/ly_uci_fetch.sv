@@ -4,11 +4,17 @@
 // buffer has room for its UCI bytes, and that room is reserved before the
 // command is offered. A reload queues and asks only for the beats that hold
 // UL-SCH bytes, and reserves nothing.
+//
+// The first command of a first load also reserves one entry per class for the
+// partial beats that a deadline stop flushes. The block keeps those entries
+// until its last beat or its stop beat hands them back, because a stop can
+// come when no command of the block is left to pay for the flush.
 module ly_uci_fetch
   import ly_pkg::BURST_MAX;
   import ly_uci_pkg::*;
   import ly_uci_out_pkg::CREDIT_W;
   import ly_uci_out_pkg::ROOM_W;
+  import ly_uci_out_pkg::OUT_CLASSES;
 #(
     parameter int unsigned SEQ_W = 2,
     parameter int unsigned QUEUE_DEPTH = 256,
@@ -18,6 +24,7 @@ module ly_uci_fetch
     input logic rst_n,
 
     input logic [SEQ_W-1:0] walk_seq,
+    input logic walk_new,
     input logic walk_reload,
     input logic walk_drop,
     input logic [6:0] page_beat,
@@ -88,6 +95,7 @@ module ly_uci_fetch
   logic page_end;
   logic close;
   logic [CREDIT_W-1:0] credit;
+  logic walk_first;
   command_t command;
   logic command_push;
 
@@ -159,10 +167,16 @@ module ly_uci_fetch
       command.beat   = run_beat;
       command.beats  = run_beats;
       command.last   = beat_walk_end;
-      command.credit = credit;
+      command.credit = credit + ((walk_first && !walk_reload) ? CREDIT_W'(OUT_CLASSES) : '0);
     end
   end
   assign command_push = close || skip_close;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) walk_first <= 1'b0;
+    else if (walk_new) walk_first <= 1'b1;
+    else if (command_push) walk_first <= 1'b0;
+  end
 
   ly_fifo #(
       .WIDTH($bits(command_t)),

@@ -17,6 +17,7 @@ module ly_uci_top_chk
     input logic set_skip,
     input logic set_fresh,
     input logic set_first,
+    input logic walk_start,
     input logic set_cursor_ok,
     input logic set_matched,
     input logic [SEQ_W-1:0] set_seq,
@@ -125,6 +126,14 @@ module ly_uci_top_chk
 
   assign closing_bytes = command_bytes + (walk_reload ? 16'd0 : 16'(beat_uci_bytes));
 
+  // The first command of a first load also holds the flush entries of the block
+  logic first_command;
+  always_ff @(posedge clk) begin
+    if (!rst_n) first_command <= 1'b0;
+    else if (walk_start) first_command <= 1'b1;
+    else if (fetch_close || fetch_skip_close) first_command <= 1'b0;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       command_bytes <= '0;
@@ -134,7 +143,9 @@ module ly_uci_top_chk
       else if (fetch_close) command_bytes <= '0;
       else if (fetch_skip_close) command_bytes <= '0;
       else if (fetch_take && fetch_keep) command_bytes <= closing_bytes;
-      if (fetch_close) expected_credit.push_back(walk_reload ? '0 : CREDIT_W'((closing_bytes + 16'd31) / 16'd32 + 16'd5));
+      if (fetch_close)
+        expected_credit.push_back(
+            walk_reload ? '0 : CREDIT_W'((closing_bytes + 16'd31) / 16'd32 + 16'd5 + (first_command ? 16'(OUT_CLASSES) : 16'd0)));
       else if (fetch_skip_close) expected_credit.push_back('0);
       if (fetch_cmd_pop && expected_credit.size() != 0) void'(expected_credit.pop_front());
     end
@@ -145,10 +156,11 @@ module ly_uci_top_chk
   offered_after_reservation :
   assert property (@(posedge clk) disable iff (!rst_n) fetch_valid |-> head_reserved);
 
-  // A block that ends normally has handed back every reservation with its beats
+  // A block that ends normally has handed back every reservation but its last
+  // burst's and its flush entries with its beats
   credit_returned :
   assert property (@(posedge clk) disable iff (!rst_n) data_go && llr_in_last && seq_fresh[in_seq] |->
-      (in_credit_open == (queue_burst_end ? 12'(queue_credit) : 12'd0)));
+      queue_burst_end && (in_credit_open == 12'(queue_credit) + 12'(OUT_CLASSES)));
   stop_credit_fits :
   assert property (@(posedge clk) disable iff (!rst_n) stop_go |-> (in_credit_open < 12'(1 << CREDIT_W)));
 
@@ -248,6 +260,7 @@ bind ly_uci ly_uci_top_chk #(
     .set_skip(set_skip),
     .set_fresh(set_fresh),
     .set_first(set_first),
+    .walk_start(walk_start),
     .set_cursor_ok(set_cursor_ok),
     .set_matched(set_matched),
     .set_seq(set_seq),

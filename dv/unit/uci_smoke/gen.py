@@ -24,7 +24,7 @@ SEEDS = {"large": 71, "small": 72}
 Q_FORMS = {1: (1, 1), 2: (2, 1), 3: (1, 3), 4: (4, 1), 6: (6, 1), 8: (8, 1), 12: (6, 2), 16: (8, 2), 18: (6, 3), 24: (8, 3), 32: (8, 4)}
 
 
-def write_case(out, index, record, q, grid_beat, origin, sizes, reloads, ready, rng, read_error=False):
+def write_case(out, index, record, q, grid_beat, origin, sizes, reloads, ready, rng, read_error=False, stop=False):
     grid = rng.integers(-31, 32, size=q * record.grid_res()).astype(np.int8)
     es = [q * s for s in sizes]
     errors = []
@@ -48,6 +48,11 @@ def write_case(out, index, record, q, grid_beat, origin, sizes, reloads, ready, 
         lines.append(f"E {block} {beat} " + " ".join(f"{int(v) & 0xFF:02x}" for v in result.streams[block]))
     lines.append("F " + " ".join(["1" if block in result.failed else "0" for block in range(len(sizes))]))
     lines.append(f"C {int(result.complete)}")
+    # A deadline stop after some of a block's beats; the job's later blocks stop before any
+    if stop:
+        block = int(rng.integers(0, len(sizes)))
+        beats = len(uci.block_ranges(record, q, es, llr_addr=origin)[block].beats)
+        lines.append(f"S {block} {int(rng.integers(0, beats))}")
     (out / f"case_{index:03d}.txt").write_text("\n".join(lines) + "\n")
 
 
@@ -71,9 +76,10 @@ def main():
             record.out_addr = 0x40000 + 0x8000 * index
             walk_gen.check_fit(record)
             sizes = walk_gen.block_sizes(record, q, rng, int(rng.integers(1, 5)), walk_gen.special_cuts(record, q, rng))
-            reloads = [int(rng.integers(0, len(sizes)))] if rng.random() < 0.5 else []
+            stop = bool(rng.random() < 0.3)
+            reloads = [int(rng.integers(0, len(sizes)))] if rng.random() < 0.5 and not stop else []
             write_case(out, index, record, q, int(rng.integers(0, 128)), int(rng.integers(0, BEAT)), sizes, reloads,
-                       int(rng.choice([100, 70, 40])), rng, read_error=bool(rng.random() < 0.4))
+                       int(rng.choice([100, 70, 40])), rng, read_error=bool(rng.random() < 0.4), stop=stop)
             index += 1
 
     # Dense UCI over long symbols, so that bursts wait for room in the write buffer

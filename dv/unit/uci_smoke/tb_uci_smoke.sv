@@ -387,6 +387,8 @@ module tb_uci_smoke;
     int unsigned reloads[$];
     bit failed[$];
     int complete;
+    int stop_block;
+    int stop_beats;
     if (!$value$plusargs("cases=%s", case_dir)) case_dir = ".";
     cases = 0;
     forever begin
@@ -407,6 +409,8 @@ module tb_uci_smoke;
       err_block = -1;
       err_beat = -1;
       complete = 1;
+      stop_block = -1;
+      stop_beats = -1;
       code = $fscanf(fd, "%s %d %d %d %d %d %d %d %d", kind, index, case_qm, case_layers, grid_beat, origin, case_blocks, reload_count, ready_pct);
       if (code != 9 || kind != "P") fail($sformatf("case %0d: bad parameter line", cases));
       forever begin
@@ -452,6 +456,8 @@ module tb_uci_smoke;
           end
         end else if (kind == "C") begin
           code = $fscanf(fd, "%d", complete);
+        end else if (kind == "S") begin
+          code = $fscanf(fd, "%d %d", stop_block, stop_beats);
         end else begin
           fail($sformatf("case %0d: unknown line %s", cases, kind));
           break;
@@ -470,17 +476,33 @@ module tb_uci_smoke;
       first_out   = out_blocks.size();
       first_pulse = cursor_pulses;
 
-      foreach (e_list[b]) run_uci_block(SWEEP_TAG, SWEEP_UE, b, e_list[b], 1'b0, '0, -1);
+      foreach (e_list[b]) begin
+        int stop_after;
+        stop_after = (stop_block < 0 || b < stop_block) ? -1 : (b == stop_block) ? stop_beats : 0;
+        run_uci_block(SWEEP_TAG, SWEEP_UE, b, e_list[b], 1'b0, '0, stop_after);
+      end
       foreach (reloads[r]) run_uci_block(SWEEP_TAG, SWEEP_UE, reloads[r], e_list[reloads[r]], 1'b1, cursors[first_pulse+reloads[r]+1], -1);
       while (out_blocks.size() < first_out + case_blocks + reloads.size()) @(posedge clk);
       repeat (200) @(posedge clk);
-      query(SWEEP_TAG, complete != 0);
+      query(SWEEP_TAG, complete != 0 && stop_block < 0);
 
       // Every block's LLRs, the reloads' too, and the whole area
       for (int n = 0; n < case_blocks + reloads.size(); n++) begin
         int unsigned b;
         b = (n < case_blocks) ? n : reloads[n-case_blocks];
         wrong = 0;
+        // A stopped block ends with the tail after a prefix of its LLRs
+        if (stop_block >= 0 && n >= stop_block) begin
+          if (out_blocks[first_out+n].index != b || !out_blocks[first_out+n].tail || !out_blocks[first_out+n].err ||
+              out_blocks[first_out+n].llrs > e_list[b])
+            fail($sformatf("case %0d stopped block %0d: tail %0b, %0d LLRs", cases, b, out_blocks[first_out+n].tail, out_blocks[first_out+n].llrs));
+          else
+            for (int i = 0; i < out_blocks[first_out+n].llrs; i++) begin
+              if (block_llrs[first_out+n][i] != CH_W'((b == err_block) ? err_stream[i] : streams[b][i])) wrong++;
+            end
+          if (wrong) fail($sformatf("case %0d stopped block %0d: %0d LLRs wrong", cases, b, wrong));
+          continue;
+        end
         if (out_blocks[first_out+n].index != b || out_blocks[first_out+n].llrs != e_list[b])
           fail($sformatf(
                "case %0d output %0d: block %0d with %0d LLRs, block %0d with %0d expected",
@@ -507,7 +529,16 @@ module tb_uci_smoke;
         else if (written[out_addr[SWEEP_TAG]+i] != area[i]) wrong++;
       end
       stray = written.size() - (area.size() - missing);
-      if (wrong || missing || stray)
+      if (stop_block >= 0)
+        $display(
+            "case %0d: stopped in block %0d after %0d beats, %0d of %0d UCI bytes written",
+            cases,
+            stop_block,
+            stop_beats,
+            area.size() - missing,
+            area.size()
+        );
+      if (wrong || (missing && stop_block < 0) || stray)
         fail($sformatf("case %0d area of %0d bytes: %0d missing, %0d wrong, %0d outside", cases, area.size(), missing, wrong, stray));
       if (u_dut.room != 64) fail($sformatf("case %0d: write buffer room %0d after the job", cases, u_dut.room));
       tag.clear_valid <= 1'b1;
