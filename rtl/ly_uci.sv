@@ -114,7 +114,6 @@ module ly_uci
   logic [BUF_W-1:0] set_buffer;
   uci_cursor_t set_req_cursor;
   uci_record_t set_record;
-  saved_cursor_t set_saved;
   logic set_cursor_ok;
   logic [QBYTES_W-1:0] set_q;
   logic [STEP_W-1:0] set_step;
@@ -333,7 +332,8 @@ module ly_uci
   assign request_take = walk.req_valid && walk.req_ready;
   assign rec.rd_valid = request_take;
   assign rec.rd_tag = walk.req_cb.tag;
-  assign cursor_rd = request_take;
+  // The UE's cursor is read as late as the setup allows, at its last step
+  assign cursor_rd = (set_state == SET_MATH) && (set_step == STEP_W'(DIVIDE_STEPS - 1));
 
   assign trial = {remainder, numerator[E_W-1]};
 
@@ -364,11 +364,9 @@ module ly_uci
       set_cb <= walk.req_cb;
       set_buffer <= walk.req_buffer;
       set_req_cursor <= walk.req_cursor;
-      set_cursor_ok <= cursor_ok[walk.req_cb.ue];
     end
     if (set_state == SET_RECORD) begin
       set_record <= rec.rd_record;
-      set_saved <= cursor_rd_data;
       set_q <= QBYTES_W'(set_cb.qm * set_cb.layers);
       numerator <= set_cb.e;
       remainder <= '0;
@@ -422,9 +420,10 @@ module ly_uci
   // block is not walked and waits for its stop.
   assign set_fresh = !set_cb.reload;
   assign set_first = set_fresh && (set_cb.cb == '0);
-  assign set_matched = set_cursor_ok && (set_saved.tag == set_cb.tag) && (set_saved.cb == set_cb.cb);
+  assign set_cursor_ok = cursor_ok[set_cb.ue];
+  assign set_matched = set_cursor_ok && (cursor_rd_data.tag == set_cb.tag) && (cursor_rd_data.cb == set_cb.cb);
   assign set_skip = seq_aborted_now[set_seq] || (set_fresh && !set_first && !set_matched);
-  assign set_cursor = set_first ? cursor_at_start(set_record, set_cb.llr_addr[4:0]) : (set_fresh ? set_saved.cursor : set_req_cursor);
+  assign set_cursor = set_first ? cursor_at_start(set_record, set_cb.llr_addr[4:0]) : (set_fresh ? cursor_rd_data.cursor : set_req_cursor);
   // The walker takes a request only once we have seen it idle, so a stop
   // that is still asserted for the walk before can never swallow it
   assign walk_req_valid = (set_state == SET_WALK) && !set_skip && walk_req_ready && !walking;
@@ -449,7 +448,7 @@ module ly_uci
   ) u_cursors (
       .clk(clk),
       .rd_en(cursor_rd),
-      .rd_addr(walk.req_cb.ue),
+      .rd_addr(set_cb.ue),
       .rd_data(cursor_rd_data),
       .wr_en(cursor_wr),
       .wr_addr(walk_ue),
