@@ -302,6 +302,22 @@ module tb_uci_smoke;
     end
   end
 
+  // Events of the run, so that the log shows what the cases reached
+  int unsigned skipped_walks = 0;
+  int unsigned stopped_walks = 0;
+  int unsigned room_waits = 0;
+  int unsigned stop_beats_seen = 0;
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.set_done && u_dut.set_skip) skipped_walks++;
+      if (u_dut.walk_stop && !$past(u_dut.walk_stop)) stopped_walks++;
+      if (u_dut.u_fetch.cmd_valid && !u_dut.u_fetch.head_reserved && !u_dut.u_fetch.head_aborted && !u_dut.reserve_valid &&
+          (u_dut.u_fetch.cmd_head.credit != 0))
+        room_waits++;
+      if (u_dut.stop_go) stop_beats_seen++;
+    end
+  end
+
   // Start cursors by job and block, for the reload
   uci_cursor_t cursors[int];
   int unsigned cursor_pulses = 0;
@@ -621,6 +637,10 @@ module tb_uci_smoke;
     if (sweep_cases == 0) fail("no generated case ran");
     $display("smoke: %0d generated jobs, %0d commands of %0d beats, %0d bursts, %0d blocks out", sweep_cases, commands, command_beats, bursts,
              out_blocks.size());
+    $display("smoke: %0d walks not started, %0d walks stopped, %0d stop beats, %0d cycles a command waited for room", skipped_walks, stopped_walks,
+             stop_beats_seen, room_waits);
+    if (room_waits == 0) fail("no command waited for room in the write buffer");
+    if (stopped_walks == 0) fail("no walk was stopped in mid-walk");
     if (failures == 0) $display("PASS: smoke");
     else $display("FAIL: %0d errors", failures);
     $finish;
