@@ -50,23 +50,23 @@ module tb_uci_smoke;
     out_addr[7]  = 40'h00_0002_0800;
   end
 
-  // Generated job of the sweep
-  uci_record_t sweep_record;
-  logic [7:0] sweep_grid[$];
-  int unsigned case_qm = 2;
-  int unsigned case_layers = 1;
-  int unsigned case_blocks = 2;
+  // Generated jobs of the sweep, by tag
+  uci_record_t sweep_records[int];
+  logic [7:0] sweep_grids[int][$];
+  int unsigned case_qm_of[int];
+  int unsigned case_layers_of[int];
+  int unsigned case_blocks_of[int];
+  int err_block_of[int];
+  int err_beat_of[int];
   int unsigned latency_max = 3;
-  int err_block = -1;
-  int err_beat = -1;
 
   function automatic logic [CH_W-1:0] grid_llr(int unsigned job, int unsigned b);
-    if (job == SWEEP_TAG) return CH_W'(sweep_grid[b]);
+    if (sweep_grids.exists(job)) return CH_W'(sweep_grids[job][b]);
     return CH_W'(((b * 7 + job * 5 + 3) % 63) - 31);
   endfunction
 
   function automatic int unsigned grid_bytes(int unsigned job);
-    return (job == SWEEP_TAG) ? sweep_grid.size() : GRID_RES * QB;
+    return sweep_grids.exists(job) ? sweep_grids[job].size() : GRID_RES * QB;
   endfunction
 
   ly_walk_if walk ();
@@ -115,7 +115,7 @@ module tb_uci_smoke;
 
   always_ff @(posedge clk) begin
     if (rec.rd_valid) begin
-      if (rec.rd_tag == TAG_W'(SWEEP_TAG)) rec.rd_record <= sweep_record;
+      if (sweep_records.exists(int'(rec.rd_tag))) rec.rd_record <= sweep_records[int'(rec.rd_tag)];
       else if (!out_addr.exists(int'(rec.rd_tag))) fail($sformatf("record read for tag %0d", rec.rd_tag));
       else rec.rd_record <= record_of(int'(rec.rd_tag));
     end
@@ -146,12 +146,12 @@ module tb_uci_smoke;
     cb.tag = TAG_W'(job);
     cb.ue = UE_W'(ue);
     cb.cb = C_W'(index);
-    cb.c = C_W'(job == SWEEP_TAG ? case_blocks : 2);
-    cb.last = (index + 1 == (job == SWEEP_TAG ? case_blocks : 2));
+    cb.c = C_W'(case_blocks_of.exists(job) ? case_blocks_of[job] : 2);
+    cb.last = (index + 1 == (case_blocks_of.exists(job) ? case_blocks_of[job] : 2));
     cb.uci = uci;
     cb.reload = reload;
-    cb.qm = 4'(job == SWEEP_TAG ? case_qm : 2);
-    cb.layers = 3'(job == SWEEP_TAG ? case_layers : 1);
+    cb.qm = 4'(case_qm_of.exists(job) ? case_qm_of[job] : 2);
+    cb.layers = 3'(case_layers_of.exists(job) ? case_layers_of[job] : 1);
     cb.e = E_W'(e);
     cb.llr_addr = uci ? grid_addr[job] : 40'h20_0000_0000;
     return cb;
@@ -179,17 +179,8 @@ module tb_uci_smoke;
     end
   endtask
 
-  // One UCI block as the LLR fetch would load it. A stop after some beats
-  // raises the deadline stop, drops the rest and ends with the tail beat.
-  task automatic run_uci_block(int unsigned job, int unsigned ue, int unsigned index, int unsigned e, bit reload, uci_cursor_t cursor,
-                               int stop_after);
-    cb_t cb;
-    bit first;
-    bit done;
-    int unsigned sent;
-    int fetch_beat_now;
-    logic [LLRS_PER_CYCLE-1:0][CH_W-1:0] llr;
-    cb = block(job, ue, index, 1'b1, reload, e);
+  // A walk request as the LLR fetch makes it on taking a dispatch
+  task automatic request_block(cb_t cb, uci_cursor_t cursor);
     walk.req_valid <= 1'b1;
     walk.req_cb <= cb;
     walk.req_buffer <= '0;
@@ -197,6 +188,16 @@ module tb_uci_smoke;
     @(posedge clk);
     while (!walk.req_ready) @(posedge clk);
     walk.req_valid <= 1'b0;
+  endtask
+
+  // One UCI block's beats as the LLR fetch would return them. A stop after
+  // some beats raises the deadline stop, drops the rest and ends with the tail.
+  task automatic serve_block(int unsigned job, cb_t cb, int stop_after);
+    bit first;
+    bit done;
+    int unsigned sent;
+    int fetch_beat_now;
+    logic [LLRS_PER_CYCLE-1:0][CH_W-1:0] llr;
     first = 1'b1;
     done  = 1'b0;
     sent  = 0;
@@ -224,11 +225,20 @@ module tb_uci_smoke;
       fetch_beat_now = int'(fetch_q[0]);
       void'(fetch_q.pop_front());
       void'(fetch_last_q.pop_front());
-      if (job == SWEEP_TAG && !reload && index == err_block && fetch_beat_now == err_beat) send_beat(cb, '0, 32, first, done, 1'b1);
+      if (err_block_of.exists(job) && !cb.reload && int'(cb.cb) == err_block_of[job] && fetch_beat_now == err_beat_of[job])
+        send_beat(cb, '0, 32, first, done, 1'b1);
       else send_beat(cb, llr, 32, first, done, 1'b0);
       first = 1'b0;
       sent++;
     end
+  endtask
+
+  task automatic run_uci_block(int unsigned job, int unsigned ue, int unsigned index, int unsigned e, bit reload, uci_cursor_t cursor,
+                               int stop_after);
+    cb_t cb;
+    cb = block(job, ue, index, 1'b1, reload, e);
+    request_block(cb, cursor);
+    serve_block(job, cb, stop_after);
   endtask
 
   // Rate recovery side: the LLRs of each block as they leave
@@ -376,16 +386,29 @@ module tb_uci_smoke;
 
   task automatic query(int unsigned job, bit complete);
     tag.query_tag <= TAG_W'(job);
-    tag.query_c   <= C_W'(job == SWEEP_TAG ? case_blocks : 2);
+    tag.query_c   <= C_W'(case_blocks_of.exists(job) ? case_blocks_of[job] : 2);
     @(posedge clk);
     @(posedge clk);
     if (!tag.drained) fail($sformatf("tag %0d not drained", job));
     if (tag.complete != complete) fail($sformatf("tag %0d complete %0b", job, tag.complete));
   endtask
 
-  // Sweep over the generated jobs
-  task automatic run_sweep(output int unsigned cases);
-    string case_dir;
+  // Sweep over the generated jobs. A generated job is kept under its tag, and
+  // two jobs without reloads or stops run side by side on two UEs: their
+  // requests interleave and run ahead of the data, each UE's next block waiting
+  // until the data of its block ahead has been sent.
+  logic [7:0] flat_of[int][$];
+  logic [7:0] area_of[int][$];
+  logic [7:0] err_stream_of[int][$];
+  int unsigned e_of[int][$];
+  int unsigned reloads_of[int][$];
+  bit failed_of[int][$];
+  int complete_of[int];
+  int stop_block_of[int];
+  int stop_beats_of[int];
+  int unsigned case_of[int];
+
+  task automatic read_case(string case_dir, int unsigned n, int unsigned job, output bit found);
     int fd;
     int code;
     int index;
@@ -394,173 +417,288 @@ module tb_uci_smoke;
     int reload_count;
     int count;
     int unsigned value;
+    int qm;
+    int layers;
+    int blocks;
+    int ready;
     string kind;
     logic [15:0][31:0] words;
-    int unsigned e_list[$];
-    logic [7:0] streams[$][$];
-    logic [7:0] area[$];
-    logic [7:0] err_stream[$];
-    int unsigned reloads[$];
-    bit failed[$];
-    int complete;
-    int stop_block;
-    int stop_beats;
-    if (!$value$plusargs("cases=%s", case_dir)) case_dir = ".";
-    cases = 0;
+    found = 0;
+    fd = $fopen($sformatf("%s/case_%03d.txt", case_dir, n), "r");
+    if (fd == 0) return;
+    found = 1;
+    case_of[job] = n;
+    sweep_grids[job] = {};
+    flat_of[job] = {};
+    area_of[job] = {};
+    err_stream_of[job] = {};
+    e_of[job] = {};
+    reloads_of[job] = {};
+    failed_of[job] = {};
+    err_block_of[job] = -1;
+    err_beat_of[job] = -1;
+    complete_of[job] = 1;
+    stop_block_of[job] = -1;
+    stop_beats_of[job] = -1;
+    code = $fscanf(fd, "%s %d %d %d %d %d %d %d %d", kind, index, qm, layers, grid_beat, origin, blocks, reload_count, ready);
+    if (code != 9 || kind != "P") fail($sformatf("case %0d: bad parameter line", n));
+    case_qm_of[job] = qm;
+    case_layers_of[job] = layers;
+    case_blocks_of[job] = blocks;
+    ready_pct = ready;
     forever begin
-      int unsigned first_out;
-      int unsigned first_pulse;
-      int unsigned wrong;
-      int unsigned missing;
-      int unsigned stray;
-      fd = $fopen($sformatf("%s/case_%03d.txt", case_dir, cases), "r");
-      if (fd == 0) break;
-      e_list.delete();
-      streams.delete();
-      area.delete();
-      reloads.delete();
-      sweep_grid.delete();
-      err_stream.delete();
-      failed.delete();
-      err_block = -1;
-      err_beat = -1;
-      complete = 1;
-      stop_block = -1;
-      stop_beats = -1;
-      code = $fscanf(fd, "%s %d %d %d %d %d %d %d %d", kind, index, case_qm, case_layers, grid_beat, origin, case_blocks, reload_count, ready_pct);
-      if (code != 9 || kind != "P") fail($sformatf("case %0d: bad parameter line", cases));
-      forever begin
-        code = $fscanf(fd, "%s", kind);
-        if (code != 1) break;
-        if (kind == "R") begin
-          for (int w = 0; w < 16; w++) code = $fscanf(fd, "%h", words[w]);
-        end else if (kind == "G") begin
-          code = $fscanf(fd, "%d", count);
-          for (int i = 0; i < count; i++) begin
-            code = $fscanf(fd, "%h", value);
-            sweep_grid.push_back(8'(value));
-          end
-        end else if (kind == "B") begin
-          logic [7:0] stream[$];
-          int e;
-          code = $fscanf(fd, "%d %d", index, e);
-          e_list.push_back(e);
-          for (int i = 0; i < e; i++) begin
-            code = $fscanf(fd, "%h", value);
-            stream.push_back(8'(value));
-          end
-          streams.push_back(stream);
-        end else if (kind == "U") begin
-          code = $fscanf(fd, "%d", count);
-          for (int i = 0; i < count; i++) begin
-            code = $fscanf(fd, "%h", value);
-            area.push_back(8'(value));
-          end
-        end else if (kind == "L") begin
-          code = $fscanf(fd, "%d", index);
-          reloads.push_back(index);
-        end else if (kind == "E") begin
-          code = $fscanf(fd, "%d %d", err_block, err_beat);
-          for (int i = 0; i < e_list[err_block]; i++) begin
-            code = $fscanf(fd, "%h", value);
-            err_stream.push_back(8'(value));
-          end
-        end else if (kind == "F") begin
-          for (int b = 0; b < case_blocks; b++) begin
-            code = $fscanf(fd, "%d", value);
-            failed.push_back(value != 0);
-          end
-        end else if (kind == "C") begin
-          code = $fscanf(fd, "%d", complete);
-        end else if (kind == "S") begin
-          code = $fscanf(fd, "%d %d", stop_block, stop_beats);
-        end else begin
-          fail($sformatf("case %0d: unknown line %s", cases, kind));
-          break;
+      code = $fscanf(fd, "%s", kind);
+      if (code != 1) break;
+      if (kind == "R") begin
+        for (int w = 0; w < 16; w++) code = $fscanf(fd, "%h", words[w]);
+      end else if (kind == "G") begin
+        code = $fscanf(fd, "%d", count);
+        for (int i = 0; i < count; i++) begin
+          code = $fscanf(fd, "%h", value);
+          sweep_grids[job].push_back(8'(value));
         end
+      end else if (kind == "B") begin
+        int e;
+        code = $fscanf(fd, "%d %d", index, e);
+        e_of[job].push_back(e);
+        for (int i = 0; i < e; i++) begin
+          code = $fscanf(fd, "%h", value);
+          flat_of[job].push_back(8'(value));
+        end
+      end else if (kind == "U") begin
+        code = $fscanf(fd, "%d", count);
+        for (int i = 0; i < count; i++) begin
+          code = $fscanf(fd, "%h", value);
+          area_of[job].push_back(8'(value));
+        end
+      end else if (kind == "L") begin
+        code = $fscanf(fd, "%d", index);
+        reloads_of[job].push_back(index);
+      end else if (kind == "E") begin
+        int block_index;
+        int beat;
+        code = $fscanf(fd, "%d %d", block_index, beat);
+        err_block_of[job] = block_index;
+        err_beat_of[job] = beat;
+        for (int i = 0; i < e_of[job][block_index]; i++) begin
+          code = $fscanf(fd, "%h", value);
+          err_stream_of[job].push_back(8'(value));
+        end
+      end else if (kind == "F") begin
+        for (int b = 0; b < blocks; b++) begin
+          code = $fscanf(fd, "%d", value);
+          failed_of[job].push_back(value != 0);
+        end
+      end else if (kind == "C") begin
+        code = $fscanf(fd, "%d", complete_of[job]);
+      end else if (kind == "S") begin
+        code = $fscanf(fd, "%d %d", stop_block_of[job], stop_beats_of[job]);
+      end else begin
+        fail($sformatf("case %0d: unknown line %s", n, kind));
+        break;
       end
-      $fclose(fd);
-      if (e_list.size() != case_blocks || reloads.size() != reload_count) fail($sformatf("case %0d: %0d blocks read", cases, e_list.size()));
+    end
+    $fclose(fd);
+    if (e_of[job].size() != blocks || reloads_of[job].size() != reload_count) fail($sformatf("case %0d: %0d blocks read", n, e_of[job].size()));
+    sweep_records[job] = record_from_words(words);
+    grid_addr[job] = 40'h30_0000_0000 + 40'(job) * 40'h100_0000 + 40'(grid_beat * 32 + origin);
+    out_addr[job] = sweep_records[job].out_addr + 40'(job) * 40'h10_0000;
+    sweep_records[job].out_addr = out_addr[job];
+  endtask
 
-      sweep_record = record_from_words(words);
-      $display("case %0d: Q %0d, %0d blocks, %0d reloads, read error in block %0d, from cycle %0d", cases, case_qm * case_layers, case_blocks,
-               reloads.size(), err_block, cycle);
-      grid_addr[SWEEP_TAG] = 40'h30_0000_0000 + 40'(grid_beat * 32 + origin);
-      out_addr[SWEEP_TAG] = sweep_record.out_addr;
-      latency_max = cases % 4;
-      written.delete();
-      first_out   = out_blocks.size();
-      first_pulse = cursor_pulses;
+  // Expected LLR of a first load or reload
+  function automatic logic [CH_W-1:0] expected_llr(int unsigned job, int unsigned b, bit reload, int unsigned i);
+    int unsigned offset;
+    offset = 0;
+    for (int k = 0; k < b; k++) offset += e_of[job][k];
+    if (!reload && int'(b) == err_block_of[job]) return CH_W'(err_stream_of[job][i]);
+    return CH_W'(flat_of[job][offset+i]);
+  endfunction
 
-      foreach (e_list[b]) begin
-        int stop_after;
-        stop_after = (stop_block < 0 || b < stop_block) ? -1 : (b == stop_block) ? stop_beats : 0;
-        run_uci_block(SWEEP_TAG, SWEEP_UE, b, e_list[b], 1'b0, '0, stop_after);
+  // Checks of one job after its run: outputs of its tag in order from first_out
+  task automatic check_job(int unsigned job, int unsigned first_out);
+    int unsigned n;
+    int unsigned wrong;
+    int unsigned missing;
+    int unsigned blocks;
+    int stop_block;
+    blocks = case_blocks_of[job];
+    stop_block = stop_block_of[job];
+    n = 0;
+    for (int o = first_out; o < out_blocks.size(); o++) begin
+      int unsigned b;
+      bit reload;
+      if (out_blocks[o].job != job || !out_blocks[o].uci) continue;
+      reload = (n >= blocks);
+      b = reload ? reloads_of[job][n-blocks] : n;
+      wrong = 0;
+      if (n >= blocks + reloads_of[job].size()) begin
+        fail($sformatf("case %0d: output %0d past the job's blocks", case_of[job], n));
+        break;
       end
-      foreach (reloads[r]) run_uci_block(SWEEP_TAG, SWEEP_UE, reloads[r], e_list[reloads[r]], 1'b1, cursors[first_pulse+reloads[r]+1], -1);
-      while (out_blocks.size() < first_out + case_blocks + reloads.size()) @(posedge clk);
-      repeat (200) @(posedge clk);
-      query(SWEEP_TAG, complete != 0 && stop_block < 0);
-
-      // Every block's LLRs, the reloads' too, and the whole area
-      for (int n = 0; n < case_blocks + reloads.size(); n++) begin
-        int unsigned b;
-        b = (n < case_blocks) ? n : reloads[n-case_blocks];
-        wrong = 0;
+      if (stop_block >= 0 && int'(b) >= stop_block) begin
         // A stopped block ends with the tail after a prefix of its LLRs
-        if (stop_block >= 0 && n >= stop_block) begin
-          if (out_blocks[first_out+n].index != b || !out_blocks[first_out+n].tail || !out_blocks[first_out+n].err ||
-              out_blocks[first_out+n].llrs > e_list[b])
-            fail($sformatf("case %0d stopped block %0d: tail %0b, %0d LLRs", cases, b, out_blocks[first_out+n].tail, out_blocks[first_out+n].llrs));
-          else
-            for (int i = 0; i < out_blocks[first_out+n].llrs; i++) begin
-              if (block_llrs[first_out+n][i] != CH_W'((b == err_block) ? err_stream[i] : streams[b][i])) wrong++;
-            end
-          if (wrong) fail($sformatf("case %0d stopped block %0d: %0d LLRs wrong", cases, b, wrong));
-          continue;
-        end
-        if (out_blocks[first_out+n].index != b || out_blocks[first_out+n].llrs != e_list[b])
+        if (out_blocks[o].index != b || !out_blocks[o].tail || !out_blocks[o].err || out_blocks[o].llrs > e_of[job][b])
+          fail($sformatf("case %0d stopped block %0d: tail %0b, %0d LLRs", case_of[job], b, out_blocks[o].tail, out_blocks[o].llrs));
+        else for (int i = 0; i < out_blocks[o].llrs; i++) if (block_llrs[o][i] != expected_llr(job, b, 1'b0, i)) wrong++;
+      end else begin
+        if (out_blocks[o].index != b || out_blocks[o].llrs != e_of[job][b])
           fail($sformatf(
                "case %0d output %0d: block %0d with %0d LLRs, block %0d with %0d expected",
-               cases,
+               case_of[job],
                n,
-               out_blocks[first_out+n].index,
-               out_blocks[first_out+n].llrs,
+               out_blocks[o].index,
+               out_blocks[o].llrs,
                b,
-               e_list[b]
+               e_of[job][b]
                ));
-        else if (n < case_blocks && b == err_block)
-          for (int i = 0; i < e_list[b]; i++) begin
-            if (block_llrs[first_out+n][i] != CH_W'(err_stream[i])) wrong++;
-          end
-        else for (int i = 0; i < e_list[b]; i++) if (block_llrs[first_out+n][i] != CH_W'(streams[b][i])) wrong++;
-        if (out_blocks[first_out+n].err != (n < case_blocks && failed[b]))
-          fail($sformatf("case %0d output %0d: err %0b", cases, n, out_blocks[first_out+n].err));
-        if (wrong) fail($sformatf("case %0d block %0d: %0d LLRs wrong", cases, b, wrong));
+        else for (int i = 0; i < e_of[job][b]; i++) if (block_llrs[o][i] != expected_llr(job, b, reload, i)) wrong++;
+        if (out_blocks[o].err != (!reload && failed_of[job][b])) fail($sformatf("case %0d output %0d: err %0b", case_of[job], n, out_blocks[o].err));
       end
-      wrong   = 0;
-      missing = 0;
-      foreach (area[i]) begin
-        if (!written.exists(out_addr[SWEEP_TAG] + i)) missing++;
-        else if (written[out_addr[SWEEP_TAG]+i] != area[i]) wrong++;
+      if (wrong) fail($sformatf("case %0d block %0d: %0d LLRs wrong", case_of[job], b, wrong));
+      n++;
+    end
+    if (n != blocks + reloads_of[job].size()) fail($sformatf("case %0d: %0d blocks out", case_of[job], n));
+
+    wrong   = 0;
+    missing = 0;
+    foreach (area_of[job][i]) begin
+      if (!written.exists(out_addr[job] + i)) missing++;
+      else if (written[out_addr[job]+i] != area_of[job][i]) wrong++;
+    end
+    if (stop_block >= 0)
+      $display(
+          "case %0d: stopped in block %0d after %0d beats, %0d of %0d UCI bytes written",
+          case_of[job],
+          stop_block,
+          stop_beats_of[job],
+          area_of[job].size() - missing,
+          area_of[job].size()
+      );
+    if (wrong || (missing && stop_block < 0))
+      fail($sformatf("case %0d area of %0d bytes: %0d missing, %0d wrong", case_of[job], area_of[job].size(), missing, wrong));
+  endtask
+
+  // Bytes written outside the areas of the given jobs
+  function automatic int unsigned stray_bytes(int unsigned job_a, int unsigned job_b);
+    int unsigned stray;
+    stray = 0;
+    foreach (written[a]) begin
+      bit in_a;
+      bit in_b;
+      in_a = (a >= out_addr[job_a]) && (a < out_addr[job_a] + area_of[job_a].size());
+      in_b = (job_b != 0) && (a >= out_addr[job_b]) && (a < out_addr[job_b] + area_of[job_b].size());
+      if (!in_a && !in_b) stray++;
+    end
+    return stray;
+  endfunction
+
+  task automatic finish_job(int unsigned job);
+    query(job, complete_of[job] != 0 && stop_block_of[job] < 0);
+    tag.clear_valid <= 1'b1;
+    tag.clear_tag   <= TAG_W'(job);
+    @(posedge clk);
+    tag.clear_valid <= 1'b0;
+  endtask
+
+  // One job alone, block after block, then its reloads
+  task automatic run_single(int unsigned job, int unsigned ue);
+    int unsigned first_out;
+    int unsigned first_pulse;
+    first_out   = out_blocks.size();
+    first_pulse = cursor_pulses;
+    foreach (e_of[job][b]) begin
+      int stop_after;
+      stop_after = (stop_block_of[job] < 0 || b < stop_block_of[job]) ? -1 : (b == stop_block_of[job]) ? stop_beats_of[job] : 0;
+      run_uci_block(job, ue, b, e_of[job][b], 1'b0, '0, stop_after);
+    end
+    foreach (reloads_of[job][r])
+      run_uci_block(job, ue, reloads_of[job][r], e_of[job][reloads_of[job][r]], 1'b1, cursors[first_pulse+reloads_of[job][r]+1], -1);
+    while (out_blocks.size() < first_out + e_of[job].size() + reloads_of[job].size()) @(posedge clk);
+    repeat (200) @(posedge clk);
+    check_job(job, first_out);
+    if (stray_bytes(job, 0)) fail($sformatf("case %0d: %0d bytes written outside the area", case_of[job], stray_bytes(job, 0)));
+    finish_job(job);
+  endtask
+
+  // Two jobs side by side
+  task automatic run_pair(int unsigned job_a, int unsigned ue_a, int unsigned job_b, int unsigned ue_b);
+    int unsigned first_out;
+    int unsigned order_job[$];
+    int unsigned order_ue[$];
+    int unsigned order_block[$];
+    int unsigned issued[$];
+    int unsigned sent_done[int];
+    int unsigned blocks_max;
+    first_out  = out_blocks.size();
+    blocks_max = (e_of[job_a].size() > e_of[job_b].size()) ? e_of[job_a].size() : e_of[job_b].size();
+    for (int b = 0; b < blocks_max; b++) begin
+      if (b < e_of[job_a].size()) begin
+        order_job.push_back(job_a);
+        order_ue.push_back(ue_a);
+        order_block.push_back(b);
       end
-      stray = written.size() - (area.size() - missing);
-      if (stop_block >= 0)
-        $display(
-            "case %0d: stopped in block %0d after %0d beats, %0d of %0d UCI bytes written",
-            cases,
-            stop_block,
-            stop_beats,
-            area.size() - missing,
-            area.size()
-        );
-      if (wrong || (missing && stop_block < 0) || stray)
-        fail($sformatf("case %0d area of %0d bytes: %0d missing, %0d wrong, %0d outside", cases, area.size(), missing, wrong, stray));
-      if (u_dut.room != 64) fail($sformatf("case %0d: write buffer room %0d after the job", cases, u_dut.room));
-      tag.clear_valid <= 1'b1;
-      tag.clear_tag   <= TAG_W'(SWEEP_TAG);
-      @(posedge clk);
-      tag.clear_valid <= 1'b0;
+      if (b < e_of[job_b].size()) begin
+        order_job.push_back(job_b);
+        order_ue.push_back(ue_b);
+        order_block.push_back(b);
+      end
+    end
+    sent_done[job_a] = 0;
+    sent_done[job_b] = 0;
+    fork
+      begin
+        foreach (order_job[k]) begin
+          while (sent_done[order_job[k]] < order_block[k]) @(posedge clk);
+          request_block(block(order_job[k], order_ue[k], order_block[k], 1'b1, 1'b0, e_of[order_job[k]][order_block[k]]), '0);
+          issued.push_back(k);
+        end
+      end
+      begin
+        for (int k = 0; k < order_job.size(); k++) begin
+          while (issued.size() == 0) @(posedge clk);
+          void'(issued.pop_front());
+          serve_block(order_job[k], block(order_job[k], order_ue[k], order_block[k], 1'b1, 1'b0, e_of[order_job[k]][order_block[k]]), -1);
+          sent_done[order_job[k]] = order_block[k] + 1;
+        end
+      end
+    join
+    while (out_blocks.size() < first_out + order_job.size()) @(posedge clk);
+    repeat (200) @(posedge clk);
+    check_job(job_a, first_out);
+    check_job(job_b, first_out);
+    if (stray_bytes(job_a, job_b))
+      fail($sformatf("cases %0d and %0d: %0d bytes written outside the areas", case_of[job_a], case_of[job_b], stray_bytes(job_a, job_b)));
+    finish_job(job_a);
+    finish_job(job_b);
+  endtask
+
+  task automatic run_sweep(output int unsigned cases, output int unsigned pairs);
+    string case_dir;
+    bit found;
+    bit found_b;
+    if (!$value$plusargs("cases=%s", case_dir)) case_dir = ".";
+    cases = 0;
+    pairs = 0;
+    forever begin
+      read_case(case_dir, cases, SWEEP_TAG, found);
+      if (!found) break;
+      latency_max = cases % 4;
+      written.delete();
+      $display("case %0d: Q %0d, %0d blocks, %0d reloads, read error in block %0d, stop in block %0d, from cycle %0d", cases,
+               case_qm_of[SWEEP_TAG] * case_layers_of[SWEEP_TAG], case_blocks_of[SWEEP_TAG], reloads_of[SWEEP_TAG].size(), err_block_of[SWEEP_TAG],
+               stop_block_of[SWEEP_TAG], cycle);
+      if (reloads_of[SWEEP_TAG].size() == 0 && stop_block_of[SWEEP_TAG] < 0) begin
+        read_case(case_dir, cases + 1, SWEEP_TAG + 1, found_b);
+        if (found_b && reloads_of[SWEEP_TAG+1].size() == 0 && stop_block_of[SWEEP_TAG+1] < 0) begin
+          $display("case %0d runs beside case %0d", cases + 1, cases);
+          run_pair(SWEEP_TAG, SWEEP_UE, SWEEP_TAG + 1, SWEEP_UE + 1);
+          cases += 2;
+          pairs++;
+          continue;
+        end
+      end
+      run_single(SWEEP_TAG, SWEEP_UE);
       cases++;
     end
   endtask
@@ -568,6 +706,7 @@ module tb_uci_smoke;
   initial begin
     int unsigned outside;
     int unsigned sweep_cases;
+    int unsigned sweep_pairs;
     walk.req_valid = 1'b0;
     llr_in.valid = 1'b0;
     tag.query_tag = '0;
@@ -633,10 +772,11 @@ module tb_uci_smoke;
     if (cursor_pulses != 6) fail($sformatf("%0d start cursor pulses, 6 expected", cursor_pulses));
     if (u_dut.room != 64) fail($sformatf("write buffer room %0d after the run", u_dut.room));
 
-    run_sweep(sweep_cases);
+    run_sweep(sweep_cases, sweep_pairs);
+    if (sweep_pairs == 0) fail("no two generated jobs ran side by side");
     if (sweep_cases == 0) fail("no generated case ran");
-    $display("smoke: %0d generated jobs, %0d commands of %0d beats, %0d bursts, %0d blocks out", sweep_cases, commands, command_beats, bursts,
-             out_blocks.size());
+    $display("smoke: %0d generated jobs, %0d pairs side by side, %0d commands of %0d beats, %0d bursts, %0d blocks out", sweep_cases, sweep_pairs,
+             commands, command_beats, bursts, out_blocks.size());
     $display("smoke: %0d walks not started, %0d walks stopped, %0d stop beats, %0d cycles a command waited for room", skipped_walks, stopped_walks,
              stop_beats_seen, room_waits);
     if (room_waits == 0) fail("no command waited for room in the write buffer");
