@@ -724,13 +724,14 @@ module ly_uci
   );
 
   // The offsets are read only while the writer holds no block, so the UE's
-  // previous block has written its own
+  // previous block has written its own. The block waits in flops for the
+  // writer, which keeps the FIFO's read mux off the writer's address adders.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       blk_state <= BLK_IDLE;
     end else begin
       case (blk_state)
-        BLK_IDLE:  if (wq_valid && blk_ready) blk_state <= wq_head.first ? BLK_OFFER : BLK_READ;
+        BLK_IDLE:  if (wq_pop) blk_state <= wq_head.first ? BLK_OFFER : BLK_READ;
         BLK_READ:  blk_state <= BLK_OFFER;
         BLK_OFFER: if (blk_ready) blk_state <= BLK_IDLE;
         default:   blk_state <= BLK_IDLE;
@@ -738,26 +739,21 @@ module ly_uci
     end
   end
 
+  assign wq_pop = (blk_state == BLK_IDLE) && wq_valid && blk_ready;
   assign blk_valid = (blk_state == BLK_OFFER);
-  assign wq_pop = blk_valid && blk_ready;
-
-  logic [OUT_CLASSES-1:0][ADDR_W-1:0] offsets_kept;
-  always_ff @(posedge clk) begin
-    if (blk_state == BLK_READ) offsets_kept <= offsets_rd_data;
-  end
-
-  always_comb begin
-    blk.tag = wq_head.tag;
-    blk.start = wq_head.first ? wq_head.start : offsets_kept;
-    blk.limit[0] = wq_head.start[1];
-    blk.limit[1] = wq_head.start[2];
-    blk.limit[2] = wq_head.area_end;
-    blk.area_base = wq_head.start[0];
-    blk.area_end = wq_head.area_end;
-  end
 
   always_ff @(posedge clk) begin
-    if (wq_pop) blk_ue <= wq_head.ue;
+    if (wq_pop) begin
+      blk.tag <= wq_head.tag;
+      blk.start <= wq_head.start;
+      blk.limit[0] <= wq_head.start[1];
+      blk.limit[1] <= wq_head.start[2];
+      blk.limit[2] <= wq_head.area_end;
+      blk.area_base <= wq_head.start[0];
+      blk.area_end <= wq_head.area_end;
+      blk_ue <= wq_head.ue;
+    end
+    if (blk_state == BLK_READ) blk.start <= offsets_rd_data;
   end
 
   ly_ram_1r1w #(
@@ -765,7 +761,7 @@ module ly_uci
       .DEPTH(UES)
   ) u_offsets (
       .clk(clk),
-      .rd_en((blk_state == BLK_IDLE) && wq_valid && blk_ready && !wq_head.first),
+      .rd_en(wq_pop && !wq_head.first),
       .rd_addr(wq_head.ue),
       .rd_data(offsets_rd_data),
       .wr_en(closed_valid),
