@@ -222,14 +222,6 @@ module ly_uci
   /* verilator lint_off UNUSEDSIGNAL */
   logic [1:0] skid_level;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [BEAT_BYTES-1:0][CH_W-1:0] ext_llr;
-  byte_class_e [BEAT_BYTES-1:0] ext_class;
-  logic ext_error;
-  logic ext_last;
-  logic ext_burst_end;
-  logic [CREDIT_W-1:0] ext_credit;
-  logic ext_stop;
-  logic ext_drop_uci;
   logic ext_out_valid;
   logic ext_out_ready;
   logic [BEAT_BYTES-1:0][CH_W-1:0] ext_out_llr;
@@ -607,28 +599,19 @@ module ly_uci
       .level(skid_level)
   );
 
-  assign ext_llr = skid_out.llr;
-  assign ext_class = skid_out.classes;
-  assign ext_error = skid_out.error;
-  assign ext_last = skid_out.last;
-  assign ext_burst_end = skid_out.burst_end;
-  assign ext_credit = skid_out.credit;
-  assign ext_stop = skid_out.stop;
-  assign ext_drop_uci = skid_out.drop_uci;
-
   ly_uci_extract u_extract (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(skid_valid),
       .in_ready(skid_ready),
-      .in_llr(ext_llr),
-      .in_class(ext_class),
-      .in_error(ext_error),
-      .in_last(ext_last),
-      .in_burst_end(ext_burst_end),
-      .in_credit(ext_credit),
-      .in_stop(ext_stop),
-      .in_drop_uci(ext_drop_uci),
+      .in_llr(skid_out.llr),
+      .in_class(skid_out.classes),
+      .in_error(skid_out.error),
+      .in_last(skid_out.last),
+      .in_burst_end(skid_out.burst_end),
+      .in_credit(skid_out.credit),
+      .in_stop(skid_out.stop),
+      .in_drop_uci(skid_out.drop_uci),
       .out_valid(ext_out_valid),
       .out_ready(ext_out_ready),
       .out_llr(ext_out_llr),
