@@ -76,10 +76,11 @@ module ly_uci
     logic drop_uci;
   } extract_in_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     SET_IDLE,
     SET_RECORD,
     SET_MATH,
+    SET_CURSOR,
     SET_WALK
   } set_state_e;
 
@@ -115,6 +116,7 @@ module ly_uci
   uci_cursor_t set_req_cursor;
   uci_record_t set_record;
   logic set_cursor_ok;
+  saved_cursor_t set_saved;
   logic [QBYTES_W-1:0] set_q;
   logic [STEP_W-1:0] set_step;
   logic [E_W-1:0] numerator;
@@ -342,10 +344,11 @@ module ly_uci
         end
         SET_MATH: begin
           set_step <= set_step + 1'b1;
-          if (set_step == STEP_W'(DIVIDE_STEPS - 1)) set_state <= SET_WALK;
+          if (set_step == STEP_W'(DIVIDE_STEPS - 1)) set_state <= SET_CURSOR;
         end
+        SET_CURSOR: set_state <= SET_WALK;
         SET_WALK: if (set_done) set_state <= SET_IDLE;
-        default:  set_state <= SET_IDLE;
+        default: set_state <= SET_IDLE;
       endcase
     end
   end
@@ -356,6 +359,10 @@ module ly_uci
       set_cb <= walk.req_cb;
       set_buffer <= walk.req_buffer;
       set_req_cursor <= walk.req_cursor;
+    end
+    if (set_state == SET_CURSOR) begin
+      set_saved <= cursor_rd_data;
+      set_cursor_ok <= cursor_ok[set_cb.ue];
     end
     if (set_state == SET_RECORD) begin
       set_record <= rec.rd_record;
@@ -412,10 +419,9 @@ module ly_uci
   // block is not walked and waits for its stop.
   assign set_fresh = !set_cb.reload;
   assign set_first = set_fresh && (set_cb.cb == '0);
-  assign set_cursor_ok = cursor_ok[set_cb.ue];
-  assign set_matched = set_cursor_ok && (cursor_rd_data.tag == set_cb.tag) && (cursor_rd_data.cb == set_cb.cb);
+  assign set_matched = set_cursor_ok && (set_saved.tag == set_cb.tag) && (set_saved.cb == set_cb.cb);
   assign set_skip = seq_aborted_now[set_seq] || (set_fresh && !set_first && !set_matched);
-  assign set_cursor = set_first ? cursor_at_start(set_record, set_cb.llr_addr[4:0]) : (set_fresh ? cursor_rd_data.cursor : set_req_cursor);
+  assign set_cursor = set_first ? cursor_at_start(set_record, set_cb.llr_addr[4:0]) : (set_fresh ? set_saved.cursor : set_req_cursor);
   // The walker takes a request only once we have seen it idle, so a stop
   // that is still asserted for the walk before can never swallow it
   assign walk_req_valid = (set_state == SET_WALK) && !set_skip && walk_req_ready && !walking;
