@@ -442,7 +442,8 @@ module ly_uci
 
   ly_ram_1r1w #(
       .WIDTH($bits(saved_cursor_t)),
-      .DEPTH(UES)
+      .DEPTH(UES),
+      .HOLD_READ(1'b0)
   ) u_cursors (
       .clk(clk),
       .rd_en(cursor_rd),
@@ -747,7 +748,10 @@ module ly_uci
 
   ly_ram_1r1w #(
       .WIDTH(OUT_CLASSES * ADDR_W),
-      .DEPTH(UES)
+      .DEPTH(UES),
+      .HOLD_READ(1'b0),
+      .READ_OLD(1'b0),
+      .COLLIDE(1'b0)
   ) u_offsets (
       .clk(clk),
       .rd_en(wq_pop && !wq_head.first),

@@ -221,8 +221,10 @@ module ly_uci_fetch
   assign push = take && keep;
 
   ly_ram_1r1w #(
-      .WIDTH  ($bits(entry_t)),
-      .DEPTH  (QUEUE_DEPTH),
+      .WIDTH($bits(entry_t)),
+      .DEPTH(QUEUE_DEPTH),
+      .HOLD_READ(1'b0),
+      .READ_OLD(1'b0),
       .COLLIDE(1'b0)
   ) u_queue (
       .clk(clk),
