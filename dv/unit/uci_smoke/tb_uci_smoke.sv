@@ -157,6 +157,9 @@ module tb_uci_smoke;
     return cb;
   endfunction
 
+  // A beat on llr_in, left valid after its handshake. The caller clears valid
+  // before it waits, never in the cycle of the next beat, because one of the
+  // simulators keeps the clear when both come in one time step.
   task automatic send_beat(cb_t cb, logic [LLRS_PER_CYCLE-1:0][CH_W-1:0] llr, int unsigned count, bit first, bit last, bit err);
     llr_in.valid <= 1'b1;
     llr_in.cb <= cb;
@@ -168,7 +171,6 @@ module tb_uci_smoke;
     llr_in.err <= err;
     @(posedge clk);
     while (!llr_in.ready) @(posedge clk);
-    llr_in.valid <= 1'b0;
   endtask
 
   task automatic run_plain_block(int unsigned llrs);
@@ -177,9 +179,11 @@ module tb_uci_smoke;
       for (int i = 0; i < LLRS_PER_CYCLE; i++) llr[i] = CH_W'(base + i);
       send_beat(block(0, 0, 0, 1'b0, 1'b0, llrs), llr, (llrs - base > 32) ? 32 : llrs - base, base == 0, base + 32 >= llrs, 1'b0);
     end
+    llr_in.valid <= 1'b0;
   endtask
 
-  // A walk request as the LLR fetch makes it on taking a dispatch
+  // A walk request as the LLR fetch makes it on taking a dispatch, cleared
+  // after its handshake and a cycle apart from the next
   task automatic request_block(cb_t cb, uci_cursor_t cursor);
     walk.req_valid <= 1'b1;
     walk.req_cb <= cb;
@@ -188,6 +192,7 @@ module tb_uci_smoke;
     @(posedge clk);
     while (!walk.req_ready) @(posedge clk);
     walk.req_valid <= 1'b0;
+    @(posedge clk);
   endtask
 
   // One UCI block's beats as the LLR fetch would return them. A stop after
@@ -204,6 +209,7 @@ module tb_uci_smoke;
     while (!done) begin
       if (stop_after >= 0 && sent == stop_after) begin
         abort_now <= 1'b1;
+        llr_in.valid <= 1'b0;
         repeat (4) @(posedge clk);
         fetch_q.delete();
         fetch_last_q.delete();
@@ -212,10 +218,18 @@ module tb_uci_smoke;
         break;
       end
       if (fetch_q.size() == 0) begin
+        llr_in.valid <= 1'b0;
         @(posedge clk);
         continue;
       end
-      repeat ($urandom_range(0, latency_max)) @(posedge clk);
+      begin
+        int unsigned latency;
+        latency = $urandom_range(0, latency_max);
+        if (latency != 0) begin
+          llr_in.valid <= 1'b0;
+          repeat (latency) @(posedge clk);
+        end
+      end
       for (int i = 0; i < LLRS_PER_CYCLE; i++) begin
         int signed b;
         b = int'(fetch_q[0]) * 32 + i - int'(grid_addr[job][4:0]);
@@ -231,6 +245,7 @@ module tb_uci_smoke;
       first = 1'b0;
       sent++;
     end
+    llr_in.valid <= 1'b0;
   endtask
 
   task automatic run_uci_block(int unsigned job, int unsigned ue, int unsigned index, int unsigned e, bit reload, uci_cursor_t cursor,
