@@ -319,8 +319,8 @@ module ly_uci
     end
   end
 
-  // Request: record and cursor reads, then E/Q one quotient bit a cycle, while
-  // the UCI area's class starts are worked out by shift and add
+  // Request: the record read, then E/Q one quotient bit a cycle while the UCI
+  // area's class starts are worked out by shift and add, then the UE's cursor
   assign writer_room = (wq_level < ($clog2(WRITER_BLOCKS + 1))'(WRITER_BLOCKS));
   assign walk.req_ready = rst_n && (set_state == SET_IDLE) && (blocks < LEVEL_W'(SEQS)) && writer_room;
   assign request_take = walk.req_valid && walk.req_ready;
