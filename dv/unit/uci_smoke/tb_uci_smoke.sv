@@ -180,6 +180,7 @@ module tb_uci_smoke;
       send_beat(block(0, 0, 0, 1'b0, 1'b0, llrs), llr, (llrs - base > 32) ? 32 : llrs - base, base == 0, base + 32 >= llrs, 1'b0);
     end
     llr_in.valid <= 1'b0;
+    @(posedge clk);
   endtask
 
   // A walk request as the LLR fetch makes it on taking a dispatch, cleared
@@ -246,6 +247,7 @@ module tb_uci_smoke;
       sent++;
     end
     llr_in.valid <= 1'b0;
+    @(posedge clk);
   endtask
 
   task automatic run_uci_block(int unsigned job, int unsigned ue, int unsigned index, int unsigned e, bit reload, uci_cursor_t cursor,
