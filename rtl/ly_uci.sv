@@ -65,10 +65,22 @@ module ly_uci
     logic [BUF_W-1:0] buffer;
   } out_block_t;
 
-  typedef enum logic [1:0] {
+  typedef struct packed {
+    logic [BEAT_BYTES-1:0][CH_W-1:0] llr;
+    byte_class_e [BEAT_BYTES-1:0] classes;
+    logic error;
+    logic last;
+    logic burst_end;
+    logic [CREDIT_W-1:0] credit;
+    logic stop;
+    logic drop_uci;
+  } extract_in_t;
+
+  typedef enum logic [2:0] {
     SET_IDLE,
     SET_RECORD,
     SET_MATH,
+    SET_CURSOR,
     SET_WALK
   } set_state_e;
 
@@ -103,8 +115,8 @@ module ly_uci
   logic [BUF_W-1:0] set_buffer;
   uci_cursor_t set_req_cursor;
   uci_record_t set_record;
-  saved_cursor_t set_saved;
   logic set_cursor_ok;
+  saved_cursor_t set_saved;
   logic [QBYTES_W-1:0] set_q;
   logic [STEP_W-1:0] set_step;
   logic [E_W-1:0] numerator;
@@ -166,6 +178,7 @@ module ly_uci
   uci_cursor_t walk_cursor;
 
   // Fetch and queue
+  logic [(1<<BUF_W)-1:0] stage_abort;
   logic [SEQS-1:0] seq_aborted_now;
   // Only the checker reads the command's block
   /* verilator lint_off UNUSEDSIGNAL */
@@ -186,6 +199,7 @@ module ly_uci
   // Input side
   logic in_uci;
   logic in_tail;
+  logic tail_seen;
   logic in_started;
   logic queue_clear;
   logic flush_pop;
@@ -203,14 +217,13 @@ module ly_uci
   // Extractor
   logic ext_in_valid;
   logic ext_in_ready;
-  logic [BEAT_BYTES-1:0][CH_W-1:0] ext_llr;
-  byte_class_e [BEAT_BYTES-1:0] ext_class;
-  logic ext_error;
-  logic ext_last;
-  logic ext_burst_end;
-  logic [CREDIT_W-1:0] ext_credit;
-  logic ext_stop;
-  logic ext_drop_uci;
+  extract_in_t ext_in;
+  extract_in_t skid_out;
+  logic skid_valid;
+  logic skid_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0] skid_level;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic ext_out_valid;
   logic ext_out_ready;
   logic [BEAT_BYTES-1:0][CH_W-1:0] ext_out_llr;
@@ -257,8 +270,13 @@ module ly_uci
   assign alloc_seq   = in_seq + SEQ_W'(blocks);
   assign block_alloc = request_take;
 
+  // Deadline stops by buffer, padded to every value of a buffer number. We act
+  // on a stop from the cycle after it, which keeps the stop off every path to
+  // our ports, and the LLR fetch already refuses the block's commands in that cycle.
   always_comb begin
-    for (int s = 0; s < SEQS; s++) seq_aborted_now[s] = seq_live[s] && (seq_aborted[s] || ctl.abort_stage[seq_buffer[s]]);
+    stage_abort = '0;
+    for (int b = 0; b < STAGE_BUFFERS; b++) stage_abort[b] = ctl.abort_stage[b];
+    for (int s = 0; s < SEQS; s++) seq_aborted_now[s] = seq_live[s] && seq_aborted[s];
   end
 
   always_ff @(posedge clk) begin
@@ -273,7 +291,7 @@ module ly_uci
       blocks <= blocks + LEVEL_W'(block_alloc) - LEVEL_W'(block_free);
       if (block_free) in_seq <= in_seq + 1'b1;
       for (int s = 0; s < SEQS; s++) begin
-        if (seq_aborted_now[s]) seq_aborted[s] <= 1'b1;
+        if ((seq_live[s] && stage_abort[seq_buffer[s]]) || (tail_seen && in_seq == SEQ_W'(s))) seq_aborted[s] <= 1'b1;
         if (set_done && set_skip && set_seq == SEQ_W'(s)) seq_walked[s] <= 1'b1;
         if (walking && walk_seq == SEQ_W'(s) && walk_req_ready) seq_walked[s] <= 1'b1;
         if (block_free && in_seq == SEQ_W'(s)) seq_live[s] <= 1'b0;
@@ -286,8 +304,8 @@ module ly_uci
       // Room reserved for a block and not yet handed back through its beats
       for (int s = 0; s < SEQS; s++) begin
         credit_open[s] <= credit_open[s] + ((reserve_valid && reserve_seq == SEQ_W'(s)) ? CREDIT_SUM_W'(reserve_entries) : '0) -
-            ((data_go && queue_burst_end && in_seq == SEQ_W'(s)) ? CREDIT_SUM_W'(queue_credit) : '0) -
-            ((stop_go && in_seq == SEQ_W'(s)) ? credit_open[s] : '0);
+            ((data_go && !llr_in.last && queue_burst_end && in_seq == SEQ_W'(s)) ? CREDIT_SUM_W'(queue_credit) : '0) -
+            ((block_free && in_seq == SEQ_W'(s)) ? credit_open[s] : '0);
       end
     end
   end
@@ -301,14 +319,15 @@ module ly_uci
     end
   end
 
-  // Request: record and cursor reads, then E/Q one quotient bit a cycle, while
-  // the UCI area's class starts are worked out by shift and add
+  // Request: the record read, then E/Q one quotient bit a cycle while the UCI
+  // area's class starts are worked out by shift and add, then the UE's cursor
   assign writer_room = (wq_level < ($clog2(WRITER_BLOCKS + 1))'(WRITER_BLOCKS));
   assign walk.req_ready = rst_n && (set_state == SET_IDLE) && (blocks < LEVEL_W'(SEQS)) && writer_room;
   assign request_take = walk.req_valid && walk.req_ready;
   assign rec.rd_valid = request_take;
   assign rec.rd_tag = walk.req_cb.tag;
-  assign cursor_rd = request_take;
+  // The UE's cursor is read as late as the setup allows, at its last step
+  assign cursor_rd = (set_state == SET_MATH) && (set_step == STEP_W'(DIVIDE_STEPS - 1));
 
   assign trial = {remainder, numerator[E_W-1]};
 
@@ -325,10 +344,11 @@ module ly_uci
         end
         SET_MATH: begin
           set_step <= set_step + 1'b1;
-          if (set_step == STEP_W'(DIVIDE_STEPS - 1)) set_state <= SET_WALK;
+          if (set_step == STEP_W'(DIVIDE_STEPS - 1)) set_state <= SET_CURSOR;
         end
+        SET_CURSOR: set_state <= SET_WALK;
         SET_WALK: if (set_done) set_state <= SET_IDLE;
-        default:  set_state <= SET_IDLE;
+        default: set_state <= SET_IDLE;
       endcase
     end
   end
@@ -339,11 +359,13 @@ module ly_uci
       set_cb <= walk.req_cb;
       set_buffer <= walk.req_buffer;
       set_req_cursor <= walk.req_cursor;
-      set_cursor_ok <= cursor_ok[walk.req_cb.ue];
+    end
+    if (set_state == SET_CURSOR) begin
+      set_saved <= cursor_rd_data;
+      set_cursor_ok <= cursor_ok[set_cb.ue];
     end
     if (set_state == SET_RECORD) begin
       set_record <= rec.rd_record;
-      set_saved <= cursor_rd_data;
       set_q <= QBYTES_W'(set_cb.qm * set_cb.layers);
       numerator <= set_cb.e;
       remainder <= '0;
@@ -400,7 +422,9 @@ module ly_uci
   assign set_matched = set_cursor_ok && (set_saved.tag == set_cb.tag) && (set_saved.cb == set_cb.cb);
   assign set_skip = seq_aborted_now[set_seq] || (set_fresh && !set_first && !set_matched);
   assign set_cursor = set_first ? cursor_at_start(set_record, set_cb.llr_addr[4:0]) : (set_fresh ? set_saved.cursor : set_req_cursor);
-  assign walk_req_valid = (set_state == SET_WALK) && !set_skip && walk_req_ready;
+  // The walker takes a request only once we have seen it idle, so a stop
+  // that is still asserted for the walk before can never swallow it
+  assign walk_req_valid = (set_state == SET_WALK) && !set_skip && walk_req_ready && !walking;
   assign walk_start = walk_req_valid;
   assign set_done = (set_state == SET_WALK) && (set_skip || walk_start);
 
@@ -418,11 +442,12 @@ module ly_uci
 
   ly_ram_1r1w #(
       .WIDTH($bits(saved_cursor_t)),
-      .DEPTH(UES)
+      .DEPTH(UES),
+      .HOLD_READ(1'b0)
   ) u_cursors (
       .clk(clk),
       .rd_en(cursor_rd),
-      .rd_addr(walk.req_cb.ue),
+      .rd_addr(set_cb.ue),
       .rd_data(cursor_rd_data),
       .wr_en(cursor_wr),
       .wr_addr(walk_ue),
@@ -495,6 +520,7 @@ module ly_uci
       .clk(clk),
       .rst_n(rst_n),
       .walk_seq(walk_seq),
+      .walk_new(walk_start),
       .walk_reload(walk_reload),
       .walk_drop(walk_stop),
       .page_beat(walk_page_beat),
@@ -527,10 +553,12 @@ module ly_uci
 
   // Input side. A returned beat of a UCI block takes its queue entry into the
   // extractor. The tail beat of a stopped block first drops the block's queue
-  // entries, once its walk can add no more, and then leaves as a stop beat
-  // that hands back the room the block still holds.
+  // entries, once its walk can add no more, and then leaves as a stop beat.
+  // A block's last beat or stop beat hands back all the room the block still
+  // holds, its flush entries included.
   assign in_uci = llr_in.valid && llr_in.cb.uci;
   assign in_tail = llr_in.last && (llr_in.count == '0);
+  assign tail_seen = in_uci && in_tail && (blocks != '0);
   assign queue_clear = (queue_level == '0) || (queue_valid && (queue_seq != in_seq));
   assign flush_pop = in_uci && in_tail && (blocks != '0) && queue_valid && (queue_seq == in_seq);
   assign stop_ready = (blocks != '0) && queue_clear && seq_walked[in_seq] && ext_in_ready && (in_started || outq_in_ready);
@@ -550,28 +578,47 @@ module ly_uci
   end
 
   assign ext_in_valid = data_go || stop_go;
-  assign ext_llr = stop_go ? '0 : llr_in.llr;
-  assign ext_class = stop_go ? {BEAT_BYTES{BYTE_NONE}} : queue_class;
-  assign ext_error = llr_in.err || stop_go;
-  assign ext_last = llr_in.last;
-  assign ext_burst_end = stop_go || queue_burst_end;
-  assign ext_credit = stop_go ? CREDIT_W'(credit_open[in_seq]) : queue_credit;
-  assign ext_stop = stop_go;
-  assign ext_drop_uci = seq_reload[in_seq];
+  always_comb begin
+    ext_in.llr = stop_go ? '0 : llr_in.llr;
+    ext_in.classes = stop_go ? {BEAT_BYTES{BYTE_NONE}} : queue_class;
+    ext_in.error = llr_in.err || stop_go;
+    ext_in.last = llr_in.last;
+    ext_in.burst_end = stop_go || queue_burst_end;
+    ext_in.credit = (stop_go || llr_in.last) ? CREDIT_W'(credit_open[in_seq]) : queue_credit;
+    ext_in.stop = stop_go;
+    ext_in.drop_uci = seq_reload[in_seq];
+  end
 
-  ly_uci_extract u_extract (
+  // Two beats ahead of the extractor, so that the extractor's ready chain
+  // does not reach the LLR fetch's ready in the same cycle
+  ly_fifo #(
+      .WIDTH($bits(extract_in_t)),
+      .DEPTH(2)
+  ) u_extract_skid (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(ext_in_valid),
       .in_ready(ext_in_ready),
-      .in_llr(ext_llr),
-      .in_class(ext_class),
-      .in_error(ext_error),
-      .in_last(ext_last),
-      .in_burst_end(ext_burst_end),
-      .in_credit(ext_credit),
-      .in_stop(ext_stop),
-      .in_drop_uci(ext_drop_uci),
+      .in_data(ext_in),
+      .out_valid(skid_valid),
+      .out_ready(skid_ready),
+      .out_data(skid_out),
+      .level(skid_level)
+  );
+
+  ly_uci_extract u_extract (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(skid_valid),
+      .in_ready(skid_ready),
+      .in_llr(skid_out.llr),
+      .in_class(skid_out.classes),
+      .in_error(skid_out.error),
+      .in_last(skid_out.last),
+      .in_burst_end(skid_out.burst_end),
+      .in_credit(skid_out.credit),
+      .in_stop(skid_out.stop),
+      .in_drop_uci(skid_out.drop_uci),
       .out_valid(ext_out_valid),
       .out_ready(ext_out_ready),
       .out_llr(ext_out_llr),
@@ -667,13 +714,14 @@ module ly_uci
   );
 
   // The offsets are read only while the writer holds no block, so the UE's
-  // previous block has written its own
+  // previous block has written its own. The block waits in flops for the
+  // writer, which keeps the FIFO's read mux off the writer's address adders.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       blk_state <= BLK_IDLE;
     end else begin
       case (blk_state)
-        BLK_IDLE:  if (wq_valid && blk_ready) blk_state <= wq_head.first ? BLK_OFFER : BLK_READ;
+        BLK_IDLE:  if (wq_pop) blk_state <= wq_head.first ? BLK_OFFER : BLK_READ;
         BLK_READ:  blk_state <= BLK_OFFER;
         BLK_OFFER: if (blk_ready) blk_state <= BLK_IDLE;
         default:   blk_state <= BLK_IDLE;
@@ -681,34 +729,32 @@ module ly_uci
     end
   end
 
+  assign wq_pop = (blk_state == BLK_IDLE) && wq_valid && blk_ready;
   assign blk_valid = (blk_state == BLK_OFFER);
-  assign wq_pop = blk_valid && blk_ready;
-
-  logic [OUT_CLASSES-1:0][ADDR_W-1:0] offsets_kept;
-  always_ff @(posedge clk) begin
-    if (blk_state == BLK_READ) offsets_kept <= offsets_rd_data;
-  end
-
-  always_comb begin
-    blk.tag = wq_head.tag;
-    blk.start = wq_head.first ? wq_head.start : offsets_kept;
-    blk.limit[0] = wq_head.start[1];
-    blk.limit[1] = wq_head.start[2];
-    blk.limit[2] = wq_head.area_end;
-    blk.area_base = wq_head.start[0];
-    blk.area_end = wq_head.area_end;
-  end
 
   always_ff @(posedge clk) begin
-    if (wq_pop) blk_ue <= wq_head.ue;
+    if (wq_pop) begin
+      blk.tag <= wq_head.tag;
+      blk.start <= wq_head.start;
+      blk.limit[0] <= wq_head.start[1];
+      blk.limit[1] <= wq_head.start[2];
+      blk.limit[2] <= wq_head.area_end;
+      blk.area_base <= wq_head.start[0];
+      blk.area_end <= wq_head.area_end;
+      blk_ue <= wq_head.ue;
+    end
+    if (blk_state == BLK_READ) blk.start <= offsets_rd_data;
   end
 
   ly_ram_1r1w #(
       .WIDTH(OUT_CLASSES * ADDR_W),
-      .DEPTH(UES)
+      .DEPTH(UES),
+      .HOLD_READ(1'b0),
+      .READ_OLD(1'b0),
+      .COLLIDE(1'b0)
   ) u_offsets (
       .clk(clk),
-      .rd_en((blk_state == BLK_IDLE) && wq_valid && blk_ready && !wq_head.first),
+      .rd_en(wq_pop && !wq_head.first),
       .rd_addr(wq_head.ue),
       .rd_data(offsets_rd_data),
       .wr_en(closed_valid),
