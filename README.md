@@ -8,20 +8,23 @@ layered LDPC engine shared by several resident code blocks, checks the CRCs,
 and writes the decoded data, per-code-block status and a completion per
 transport block back to memory. The large build has two engine slices, each an
 engine with its own context banks, behind one scheduler, load path and result
-path. A UE can keep its soft buffers in 4 bits a position instead of 8. The
+path. A UE can keep its soft buffers in 4 bits a position instead of 8, and
+can send HARQ-ACK and CSI on its PUSCH, which the load path separates from the
+UL-SCH and writes out for a UCI decoder outside the block. The
 layout of the whole top still fails, and the second slice misses its
 throughput ratio (see Known issues).
 
 ```
  AXI4-Lite --> ly_reg ---- settings, doorbells, counters, irq ----------------+
                  |                                                            |
- memory <--> ly_mem <-+- ly_jobq --> ly_sched --> ly_llrin --> ly_ratercv --> ly_harq
- (AXI4 256)           |  descriptors   |  code blocks          staging        | APP columns
-                      |                |  abort, evict, hold                  v
+ memory <--> ly_mem <-+- ly_jobq --> ly_sched --> ly_llrin --> ly_uci --> ly_ratercv --> ly_harq
+ (AXI4 256)           |  descriptors,  |  code blocks                       staging        | APP columns
+                      |  UCI records   |  abort, evict, hold                               v
                       |                +---------------> ly_slice (one or two): register stage,
                       |                   layer costs    ly_ctx <--> ly_ldpc --> ly_term
                       |                                  banks       engine      | data, status
                       +- ly_harq (soft-buffer reads and writes)                  v
+                      +- ly_uci (UCI writes)                                     |
                       +- ly_wr <------- ly_tbcrc <------- ly_result_mux <--------+
                            | job ends to ly_harq
 ```
@@ -51,6 +54,19 @@ throughput ratio (see Known issues).
   decoding stay 8-bit. An evicted 4-bit code block of new data is loaded again
   from its LLRs, and a 4-bit retransmission reloads from its stored copy,
   which its status record flags.
+- UCI-on-PUSCH demultiplexing (descriptor words 14 and 15 and a 64-byte UCI
+  record): ly_uci places HARQ-ACK, CSI part 1 and CSI part 2 by the standard's
+  data and control multiplexing (NR Multiplexing and channel coding, section
+  6.2.7), with frequency hopping, reserved REs for HARQ-ACK of up to two bits,
+  DMRS symbols with data REs and NL·Qm from 1 to 32. It walks the grid ahead of
+  the returned data, drives the LLR fetch, sends each code block's E UL-SCH
+  LLRs to rate recovery and writes the UCI LLRs to the record's output area on
+  their own requester (ID 5). The completion says whether every UCI byte was
+  read and written without error (word 1 bits 4 and 5), and counter 0x0088
+  counts the jobs where not. A UE's place in its grid passes from one code
+  block to the next, and an evicted 4-bit block reloads from its own start.
+  Configured-grant UCI is not supported, and a PUSCH without UL-SCH is rejected
+  with NO_ULSCH.
 - Layered offset min-sum over BG1 and BG2 at every lifting size, one circulant a
   cycle, with context switching at layer boundaries, early termination and an
   exact final syndrome. The engine predicts from the write-back's fixed timing
@@ -305,21 +321,30 @@ reason, in `dv/known_failures.txt`, so `make test`, `make coverage` and
   104 s), while other work loaded the machine's other cores, and a whole run
   of cda57b8 took 286 minutes of CPU time, at least 143 minutes on two cores. Running the test
   list once with coverage collected, and shorter proof depths, are not done.
-- UCI-on-PUSCH demultiplexing is specified (doc/interface.rst, "UCI record",
-  "UCI demultiplexing" and "UCI reads and writes", and ly_uci in
-  doc/architecture.rst) but not yet part of the block. The planner and walker
-  of ly_uci (`rtl/ly_uci_plan.sv`, `ly_uci_walk.sv`) and its extractor and UCI
-  writer (`ly_uci_extract.sv`, `ly_uci_wr.sv`) are built and pass their own
-  testbenches against the model (`make test`, unit-uci and unit-uci_out), but
-  they are not in the build file lists. The job queue, scheduler, fetch,
-  memory port and writer have none of their UCI changes, so the block still
-  ignores descriptor words 14 and 15 and software must leave UCI present clear.
-  A job with UCI would be decoded as if its grid were UL-SCH LLRs alone.
-  Configured-grant UCI is not supported, and a PUSCH without UL-SCH is to be
-  rejected with NO_ULSCH. The walker spends about 25 cycles re-planning at
-  every code block's start, which its unit test measures at 0.90 beats a
-  cycle over four blocks at NL·Qm = 2.
-  The model's placement (`dv/model/lymodel/uci.py`) matches a separate
+- The UCI load-rate target is missed. At NL·Qm 2 and 18, with UCI taking 15%
+  of the REs in three symbols, a UCI job's grid loads at 67.3% and 77.8% of
+  the beats a cycle of the same job without UCI in the large build, and at
+  73.6% and 78.7% in the small build, against 85% (`make test`,
+  top-uci_load_rate). The walker spends about 25 cycles planning at each code
+  block's start, and the UCI writes of the three dense symbols wait on four
+  write slots. This is the first attempt at this target.
+- ly_uci and the units changed for UCI (ly_jobq, ly_sched, ly_llrin, ly_mem,
+  ly_wr, ly_reg) are not laid out again, `make synth` has not been run with
+  ly_uci in, and `make pnr` has not been run whole on this release's RTL. The
+  layout and synthesis figures in pnr/README.rst and below are of the RTL
+  before UCI. ly_uci alone, synthesized by hand with the synthesis script at
+  3.0 ns, met timing in both builds with RAMs as macros and as black boxes.
+- ly_uci has three weaknesses found by reading it, listed in
+  dv/known_failures.txt. A fresh code block whose UE holds no cursor of its
+  tag and index (only after a deadline stop of the UE's block ahead) is not
+  walked and waits for its own deadline stop. The saved cursor is read about
+  19 cycles after the walk request, which rests on the rule of one code block
+  per UE in the first load phase. `llr_in.ready` depends in the same cycle on
+  the incoming beat and on rate recovery's ready, a path that is only timed
+  inside ly_uci's own synthesis.
+- No test-fault rows are drawn yet for ly_uci's top, fetch and extractor
+  changes or for the other units' UCI changes.
+- The model's placement (`dv/model/lymodel/uci.py`) matches a separate
   transcription of the standard's procedure over sets of REs
   (`dv/model/uci_standard.py`) on every record of the sweep in `make test`
   (model). The copies of NR Multiplexing and channel coding, section 6.2.7,
