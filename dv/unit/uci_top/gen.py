@@ -416,8 +416,8 @@ def main():
     # or sent, beside a job that goes on
     section = Section("deadline")
     for ue, drop in ((0, 1), (1, 0)):
-        job = uci_job(rng.choice((6, 8, 18)), shape(blocks=3, res=(60, 120), density=0.2, symbols=12), ue,
-                      test=lambda job: commands(job, 1) >= 4)
+        job = uci_job(rng.choice((6, 8, 18)), shape(blocks=3, res=(60, 120), density=0.2, symbols=12, hopping=True), ue,
+                      test=lambda job: commands(job, 1) >= 4 and {1, 2} <= set(uci.output_owners(job.record, job.q, job.es, job.llr_addr)))
         job.abort = (1, rng.randint(1, commands(job, 1) - 2), drop)
         section.jobs.append(job)
     section.jobs.append(uci_job(2, shape(blocks=3), 2))
@@ -430,21 +430,30 @@ def main():
     interleaved(section)
     out.section(section)
 
-    # Random mix with backpressure everywhere and some read errors
-    section = Section("mix", fetch_pct=60, in_gap_pct=30, out_pct=60, aw_pct=50, w_pct=60, b_lat=80, lat_max=120)
-    for ue in range(4):
-        q = rng.choice(tuple(SPLITS))
-        job = uci_job(q, shape(small_ack=rng.random() < 0.5, hopping=rng.random() < 0.5, symbols=rng.randint(4, 14),
-                               density=rng.uniform(0.1, 0.7), blocks=rng.randint(1, 5), dmrs2=rng.random() < 0.5,
-                               res=(4, 40) if q < 16 else (2, 16)), ue)
-        for item in job.ranges:
-            for beat in item.beats:
-                if rng.random() < 0.02:
-                    job.errors.add((item.block, beat))
-        section.jobs.append(job)
-    section.jobs.append(plain_job(4, 4, 2))
+    # Full-width grids of 14 symbols at UCI near 15% of the REs
+    section = Section("wide", lat_min=20, lat_max=200, b_lat=100)
+    section.jobs = [uci_job(2, shape(symbols=14, res=(600, 1200), density=0.06, blocks=8, dmrs2=True), 0),
+                    uci_job(8, shape(symbols=14, res=(200, 400), density=0.06, blocks=6, hopping=True, small_ack=True), 1)]
     interleaved(section)
     out.section(section)
+
+    # Random mixes with backpressure everywhere and some read errors
+    for draw in range(3):
+        section = Section(f"mix_{draw}", fetch_pct=60, in_gap_pct=30, out_pct=60, aw_pct=50, w_pct=60, b_lat=80, lat_max=120,
+                          wr_err_permille=10 * draw)
+        for ue in range(4):
+            q = rng.choice(tuple(SPLITS))
+            job = uci_job(q, shape(small_ack=rng.random() < 0.5, hopping=rng.random() < 0.5, symbols=rng.randint(4, 14),
+                                   density=rng.uniform(0.1, 0.7), blocks=rng.randint(1, 5), dmrs2=rng.random() < 0.5,
+                                   res=(4, 40) if q < 16 else (2, 16), classes=rng.choice(("R12", "R12", "R1", "12", "R2"))), ue)
+            for item in job.ranges:
+                for beat in item.beats:
+                    if rng.random() < 0.02:
+                        job.errors.add((item.block, beat))
+            section.jobs.append(job)
+        section.jobs.append(plain_job(4, 4, 2, err_rate=0.2))
+        interleaved(section)
+        out.section(section)
 
     (out_dir / "uci_top_cases.txt").write_text("\n".join(out.lines) + "\n")
 
