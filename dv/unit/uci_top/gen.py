@@ -1,7 +1,5 @@
 #!/usr/bin/env python3
-"""Cases for ly_uci alone: UCI jobs drawn from the reference model's placement,
-with each code block's fetch, LLR stream and the UCI area, and jobs without
-UCI whose blocks pass through."""
+"""Cases of the ly_uci unit test, drawn from the reference model."""
 
 import pathlib
 import random

@@ -181,8 +181,9 @@ module tb_uci_top;
       if (!record_live[int'(rec.rd_tag)%TAGS]) fail($sformatf("record read for tag %0d, which has no UCI job", rec.rd_tag));
       rec.rd_record <= records[int'(rec.rd_tag)%TAGS];
     end else begin
-      rec.rd_record <= uci_record_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
-                                      $urandom, $urandom, $urandom});
+      rec.rd_record <= uci_record_t'({
+        $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+      });
     end
   end
 
@@ -202,7 +203,7 @@ module tb_uci_top;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      walk.req_valid <= 1'b0;
+      walk.req_valid  <= 1'b0;
       request_current <= -1;
     end else begin
       if (walk.req_valid && walk.req_ready) begin
@@ -223,7 +224,7 @@ module tb_uci_top;
       if (running && dispatch_next < blocks.size()) begin
         int ue;
         int free;
-        ue = jobs[blocks[dispatch_next].job].ue;
+        ue   = jobs[blocks[dispatch_next].job].ue;
         free = -1;
         for (int b = STAGE_BUFFERS - 1; b >= 0; b--) if (!buffer_busy[b]) free = b;
         if (free >= 0 && ue_busy[ue] == 0) begin
@@ -301,11 +302,11 @@ module tb_uci_top;
     int count;
     longint at;
     longint unsigned addr;
-    item = blocks[index];
-    job = jobs[item.job];
+    item  = blocks[index];
+    job   = jobs[item.job];
     first = int'(walk.fetch_beat);
     count = int'(walk.fetch_beats);
-    addr = (job.llr_addr & ~longint'(31)) + 32 * longint'(first);
+    addr  = (job.llr_addr & ~longint'(31)) + 32 * longint'(first);
     if (count < 1 || count > BURST_MAX) fail($sformatf("block %0d: command of %0d beats", index, count));
     if ((addr % 4096) + 32 * count > 4096) fail($sformatf("block %0d: command at beat %0d of %0d beats crosses 4 KB", index, first, count));
     for (int i = 0; i < count; i++) begin
@@ -316,19 +317,28 @@ module tb_uci_top;
         break;
       end
       if (fetch_beats_list[item.fetch_first+k] != first + i) begin
-        fail($sformatf("block %0d (job %0d cb %0d%s): fetch %0d is beat %0d, beat %0d expected", index, item.job, item.cb,
-                       item.reload ? ", reload" : "", k, first + i, fetch_beats_list[item.fetch_first+k]));
+        fail($sformatf(
+             "block %0d (job %0d cb %0d%s): fetch %0d is beat %0d, beat %0d expected",
+             index,
+             item.job,
+             item.cb,
+             item.reload ? ", reload" : "",
+             k,
+             first + i,
+             fetch_beats_list[item.fetch_first+k]
+             ));
         break;
       end
     end
     blk_fetched[index] += count;
     blk_commands[index]++;
     if (walk.fetch_last && blk_fetched[index] != item.fetch_count)
-      fail($sformatf("block %0d (job %0d cb %0d): last command after %0d of %0d beats", index, item.job, item.cb, blk_fetched[index], item.fetch_count));
+      fail($sformatf("block %0d (job %0d cb %0d): last command after %0d of %0d beats", index, item.job, item.cb, blk_fetched[index], item.fetch_count
+           ));
     at = ready_time();
     for (int i = 0; i < count; i++) begin
       ret_t beat;
-      int grid_beat;
+      int   grid_beat;
       grid_beat = first + i;
       beat.block = index;
       beat.count = LLRS_PER_CYCLE;
@@ -349,7 +359,7 @@ module tb_uci_top;
     longint at;
     n = blocks[index].fetch_count;
     for (int i = 0; i < n; i++) begin
-      ret_t beat;
+      ret_t   beat;
       plain_t p;
       if (i % BURST_MAX == 0) at = ready_time();
       p = plain_beats[blocks[index].fetch_first+i];
@@ -443,7 +453,7 @@ module tb_uci_top;
       end
       if (!in_busy && returns.size() > 0 && returns[0].ready_at <= cycle && int'($urandom % 100) >= knobs.in_gap_pct) begin
         ret_t beat;
-        int index;
+        int   index;
         beat = returns.pop_front();
         index = beat.block;
         in_current = beat;
@@ -494,9 +504,11 @@ module tb_uci_top;
         saved_cursor[cursor_key(blocks[index].job, blocks[index].cb)] = got;
         position = 32 * longint'(got.beat) + longint'(got.offset) - longint'(got.origin);
         if (int'(got.origin) != int'(job.llr_addr % 32))
-          fail($sformatf("job %0d block %0d: cursor origin %0d, grid starts at byte %0d", blocks[index].job, blocks[index].cb, got.origin, job.llr_addr % 32));
+          fail($sformatf(
+               "job %0d block %0d: cursor origin %0d, grid starts at byte %0d", blocks[index].job, blocks[index].cb, got.origin, job.llr_addr % 32));
         if (position != blocks[index].start)
-          fail($sformatf("job %0d block %0d: start cursor at grid byte %0d, %0d expected", blocks[index].job, blocks[index].cb, position, blocks[index].start));
+          fail($sformatf(
+               "job %0d block %0d: start cursor at grid byte %0d, %0d expected", blocks[index].job, blocks[index].cb, position, blocks[index].start));
         if (blocks[index].cb == 0) begin
           uci_cursor_t fresh;
           fresh = ly_uci_pkg::cursor_at_start(records[job.tag], ly_uci_pkg::BYTE_W'(job.llr_addr % 32));
@@ -543,23 +555,45 @@ module tb_uci_top;
           int word;
           int expect_count;
           item = blocks[out_block];
-          job = jobs[item.job];
+          job  = jobs[item.job];
           word = blk_out_word[out_block];
           if (int'(llr_out.cb.tag) != job.tag || int'(llr_out.cb.cb) != item.cb || llr_out.cb.reload != item.reload || llr_out.cb.uci != job.uci ||
               int'(llr_out.buffer) != blk_buffer[out_block])
-            fail($sformatf("block %0d beat %0d: tag %0d cb %0d reload %0b buffer %0d, job %0d cb %0d reload %0b buffer %0d expected", out_block, word,
-                           llr_out.cb.tag, llr_out.cb.cb, llr_out.cb.reload, llr_out.buffer, job.tag, item.cb, item.reload, blk_buffer[out_block]));
+            fail($sformatf(
+                 "block %0d beat %0d: tag %0d cb %0d reload %0b buffer %0d, job %0d cb %0d reload %0b buffer %0d expected",
+                 out_block,
+                 word,
+                 llr_out.cb.tag,
+                 llr_out.cb.cb,
+                 llr_out.cb.reload,
+                 llr_out.buffer,
+                 job.tag,
+                 item.cb,
+                 item.reload,
+                 blk_buffer[out_block]
+                 ));
           if (!job.uci) begin
             plain_t p;
             p = plain_beats[item.fetch_first+word];
             if (int'(llr_out.count) != p.count || llr_out.first != p.first || llr_out.last != p.last || llr_out.err != p.err)
-              fail($sformatf("pass-through block %0d beat %0d: count %0d first %0b last %0b err %0b, sent %0d %0b %0b %0b", out_block, word, llr_out.count,
-                             llr_out.first, llr_out.last, llr_out.err, p.count, p.first, p.last, p.err));
+              fail($sformatf(
+                   "pass-through block %0d beat %0d: count %0d first %0b last %0b err %0b, sent %0d %0b %0b %0b",
+                   out_block,
+                   word,
+                   llr_out.count,
+                   llr_out.first,
+                   llr_out.last,
+                   llr_out.err,
+                   p.count,
+                   p.first,
+                   p.last,
+                   p.err
+                   ));
             for (int j = 0; j < p.count; j++)
-              if (llr_out.llr[j] != p.llr[CH_W*j+:CH_W]) begin
-                fail($sformatf("pass-through block %0d beat %0d LLR %0d changed", out_block, word, j));
-                break;
-              end
+            if (llr_out.llr[j] != p.llr[CH_W*j+:CH_W]) begin
+              fail($sformatf("pass-through block %0d beat %0d LLR %0d changed", out_block, word, j));
+              break;
+            end
           end else begin
             logic [LANES_W-1:0] want;
             bit stopped_end;
@@ -570,15 +604,24 @@ module tb_uci_top;
             if (!stopped_end && int'(llr_out.count) != expect_count)
               fail($sformatf("job %0d block %0d beat %0d: %0d LLRs, %0d expected", item.job, item.cb, word, llr_out.count, expect_count));
             if (stopped_end && int'(llr_out.count) > expect_count)
-              fail($sformatf("job %0d stopped block %0d beat %0d: %0d LLRs, at most %0d expected", item.job, item.cb, word, llr_out.count, expect_count));
+              fail($sformatf(
+                   "job %0d stopped block %0d beat %0d: %0d LLRs, at most %0d expected", item.job, item.cb, word, llr_out.count, expect_count));
             for (int j = 0; j < int'(llr_out.count) && j < 32; j++) begin
               logic signed [CH_W-1:0] got_llr;
               logic signed [CH_W-1:0] want_llr;
               got_llr  = llr_out.llr[j];
               want_llr = want[CH_W*j+:CH_W];
               if (got_llr != want_llr) begin
-                fail($sformatf("job %0d block %0d%s beat %0d LLR %0d: %0d, %0d expected", item.job, item.cb, item.reload ? " (reload)" : "", word, j, got_llr,
-                               want_llr));
+                fail($sformatf(
+                     "job %0d block %0d%s beat %0d LLR %0d: %0d, %0d expected",
+                     item.job,
+                     item.cb,
+                     item.reload ? " (reload)" : "",
+                     word,
+                     j,
+                     got_llr,
+                     want_llr
+                     ));
                 break;
               end
             end
@@ -613,6 +656,7 @@ module tb_uci_top;
   typedef struct {
     longint due;
     bit err;
+    longint unsigned addr;
   } resp_t;
 
   burst_t aw_q[$];
@@ -640,9 +684,9 @@ module tb_uci_top;
       if (wr.aw_valid && wr.aw_ready) begin
         burst_t item;
         item.addr = longint'(wr.aw_addr);
-        item.len = int'(wr.aw_len) + 1;
+        item.len  = int'(wr.aw_len) + 1;
         item.beat = 0;
-        item.err = int'($urandom % 1000) < knobs.wr_err_permille;
+        item.err  = int'($urandom % 1000) < knobs.wr_err_permille;
         if (item.addr % 32 != 0) fail($sformatf("UCI burst at %h, not beat aligned", item.addr));
         if (item.len > BURST_MAX) fail($sformatf("UCI burst of %0d beats", item.len));
         if ((item.addr % 4096) + 32 * item.len > 4096) fail($sformatf("UCI burst at %h of %0d beats crosses 4 KB", item.addr, item.len));
@@ -672,11 +716,12 @@ module tb_uci_top;
           end
           if (wr.w_last != (aw_q[0].beat == aw_q[0].len - 1)) fail($sformatf("W last %0b on beat %0d of %0d", wr.w_last, aw_q[0].beat, aw_q[0].len));
           if (aw_q[0].beat == aw_q[0].len - 1) begin
-            resp_t resp;
+            resp_t  resp;
             burst_t done;
             done = aw_q.pop_front();
             resp.due = cycle + 1 + ($urandom % (knobs.b_lat + 1));
             resp.err = done.err;
+            resp.addr = done.addr;
             if (b_q.size() > 0 && b_q[b_q.size()-1].due > resp.due) resp.due = b_q[b_q.size()-1].due;
             b_q.push_back(resp);
           end else begin
@@ -686,12 +731,12 @@ module tb_uci_top;
       end
 
       wr.b_valid <= 1'b0;
-      wr.b_err <= 1'b0;
+      wr.b_err   <= 1'b0;
       if (b_q.size() > 0 && b_q[0].due <= cycle) begin
         resp_t resp;
         resp = b_q.pop_front();
         wr.b_valid <= 1'b1;
-        wr.b_err <= resp.err;
+        wr.b_err   <= resp.err;
         if (resp.err) write_errors++;
       end
 
@@ -706,10 +751,10 @@ module tb_uci_top;
   int query_wait = 0;
 
   task automatic check_area(int j);
-    int missing;
-    int twice;
-    int wrong;
-    int stray;
+    int   missing;
+    int   twice;
+    int   wrong;
+    int   stray;
     job_t job;
     job = jobs[j];
     missing = 0;
@@ -725,8 +770,8 @@ module tb_uci_top;
         longint unsigned addr;
         logic [7:0] want;
         int count;
-        addr = job.out_addr + i;
-        want = area_words[job.area_first+i/32][8*(i%32)+:8];
+        addr  = job.out_addr + i;
+        want  = area_words[job.area_first+i/32][8*(i%32)+:8];
         count = written.exists(addr) ? written[addr] : 0;
         if (kind == 2 && count != 0) stray++;
         if (kind == 0 && count == 0) missing++;
@@ -738,8 +783,15 @@ module tb_uci_top;
       end
     end
     if (missing || twice || wrong || stray)
-      fail($sformatf("job %0d UCI area of %0d bytes: %0d missing, %0d written twice, %0d wrong, %0d written that belong to blocks never loaded", j,
-                     job.area_bytes, missing, twice, wrong, stray));
+      fail($sformatf(
+           "job %0d UCI area of %0d bytes: %0d missing, %0d written twice, %0d wrong, %0d written that belong to blocks never loaded",
+           j,
+           job.area_bytes,
+           missing,
+           twice,
+           wrong,
+           stray
+           ));
   endtask
 
   always @(posedge clk) begin
@@ -755,7 +807,7 @@ module tb_uci_top;
         if (query_q.size() > 0) begin
           query_job = query_q.pop_front();
           tag.query_tag <= TAG_W'(jobs[query_job].tag);
-          tag.query_c <= C_W'(jobs[query_job].c);
+          tag.query_c   <= C_W'(jobs[query_job].c);
           query_wait = 0;
         end
       end else begin
@@ -766,12 +818,20 @@ module tb_uci_top;
           j = query_job;
           want = jobs[j].complete && !job_write_err[j];
           if (tag.complete != want)
-            fail($sformatf("job %0d (tag %0d): UCI complete %0b, %0b expected%s", j, jobs[j].tag, tag.complete, want, job_write_err[j] ? " after a write error" : ""));
+            fail($sformatf(
+                 "job %0d (tag %0d): UCI complete %0b, %0b expected%s",
+                 j,
+                 jobs[j].tag,
+                 tag.complete,
+                 want,
+                 job_write_err[j] ? " after a write error" : ""
+                 ));
           foreach (aw_q[i]) if (area_of(aw_q[i].addr) == j) fail($sformatf("job %0d drained with its burst at %h still open", j, aw_q[i].addr));
+          foreach (b_q[i]) if (area_of(b_q[i].addr) == j) fail($sformatf("job %0d drained before the response of its burst at %h", j, b_q[i].addr));
           job_queried[j] = 1'b1;
           check_area(j);
           tag.clear_valid <= 1'b1;
-          tag.clear_tag <= TAG_W'(jobs[j].tag);
+          tag.clear_tag   <= TAG_W'(jobs[j].tag);
           queries_done++;
           query_job = -1;
         end else if (query_wait > DRAIN_CYCLES) begin
@@ -808,7 +868,9 @@ module tb_uci_top;
       $display("FAIL: %s where a section starts", label);
       return 1'b0;
     end
-    void'($fscanf(fd, "%s %d %d %d %d %d %d %d %d %d %d %d %d", section_name, v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9], v[10], v[11]));
+    void'($fscanf(
+        fd, "%s %d %d %d %d %d %d %d %d %d %d %d %d", section_name, v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9], v[10], v[11]
+    ));
     knobs.lat_min = v[0];
     knobs.lat_max = v[1];
     knobs.fetch_pct = v[2];
@@ -878,7 +940,7 @@ module tb_uci_top;
         item.llr_first = llr_words.size();
         if (jobs[item.job].uci) begin
           item.fetch_first = fetch_beats_list.size();
-          item.err_first = error_beats.size();
+          item.err_first   = error_beats.size();
           void'($fscanf(fd, "%s", label));
           for (int i = 0; i < item.fetch_count; i++) begin
             void'($fscanf(fd, "%h", v[11]));
@@ -895,7 +957,7 @@ module tb_uci_top;
           end
         end else begin
           item.fetch_first = plain_beats.size();
-          item.err_first = 0;
+          item.err_first   = 0;
           item.fetch_count = item.words;
           for (int i = 0; i < item.words; i++) begin
             plain_t p;
@@ -981,7 +1043,7 @@ module tb_uci_top;
     int uci_jobs;
     knobs.out_pct = 100;
     knobs.lat_max = 1;
-    knobs.slots = 16;
+    knobs.slots   = 16;
     foreach (abort_level[b]) abort_level[b] = 1'b0;
     foreach (buffer_busy[b]) buffer_busy[b] = 1'b0;
     foreach (buffer_release[b]) buffer_release[b] = 0;
