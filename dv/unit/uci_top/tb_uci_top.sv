@@ -645,6 +645,36 @@ module tb_uci_top;
     end
   end
 
+  // Outputs held while they wait for ready
+  logic held_out_valid = 1'b0;
+  logic [LANES_W-1:0] held_out_llr;
+  logic [$bits(llr_out.count)-1:0] held_out_count;
+  logic held_out_last;
+  logic held_aw_valid = 1'b0;
+  logic [ADDR_W-1:0] held_aw_addr;
+  logic held_w_valid = 1'b0;
+  logic [DATA_W-1:0] held_w_data;
+  logic [STRB_W-1:0] held_w_strb;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (held_out_valid && (!llr_out.valid || llr_out.llr != held_out_llr || llr_out.count != held_out_count || llr_out.last != held_out_last))
+        fail("LLR output beat changed or dropped before it was taken");
+      if (held_aw_valid && (!wr.aw_valid || wr.aw_addr != held_aw_addr)) fail("UCI AW changed or dropped before it was taken");
+      if (held_w_valid && (!wr.w_valid || wr.w_data != held_w_data || wr.w_strb != held_w_strb))
+        fail("UCI W beat changed or dropped before it was taken");
+      held_out_valid <= llr_out.valid && !llr_out.ready;
+      held_out_llr <= llr_out.llr;
+      held_out_count <= llr_out.count;
+      held_out_last <= llr_out.last;
+      held_aw_valid <= wr.aw_valid && !wr.aw_ready;
+      held_aw_addr <= wr.aw_addr;
+      held_w_valid <= wr.w_valid && !wr.w_ready;
+      held_w_data <= wr.w_data;
+      held_w_strb <= wr.w_strb;
+    end
+  end
+
   // UCI memory: random AW, W and B timing, error responses by chance
   typedef struct {
     longint unsigned addr;
