@@ -164,8 +164,9 @@ class PlainJob:
 
 
 class Section:
-    def __init__(self, name, **knobs):
+    def __init__(self, name, alone=False, **knobs):
         self.name = name
+        self.alone = alone
         self.knobs = {"lat_min": 2, "lat_max": 40, "fetch_pct": 80, "in_gap_pct": 10, "out_pct": 80, "aw_pct": 70,
                       "w_pct": 80, "b_lat": 30, "wr_err_permille": 0, "slots": 16, "rate": 0, "wr_err_want": 0}
         self.knobs.update(knobs)
@@ -180,7 +181,7 @@ class Writer:
     def section(self, section):
         keys = ("lat_min", "lat_max", "fetch_pct", "in_gap_pct", "out_pct", "aw_pct", "w_pct", "b_lat", "wr_err_permille",
                 "slots", "rate", "wr_err_want")
-        self.lines.append(f"section {section.name} " + " ".join(str(section.knobs[k]) for k in keys))
+        self.lines.append(f"section {section.name} {int(section.alone)} " + " ".join(str(section.knobs[k]) for k in keys))
         for index, job in enumerate(section.jobs):
             head = f"job {index} {job.tag} {job.ue} {int(job.uci)} {job.layers} {job.qm} {len(job.es)} {job.llr_addr:x}"
             if not job.uci:
@@ -361,8 +362,9 @@ def main():
     out.section(section)
 
     # Reloads from the start cursor: block 1 after block 2, and block 0 of a
-    # job after its last block
-    section = Section("reload")
+    # job after its last block. This section and the deadline stop also run as
+    # cases of their own (the cases file), and the whole run leaves them out.
+    section = Section("reload", alone=True)
     section.jobs = [uci_job(6, shape(blocks=4, density=0.5, res=(20, 40)), 0),
                     uci_job(18, shape(blocks=3, small_ack=True, res=(6, 16), density=0.5), 1, test=has_labels(uci.ACK_ON_ULSCH))]
     section.order = [(0, 0, 0), (1, 0, 0), (0, 1, 0), (1, 1, 0), (0, 2, 0), (0, 1, 1), (1, 2, 0), (0, 3, 0), (1, 0, 1)]
@@ -412,7 +414,7 @@ def main():
 
     # A deadline stop in mid-block, with the block's returned beats dropped
     # or sent, beside a job that goes on
-    section = Section("deadline")
+    section = Section("deadline", alone=True)
     for ue, drop in ((0, 1), (1, 0)):
         job = uci_job(rng.choice((6, 8, 18)), shape(blocks=3, res=(60, 120), density=0.2, symbols=12, hopping=True), ue,
                       test=lambda job: commands(job, 1) >= 4 and {1, 2} <= set(uci.output_owners(job.record, job.q, job.es, job.llr_addr)))

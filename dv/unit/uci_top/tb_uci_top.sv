@@ -4,14 +4,15 @@ module tb_uci_top;
   import ly_uci_pkg::uci_record_t;
   import ly_uci_pkg::uci_cursor_t;
 
-  localparam longint WATCHDOG = 3_000_000;
+  localparam longint WATCHDOG = 500_000;
   localparam int ERRORS_MAX = 20;
-  localparam int DRAIN_CYCLES = 100_000;
+  localparam int DRAIN_CYCLES = 50_000;
   localparam int LANES_W = LLRS_PER_CYCLE * CH_W;
   localparam int TAGS = 32;
   localparam int RELEASE_CYCLES = 4;
   localparam int ABORT_HOLD_CYCLES = 30;
 
+  bit trace = 1'b0;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   longint cycle = 0;
@@ -91,6 +92,7 @@ module tb_uci_top;
   } knobs_t;
 
   string section_name;
+  bit section_alone;
   knobs_t knobs;
   job_t jobs[$];
   block_t blocks[$];
@@ -207,6 +209,7 @@ module tb_uci_top;
       request_current <= -1;
     end else begin
       if (walk.req_valid && walk.req_ready) begin
+        if (trace) $display("trace %0d: request of block %0d taken", cycle, request_current);
         blk_taken[request_current] = 1'b1;
         void'(request_q.pop_front());
       end
@@ -234,6 +237,15 @@ module tb_uci_top;
           blk_dispatched[dispatch_next] = 1'b1;
           issue_q.push_back(dispatch_next);
           if (jobs[blocks[dispatch_next].job].uci) request_q.push_back(dispatch_next);
+          if (trace)
+            $display(
+                "trace %0d: block %0d (job %0d cb %0d) dispatched on buffer %0d",
+                cycle,
+                dispatch_next,
+                blocks[dispatch_next].job,
+                blocks[dispatch_next].cb,
+                free
+            );
           dispatch_next++;
         end
       end
@@ -306,7 +318,8 @@ module tb_uci_top;
     job   = jobs[item.job];
     first = int'(walk.fetch_beat);
     count = int'(walk.fetch_beats);
-    addr  = (job.llr_addr & ~longint'(31)) + 32 * longint'(first);
+    if (trace) $display("trace %0d: block %0d command beat %0d, %0d beats, last %0b", cycle, index, first, count, walk.fetch_last);
+    addr = (job.llr_addr & ~longint'(31)) + 32 * longint'(first);
     if (count < 1 || count > BURST_MAX) fail($sformatf("block %0d: command of %0d beats", index, count));
     if ((addr % 4096) + 32 * count > 4096) fail($sformatf("block %0d: command at beat %0d of %0d beats crosses 4 KB", index, first, count));
     for (int i = 0; i < count; i++) begin
@@ -424,6 +437,7 @@ module tb_uci_top;
       if (issue_q.size() > 0) begin
         head = issue_q[0];
         if (blocks[head].abort_after > 0 && !blk_aborted[head] && blk_commands[head] >= blocks[head].abort_after) begin
+          if (trace) $display("trace %0d: deadline stop of block %0d on buffer %0d", cycle, head, blk_buffer[head]);
           blk_aborted[head] = 1'b1;
           stopping = 1'b1;
           abort_level[blk_buffer[head]] <= 1'b1;
@@ -636,6 +650,7 @@ module tb_uci_top;
               fail($sformatf("job %0d block %0d ends before its deadline stop", item.job, item.cb));
           end
           blk_out_word[out_block]++;
+          if (trace && llr_out.last) $display("trace %0d: block %0d out, %0d beats", cycle, out_block, blk_out_word[out_block]);
           if (llr_out.last) begin
             block_done(out_block);
             out_block++;
@@ -898,9 +913,9 @@ module tb_uci_top;
       $display("FAIL: %s where a section starts", label);
       return 1'b0;
     end
-    void'($fscanf(
-        fd, "%s %d %d %d %d %d %d %d %d %d %d %d %d", section_name, v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9], v[10], v[11]
-    ));
+    void'($fscanf(fd, "%s %d", section_name, v[0]));
+    section_alone = v[0] != 0;
+    void'($fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d", v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9], v[10], v[11]));
     knobs.lat_min = v[0];
     knobs.lat_max = v[1];
     knobs.fetch_pct = v[2];
@@ -1068,6 +1083,8 @@ module tb_uci_top;
 
   initial begin
     string cases;
+    string case_name;
+    bit one_case;
     int section;
     bit more;
     int uci_jobs;
@@ -1078,6 +1095,8 @@ module tb_uci_top;
     foreach (buffer_busy[b]) buffer_busy[b] = 1'b0;
     foreach (buffer_release[b]) buffer_release[b] = 0;
     foreach (ue_busy[u]) ue_busy[u] = 0;
+    trace = $test$plusargs("trace");
+    one_case = $value$plusargs("case=%s", case_name);
     if (!$value$plusargs("cases=%s", cases)) begin
       $display("FAIL: no +cases");
       $finish;
@@ -1093,6 +1112,10 @@ module tb_uci_top;
     section = 0;
     more = read_section();
     while (more) begin
+      if (one_case ? section_name != case_name : section_alone) begin
+        more = read_section();
+        continue;
+      end
       start_section();
       uci_jobs = 0;
       foreach (jobs[j]) if (jobs[j].uci) uci_jobs++;
