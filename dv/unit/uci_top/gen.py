@@ -424,6 +424,15 @@ def main():
     section.order = [(0, 0, 0), (1, 0, 0), (2, 0, 0), (0, 1, 0), (1, 1, 0), (2, 1, 0), (2, 2, 0)]
     out.section(section)
 
+    # The same stop with no other block waiting behind it
+    section = Section("deadline_single", alone=True)
+    job = uci_job(6, shape(blocks=3, res=(60, 120), density=0.2, symbols=12, hopping=True), 0,
+                  test=lambda job: commands(job, 1) >= 4 and {1, 2} <= set(uci.output_owners(job.record, job.q, job.es, job.llr_addr)))
+    job.abort = (1, 2, 0)
+    section.jobs = [job]
+    section.order = [(0, 0, 0), (0, 1, 0)]
+    out.section(section)
+
     # Jobs without UCI at full rate, no gaps and no backpressure
     section = Section("pass_rate", in_gap_pct=0, out_pct=100, fetch_pct=100, lat_min=2, lat_max=2, rate=1)
     section.jobs = [plain_job(2, 0, 4), plain_job(6, 1, 4)]

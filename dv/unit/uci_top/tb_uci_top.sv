@@ -663,7 +663,7 @@ module tb_uci_top;
   // Outputs held while they wait for ready
   logic held_out_valid = 1'b0;
   logic [LANES_W-1:0] held_out_llr;
-  logic [$bits(llr_out.count)-1:0] held_out_count;
+  logic [$clog2(LLRS_PER_CYCLE+1)-1:0] held_out_count;
   logic held_out_last;
   logic held_aw_valid = 1'b0;
   logic [ADDR_W-1:0] held_aw_addr;
