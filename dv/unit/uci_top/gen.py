@@ -370,6 +370,13 @@ def main():
     section.order = [(0, 0, 0), (1, 0, 0), (0, 1, 0), (1, 1, 0), (0, 2, 0), (0, 1, 1), (1, 2, 0), (0, 3, 0), (1, 0, 1)]
     out.section(section)
 
+    # Reloads of jobs without punctured UL-SCH, in the whole run
+    section = Section("reload_plain")
+    section.jobs = [uci_job(q, shape(blocks=4, density=0.4, res=(10, 40), hopping=ue == 1), ue) for ue, q in enumerate((2, 24, 1))]
+    section.order = [(0, 0, 0), (1, 0, 0), (2, 0, 0), (0, 1, 0), (1, 1, 0), (0, 0, 1), (2, 1, 0), (0, 2, 0), (1, 2, 0), (1, 0, 1),
+                     (2, 2, 0), (0, 3, 0), (2, 1, 1), (1, 3, 0), (0, 3, 1), (2, 3, 0)]
+    out.section(section)
+
     # Read errors on a UCI-only beat, a beat of UL-SCH and UCI, the trailing UCI
     # and a beat of UL-SCH alone
     def pick(job, kind):
@@ -447,9 +454,9 @@ def main():
     out.section(section)
 
     # Random mixes with backpressure everywhere and some read errors
-    for draw in range(3):
+    for draw in range(6):
         section = Section(f"mix_{draw}", fetch_pct=60, in_gap_pct=30, out_pct=60, aw_pct=50, w_pct=60, b_lat=80, lat_max=120,
-                          wr_err_permille=10 * draw)
+                          wr_err_permille=10 * (draw % 3))
         for ue in range(4):
             q = rng.choice(tuple(SPLITS))
             job = uci_job(q, shape(small_ack=rng.random() < 0.5, hopping=rng.random() < 0.5, symbols=rng.randint(4, 14),
