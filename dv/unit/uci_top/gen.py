@@ -242,7 +242,8 @@ def commands(job, block):
 
 def main():
     out_dir, build = pathlib.Path(sys.argv[1]), sys.argv[2]
-    rng = random.Random(20261222 + (1 if build == "small" else 0))
+    base = 20261222 + (1 if build == "small" else 0)
+    rng = random.Random(base)
     out = Writer()
     state = {"tag": 0, "grid": 0x10_0000_0000, "area": 0x20_0000_0000}
 
@@ -271,6 +272,11 @@ def main():
         state["tag"] += 1
         return job
 
+    # Each section draws from its own seed, so that a new section leaves the others as they were
+    def begin(name, **knobs):
+        rng.seed(f"{base}-{name}")
+        return Section(name, **knobs)
+
     def in_order(section):
         for index, job in enumerate(section.jobs):
             section.order += [(index, block, 0) for block in range(len(job.es))]
@@ -284,7 +290,7 @@ def main():
 
     # Each class alone: HARQ-ACK placed directly, CSI part 1, CSI part 2, and
     # the reserved set with HARQ-ACK inside it
-    section = Section("classes_alone")
+    section = begin("classes_alone")
     section.jobs = [uci_job(2, shape(classes="R"), 0), uci_job(6, shape(classes="1"), 1),
                     uci_job(4, shape(classes="2"), 2), uci_job(2, shape(classes="R", small_ack=True), 3)]
     interleaved(section)
@@ -292,7 +298,7 @@ def main():
 
     # Every class together at each NL*Qm, with and without hopping
     for name, qs in (("together_a", (1, 2, 6)), ("together_b", (18, 24, 32))):
-        section = Section(name)
+        section = begin(name)
         for ue, q in enumerate(qs):
             res = (8, 40) if q < 18 else (4, 16)
             section.jobs.append(uci_job(q, shape(res=res, hopping=ue % 2 == 1, small_ack=ue == 2, symbols=rng.randint(4, 14)), ue))
@@ -301,7 +307,7 @@ def main():
 
     # Small HARQ-ACK whose reserved REs puncture UL-SCH and CSI part 2, two
     # DMRS groups, hopping with two groups in each hop
-    section = Section("punctured")
+    section = begin("punctured")
     section.jobs = [uci_job(q, shape(small_ack=True, density=0.5, symbols=10, res=(10, 30), dmrs2=True, hopping=ue == 1), ue,
                             test=has_labels(uci.ACK_ON_ULSCH, uci.ACK_ON_CSI2)) for ue, q in enumerate((2, 6, 18))]
     interleaved(section)
@@ -324,7 +330,7 @@ def main():
                     return True
         return False
 
-    section = Section("symbol_ends")
+    section = begin("symbol_ends")
     section.jobs = [uci_job(2, shape(density=0.9, res=(4, 12), symbols=6), 0, test=ends_at_symbol_end),
                     uci_job(6, shape(density=0.6, res=(6, 20), symbols=8), 1, test=one_in_last),
                     uci_job(1, shape(density=0.4, res=(20, 60), symbols=5, dmrs2=True), 2, test=ends_at_symbol_end)]
@@ -346,7 +352,7 @@ def main():
         last_ulsch = max(index for index, entry in enumerate(job.entries) if entry.label in uci.BLOCK_LABELS)
         return any(entry.label in UCI_LABELS for entry in job.entries[last_ulsch + 1:])
 
-    section = Section("boundaries")
+    section = begin("boundaries")
     section.jobs = [uci_job(q, shape(blocks=6, density=0.5, res=(6, 24), symbols=rng.randint(6, 12)), ue, test=boundary_on_uci)
                     for ue, q in enumerate((3, 8, 24))]
     section.jobs += [uci_job(q, shape(blocks=2, density=1.0, res=(4, 12), symbols=4, classes="12"), ue, test=trailing_uci)
@@ -355,23 +361,33 @@ def main():
     out.section(section)
 
     # Blocks without UCI between UCI blocks pass through unchanged
-    section = Section("pass_between")
+    section = begin("pass_between")
     section.jobs = [uci_job(6, shape(blocks=4), 0), plain_job(6, 1, 3, err_rate=0.3), uci_job(2, shape(blocks=3, hopping=True), 2),
                     plain_job(2, 3, 2)]
     interleaved(section)
     out.section(section)
 
+    def punctured_only(job):
+        """Block 0 has a beat whose own REs carry no UL-SCH LLR but UL-SCH punctured by HARQ-ACK."""
+        labels = uci.beat_labels(job.record, job.q, job.phase)
+        item = job.ranges[0]
+        for beat in item.uci_only_beats:
+            own = [labels[beat][j] for j in range(BEAT) if item.start <= beat * BEAT + j - job.phase < item.end]
+            if uci.ACK_ON_ULSCH in own:
+                return True
+        return False
+
     # Reloads from the start cursor: block 1 after block 2, and block 0 of a
-    # job after its last block. This section and the deadline stop also run as
-    # cases of their own (the cases file), and the whole run leaves them out.
-    section = Section("reload", alone=True)
+    # job with punctured UL-SCH after its last block. The sections marked alone
+    # run as cases of their own (the cases file), and the whole run leaves them out.
+    section = begin("reload", alone=True)
     section.jobs = [uci_job(6, shape(blocks=4, density=0.5, res=(20, 40)), 0),
-                    uci_job(18, shape(blocks=3, small_ack=True, res=(6, 16), density=0.5), 1, test=has_labels(uci.ACK_ON_ULSCH))]
+                    uci_job(18, shape(blocks=3, small_ack=True, res=(6, 16), density=0.5), 1, test=punctured_only)]
     section.order = [(0, 0, 0), (1, 0, 0), (0, 1, 0), (1, 1, 0), (0, 2, 0), (0, 1, 1), (1, 2, 0), (0, 3, 0), (1, 0, 1)]
     out.section(section)
 
     # Reloads of jobs without punctured UL-SCH, in the whole run
-    section = Section("reload_plain")
+    section = begin("reload_plain")
     section.jobs = [uci_job(q, shape(blocks=4, density=0.4, res=(10, 40), hopping=ue == 1), ue) for ue, q in enumerate((2, 24, 1))]
     section.order = [(0, 0, 0), (1, 0, 0), (2, 0, 0), (0, 1, 0), (1, 1, 0), (0, 0, 1), (2, 1, 0), (0, 2, 0), (1, 2, 0), (1, 0, 1),
                      (2, 2, 0), (0, 3, 0), (2, 1, 1), (1, 3, 0), (0, 3, 1), (2, 3, 0)]
@@ -400,7 +416,7 @@ def main():
                     return item.block, beat
         return None
 
-    section = Section("read_errors")
+    section = begin("read_errors", alone=True)
     for ue, kind in enumerate(("uci_only", "mixed", "tail", "ulsch")):
         test = (lambda k: lambda job: pick(job, k) is not None and (k != "tail" or trailing_uci(job)))(kind)
         if kind == "tail":
@@ -414,14 +430,14 @@ def main():
     out.section(section)
 
     # Write errors on a random share of the bursts
-    section = Section("write_errors", wr_err_permille=300, wr_err_want=1)
+    section = begin("write_errors", wr_err_permille=300, wr_err_want=1)
     section.jobs = [uci_job(q, shape(density=0.5, res=(10, 30)), ue) for ue, q in enumerate((6, 18))]
     interleaved(section)
     out.section(section)
 
     # A deadline stop in mid-block, with the block's returned beats dropped
     # or sent, beside a job that goes on
-    section = Section("deadline", alone=True)
+    section = begin("deadline", alone=True)
     for ue, drop in ((0, 1), (1, 0)):
         job = uci_job(rng.choice((6, 8, 18)), shape(blocks=3, res=(60, 120), density=0.2, symbols=12, hopping=True), ue,
                       test=lambda job: commands(job, 1) >= 4 and {1, 2} <= set(uci.output_owners(job.record, job.q, job.es, job.llr_addr)))
@@ -432,7 +448,7 @@ def main():
     out.section(section)
 
     # The same stop with no other block waiting behind it
-    section = Section("deadline_single", alone=True)
+    section = begin("deadline_single", alone=True)
     job = uci_job(6, shape(blocks=3, res=(60, 120), density=0.2, symbols=12, hopping=True), 0,
                   test=lambda job: commands(job, 1) >= 4 and {1, 2} <= set(uci.output_owners(job.record, job.q, job.es, job.llr_addr)))
     job.abort = (1, 2, 0)
@@ -441,13 +457,13 @@ def main():
     out.section(section)
 
     # Jobs without UCI at full rate, no gaps and no backpressure
-    section = Section("pass_rate", in_gap_pct=0, out_pct=100, fetch_pct=100, lat_min=2, lat_max=2, rate=1)
+    section = begin("pass_rate", in_gap_pct=0, out_pct=100, fetch_pct=100, lat_min=2, lat_max=2, rate=1)
     section.jobs = [plain_job(2, 0, 4), plain_job(6, 1, 4)]
     interleaved(section)
     out.section(section)
 
     # Full-width grids of 14 symbols at UCI near 15% of the REs
-    section = Section("wide", lat_min=20, lat_max=200, b_lat=100)
+    section = begin("wide", lat_min=20, lat_max=200, b_lat=100)
     section.jobs = [uci_job(2, shape(symbols=14, res=(600, 1200), density=0.06, blocks=8, dmrs2=True), 0),
                     uci_job(8, shape(symbols=14, res=(200, 400), density=0.06, blocks=6, hopping=True, small_ack=True), 1)]
     interleaved(section)
@@ -455,7 +471,7 @@ def main():
 
     # Random mixes with backpressure everywhere and some read errors
     for draw in range(6):
-        section = Section(f"mix_{draw}", fetch_pct=60, in_gap_pct=30, out_pct=60, aw_pct=50, w_pct=60, b_lat=80, lat_max=120,
+        section = begin(f"mix_{draw}", fetch_pct=60, in_gap_pct=30, out_pct=60, aw_pct=50, w_pct=60, b_lat=80, lat_max=120,
                           wr_err_permille=10 * (draw % 3))
         for ue in range(4):
             q = rng.choice(tuple(SPLITS))
