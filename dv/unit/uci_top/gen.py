@@ -377,6 +377,13 @@ def main():
                 return True
         return False
 
+    # Back-to-back jobs of one UE, the second with a single block, beside another UE
+    section = begin("same_ue")
+    section.jobs = [uci_job(6, shape(blocks=3), 0), uci_job(2, shape(blocks=1, hopping=True), 0), uci_job(4, shape(blocks=2), 1),
+                    uci_job(12, shape(blocks=2, small_ack=True, res=(6, 20)), 0)]
+    section.order = [(0, 0, 0), (2, 0, 0), (0, 1, 0), (2, 1, 0), (0, 2, 0), (1, 0, 0), (3, 0, 0), (3, 1, 0)]
+    out.section(section)
+
     # Reloads from the start cursor: block 1 after block 2, and block 0 of a
     # job with punctured UL-SCH after its last block. The sections marked alone
     # run as cases of their own (the cases file), and the whole run leaves them out.
