@@ -101,8 +101,8 @@ class UciJob:
         size = q * record.grid_res()
         self.grid_beats = (self.phase + size + BEAT - 1) // BEAT
 
-        # Memory beats as the loader returns them, scaled to 6 bits; bytes
-        # around the grid hold LLRs too
+        # Memory beats as the loader returns them, scaled to 6 bits. The bytes
+        # around the grid hold LLRs too.
         self.memory = np.array([rng.randint(-31, 31) for _ in range(self.grid_beats * BEAT)], dtype=np.int32)
         self.grid = self.memory[self.phase:self.phase + size]
         self.ranges = uci.block_ranges(record, q, self.es, llr_addr)
@@ -305,8 +305,8 @@ def main():
         interleaved(section)
         out.section(section)
 
-    # Small HARQ-ACK whose reserved REs puncture UL-SCH and CSI part 2, two
-    # DMRS groups, hopping with two groups in each hop
+    # Small HARQ-ACK whose reserved REs puncture UL-SCH and CSI part 2, with
+    # two DMRS groups and, in one job, hopping
     section = begin("punctured")
     section.jobs = [uci_job(q, shape(small_ack=True, density=0.5, symbols=10, res=(10, 30), dmrs2=True, hopping=ue == 1), ue,
                             test=has_labels(uci.ACK_ON_ULSCH, uci.ACK_ON_CSI2)) for ue, q in enumerate((2, 6, 18))]
@@ -469,7 +469,7 @@ def main():
     interleaved(section)
     out.section(section)
 
-    # Full-width grids of 14 symbols at UCI near 15% of the REs
+    # Wide grids of 14 symbols with sparse UCI and long memory latency
     section = begin("wide", lat_min=20, lat_max=200, b_lat=100)
     section.jobs = [uci_job(2, shape(symbols=14, res=(600, 1200), density=0.06, blocks=8, dmrs2=True), 0),
                     uci_job(8, shape(symbols=14, res=(200, 400), density=0.06, blocks=6, hopping=True, small_ack=True), 1)]
