@@ -463,6 +463,30 @@ def main():
     section.order = [(0, 0, 0), (0, 1, 0)]
     out.section(section)
 
+    # Random stops and reloads among random jobs
+    section = begin("stops_mix", alone=True, fetch_pct=70, in_gap_pct=20, out_pct=70, lat_max=150)
+    for ue in range(4):
+        q = rng.choice(tuple(SPLITS))
+        job = uci_job(q, shape(small_ack=rng.random() < 0.5, hopping=rng.random() < 0.5, symbols=rng.randint(6, 14), density=rng.uniform(0.1, 0.5),
+                               blocks=rng.randint(2, 5), res=(20, 80) if q < 16 else (8, 30)), ue)
+        section.jobs.append(job)
+    stopped = rng.randrange(4)
+    for index, job in enumerate(section.jobs):
+        blocks = len(job.es)
+        if index == stopped or index == (stopped + 2) % 4:
+            candidates = [block for block in range(blocks) if commands(job, block) >= 3]
+            if candidates:
+                block = rng.choice(candidates)
+                job.abort = (block, rng.randint(1, commands(job, block) - 2), rng.randint(0, 1))
+    for block in range(5):
+        for index, job in enumerate(section.jobs):
+            last = job.abort[0] if job.abort else len(job.es) - 1
+            if block <= last:
+                section.order.append((index, block, 0))
+                if job.abort is None and block >= 1 and rng.random() < 0.5:
+                    section.order.append((index, rng.randrange(block), 1))
+    out.section(section)
+
     # Jobs without UCI at full rate, no gaps and no backpressure
     section = begin("pass_rate", in_gap_pct=0, out_pct=100, fetch_pct=100, lat_min=2, lat_max=2, rate=1)
     section.jobs = [plain_job(2, 0, 4), plain_job(6, 1, 4)]

@@ -792,6 +792,7 @@ module tb_uci_top;
 
   // Completion queries as the writer makes them, one job at a time
   int queries_done = 0;
+  int drain_waits = 0;
   int query_job = -1;
   int query_wait = 0;
 
@@ -857,6 +858,7 @@ module tb_uci_top;
         end
       end else begin
         query_wait++;
+        if (query_wait == 2 && !tag.drained) drain_waits++;
         if (query_wait >= 2 && tag.drained) begin
           bit want;
           int j;
@@ -1052,6 +1054,7 @@ module tb_uci_top;
     write_errors = 0;
     error_events = 0;
     queries_done = 0;
+    drain_waits = 0;
     written.delete();
     written_value.delete();
     running = 1'b1;
@@ -1067,8 +1070,10 @@ module tb_uci_top;
     if (knobs.rate && stall_cycles > 2 * blocks.size())
       fail($sformatf("pass-through stalled the loader for %0d cycles over %0d blocks", stall_cycles, blocks.size()));
     if (knobs.rate) $display("figure uci_pass_stall_cycles %0d", stall_cycles);
-    $display("section %0d %s: %0d jobs (%0d with UCI), %0d blocks, %0d LLR beats in %0d cycles, %0d UCI bursts, %0d error responses", section,
-             section_name, jobs.size(), uci_jobs, blocks.size(), out_beats, out_last_cycle - out_first_cycle + 1, bursts, write_errors);
+    $display(
+        "section %0d %s: %0d jobs (%0d with UCI), %0d blocks, %0d LLR beats in %0d cycles, %0d UCI bursts, %0d error responses, %0d queries waited for the drain",
+        section, section_name, jobs.size(), uci_jobs, blocks.size(), out_beats, out_last_cycle - out_first_cycle + 1, bursts, write_errors,
+        drain_waits);
   endtask
 
   always @(posedge clk) begin
