@@ -114,7 +114,6 @@ module ly_uci
   logic [BUF_W-1:0] set_buffer;
   uci_cursor_t set_req_cursor;
   uci_record_t set_record;
-  saved_cursor_t set_saved;
   logic set_cursor_ok;
   logic [QBYTES_W-1:0] set_q;
   logic [STEP_W-1:0] set_step;
@@ -311,8 +310,8 @@ module ly_uci
       // Room reserved for a block and not yet handed back through its beats
       for (int s = 0; s < SEQS; s++) begin
         credit_open[s] <= credit_open[s] + ((reserve_valid && reserve_seq == SEQ_W'(s)) ? CREDIT_SUM_W'(reserve_entries) : '0) -
-            ((data_go && queue_burst_end && in_seq == SEQ_W'(s)) ? CREDIT_SUM_W'(queue_credit) : '0) -
-            ((stop_go && in_seq == SEQ_W'(s)) ? credit_open[s] : '0);
+            ((data_go && !llr_in.last && queue_burst_end && in_seq == SEQ_W'(s)) ? CREDIT_SUM_W'(queue_credit) : '0) -
+            ((block_free && in_seq == SEQ_W'(s)) ? credit_open[s] : '0);
       end
     end
   end
@@ -333,7 +332,8 @@ module ly_uci
   assign request_take = walk.req_valid && walk.req_ready;
   assign rec.rd_valid = request_take;
   assign rec.rd_tag = walk.req_cb.tag;
-  assign cursor_rd = request_take;
+  // The UE's cursor is read as late as the setup allows, at its last step
+  assign cursor_rd = (set_state == SET_MATH) && (set_step == STEP_W'(DIVIDE_STEPS - 1));
 
   assign trial = {remainder, numerator[E_W-1]};
 
@@ -364,11 +364,9 @@ module ly_uci
       set_cb <= walk.req_cb;
       set_buffer <= walk.req_buffer;
       set_req_cursor <= walk.req_cursor;
-      set_cursor_ok <= cursor_ok[walk.req_cb.ue];
     end
     if (set_state == SET_RECORD) begin
       set_record <= rec.rd_record;
-      set_saved <= cursor_rd_data;
       set_q <= QBYTES_W'(set_cb.qm * set_cb.layers);
       numerator <= set_cb.e;
       remainder <= '0;
@@ -422,9 +420,10 @@ module ly_uci
   // block is not walked and waits for its stop.
   assign set_fresh = !set_cb.reload;
   assign set_first = set_fresh && (set_cb.cb == '0);
-  assign set_matched = set_cursor_ok && (set_saved.tag == set_cb.tag) && (set_saved.cb == set_cb.cb);
+  assign set_cursor_ok = cursor_ok[set_cb.ue];
+  assign set_matched = set_cursor_ok && (cursor_rd_data.tag == set_cb.tag) && (cursor_rd_data.cb == set_cb.cb);
   assign set_skip = seq_aborted_now[set_seq] || (set_fresh && !set_first && !set_matched);
-  assign set_cursor = set_first ? cursor_at_start(set_record, set_cb.llr_addr[4:0]) : (set_fresh ? set_saved.cursor : set_req_cursor);
+  assign set_cursor = set_first ? cursor_at_start(set_record, set_cb.llr_addr[4:0]) : (set_fresh ? cursor_rd_data.cursor : set_req_cursor);
   // The walker takes a request only once we have seen it idle, so a stop
   // that is still asserted for the walk before can never swallow it
   assign walk_req_valid = (set_state == SET_WALK) && !set_skip && walk_req_ready && !walking;
@@ -449,7 +448,7 @@ module ly_uci
   ) u_cursors (
       .clk(clk),
       .rd_en(cursor_rd),
-      .rd_addr(walk.req_cb.ue),
+      .rd_addr(set_cb.ue),
       .rd_data(cursor_rd_data),
       .wr_en(cursor_wr),
       .wr_addr(walk_ue),
@@ -522,6 +521,7 @@ module ly_uci
       .clk(clk),
       .rst_n(rst_n),
       .walk_seq(walk_seq),
+      .walk_new(walk_start),
       .walk_reload(walk_reload),
       .walk_drop(walk_stop),
       .page_beat(walk_page_beat),
@@ -554,8 +554,9 @@ module ly_uci
 
   // Input side. A returned beat of a UCI block takes its queue entry into the
   // extractor. The tail beat of a stopped block first drops the block's queue
-  // entries, once its walk can add no more, and then leaves as a stop beat
-  // that hands back the room the block still holds.
+  // entries, once its walk can add no more, and then leaves as a stop beat.
+  // A block's last beat or stop beat hands back all the room the block still
+  // holds, its flush entries included.
   assign in_uci = llr_in.valid && llr_in.cb.uci;
   assign in_tail = llr_in.last && (llr_in.count == '0);
   assign tail_seen = in_uci && in_tail && (blocks != '0);
@@ -584,7 +585,7 @@ module ly_uci
     ext_in.error = llr_in.err || stop_go;
     ext_in.last = llr_in.last;
     ext_in.burst_end = stop_go || queue_burst_end;
-    ext_in.credit = stop_go ? CREDIT_W'(credit_open[in_seq]) : queue_credit;
+    ext_in.credit = (stop_go || llr_in.last) ? CREDIT_W'(credit_open[in_seq]) : queue_credit;
     ext_in.stop = stop_go;
     ext_in.drop_uci = seq_reload[in_seq];
   end
