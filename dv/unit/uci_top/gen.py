@@ -242,7 +242,7 @@ def commands(job, block):
 
 def main():
     out_dir, build = pathlib.Path(sys.argv[1]), sys.argv[2]
-    base = 20261222 + (1 if build == "small" else 0)
+    base = int(sys.argv[3]) if len(sys.argv) > 3 else 20261222 + (1 if build == "small" else 0)
     rng = random.Random(base)
     out = Writer()
     state = {"tag": 0, "grid": 0x10_0000_0000, "area": 0x20_0000_0000}
