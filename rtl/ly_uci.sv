@@ -76,10 +76,11 @@ module ly_uci
     logic drop_uci;
   } extract_in_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     SET_IDLE,
     SET_RECORD,
     SET_MATH,
+    SET_CURSOR,
     SET_WALK
   } set_state_e;
 
@@ -115,6 +116,7 @@ module ly_uci
   uci_cursor_t set_req_cursor;
   uci_record_t set_record;
   logic set_cursor_ok;
+  saved_cursor_t set_saved;
   logic [QBYTES_W-1:0] set_q;
   logic [STEP_W-1:0] set_step;
   logic [E_W-1:0] numerator;
@@ -222,14 +224,6 @@ module ly_uci
   /* verilator lint_off UNUSEDSIGNAL */
   logic [1:0] skid_level;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [BEAT_BYTES-1:0][CH_W-1:0] ext_llr;
-  byte_class_e [BEAT_BYTES-1:0] ext_class;
-  logic ext_error;
-  logic ext_last;
-  logic ext_burst_end;
-  logic [CREDIT_W-1:0] ext_credit;
-  logic ext_stop;
-  logic ext_drop_uci;
   logic ext_out_valid;
   logic ext_out_ready;
   logic [BEAT_BYTES-1:0][CH_W-1:0] ext_out_llr;
@@ -325,8 +319,8 @@ module ly_uci
     end
   end
 
-  // Request: record and cursor reads, then E/Q one quotient bit a cycle, while
-  // the UCI area's class starts are worked out by shift and add
+  // Request: the record read, then E/Q one quotient bit a cycle while the UCI
+  // area's class starts are worked out by shift and add, then the UE's cursor
   assign writer_room = (wq_level < ($clog2(WRITER_BLOCKS + 1))'(WRITER_BLOCKS));
   assign walk.req_ready = rst_n && (set_state == SET_IDLE) && (blocks < LEVEL_W'(SEQS)) && writer_room;
   assign request_take = walk.req_valid && walk.req_ready;
@@ -350,10 +344,11 @@ module ly_uci
         end
         SET_MATH: begin
           set_step <= set_step + 1'b1;
-          if (set_step == STEP_W'(DIVIDE_STEPS - 1)) set_state <= SET_WALK;
+          if (set_step == STEP_W'(DIVIDE_STEPS - 1)) set_state <= SET_CURSOR;
         end
+        SET_CURSOR: set_state <= SET_WALK;
         SET_WALK: if (set_done) set_state <= SET_IDLE;
-        default:  set_state <= SET_IDLE;
+        default: set_state <= SET_IDLE;
       endcase
     end
   end
@@ -364,6 +359,10 @@ module ly_uci
       set_cb <= walk.req_cb;
       set_buffer <= walk.req_buffer;
       set_req_cursor <= walk.req_cursor;
+    end
+    if (set_state == SET_CURSOR) begin
+      set_saved <= cursor_rd_data;
+      set_cursor_ok <= cursor_ok[set_cb.ue];
     end
     if (set_state == SET_RECORD) begin
       set_record <= rec.rd_record;
@@ -420,10 +419,9 @@ module ly_uci
   // block is not walked and waits for its stop.
   assign set_fresh = !set_cb.reload;
   assign set_first = set_fresh && (set_cb.cb == '0);
-  assign set_cursor_ok = cursor_ok[set_cb.ue];
-  assign set_matched = set_cursor_ok && (cursor_rd_data.tag == set_cb.tag) && (cursor_rd_data.cb == set_cb.cb);
+  assign set_matched = set_cursor_ok && (set_saved.tag == set_cb.tag) && (set_saved.cb == set_cb.cb);
   assign set_skip = seq_aborted_now[set_seq] || (set_fresh && !set_first && !set_matched);
-  assign set_cursor = set_first ? cursor_at_start(set_record, set_cb.llr_addr[4:0]) : (set_fresh ? cursor_rd_data.cursor : set_req_cursor);
+  assign set_cursor = set_first ? cursor_at_start(set_record, set_cb.llr_addr[4:0]) : (set_fresh ? set_saved.cursor : set_req_cursor);
   // The walker takes a request only once we have seen it idle, so a stop
   // that is still asserted for the walk before can never swallow it
   assign walk_req_valid = (set_state == SET_WALK) && !set_skip && walk_req_ready && !walking;
@@ -444,7 +442,8 @@ module ly_uci
 
   ly_ram_1r1w #(
       .WIDTH($bits(saved_cursor_t)),
-      .DEPTH(UES)
+      .DEPTH(UES),
+      .HOLD_READ(1'b0)
   ) u_cursors (
       .clk(clk),
       .rd_en(cursor_rd),
@@ -607,28 +606,19 @@ module ly_uci
       .level(skid_level)
   );
 
-  assign ext_llr = skid_out.llr;
-  assign ext_class = skid_out.classes;
-  assign ext_error = skid_out.error;
-  assign ext_last = skid_out.last;
-  assign ext_burst_end = skid_out.burst_end;
-  assign ext_credit = skid_out.credit;
-  assign ext_stop = skid_out.stop;
-  assign ext_drop_uci = skid_out.drop_uci;
-
   ly_uci_extract u_extract (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(skid_valid),
       .in_ready(skid_ready),
-      .in_llr(ext_llr),
-      .in_class(ext_class),
-      .in_error(ext_error),
-      .in_last(ext_last),
-      .in_burst_end(ext_burst_end),
-      .in_credit(ext_credit),
-      .in_stop(ext_stop),
-      .in_drop_uci(ext_drop_uci),
+      .in_llr(skid_out.llr),
+      .in_class(skid_out.classes),
+      .in_error(skid_out.error),
+      .in_last(skid_out.last),
+      .in_burst_end(skid_out.burst_end),
+      .in_credit(skid_out.credit),
+      .in_stop(skid_out.stop),
+      .in_drop_uci(skid_out.drop_uci),
       .out_valid(ext_out_valid),
       .out_ready(ext_out_ready),
       .out_llr(ext_out_llr),
@@ -724,13 +714,14 @@ module ly_uci
   );
 
   // The offsets are read only while the writer holds no block, so the UE's
-  // previous block has written its own
+  // previous block has written its own. The block waits in flops for the
+  // writer, which keeps the FIFO's read mux off the writer's address adders.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       blk_state <= BLK_IDLE;
     end else begin
       case (blk_state)
-        BLK_IDLE:  if (wq_valid && blk_ready) blk_state <= wq_head.first ? BLK_OFFER : BLK_READ;
+        BLK_IDLE:  if (wq_pop) blk_state <= wq_head.first ? BLK_OFFER : BLK_READ;
         BLK_READ:  blk_state <= BLK_OFFER;
         BLK_OFFER: if (blk_ready) blk_state <= BLK_IDLE;
         default:   blk_state <= BLK_IDLE;
@@ -738,34 +729,32 @@ module ly_uci
     end
   end
 
+  assign wq_pop = (blk_state == BLK_IDLE) && wq_valid && blk_ready;
   assign blk_valid = (blk_state == BLK_OFFER);
-  assign wq_pop = blk_valid && blk_ready;
-
-  logic [OUT_CLASSES-1:0][ADDR_W-1:0] offsets_kept;
-  always_ff @(posedge clk) begin
-    if (blk_state == BLK_READ) offsets_kept <= offsets_rd_data;
-  end
-
-  always_comb begin
-    blk.tag = wq_head.tag;
-    blk.start = wq_head.first ? wq_head.start : offsets_kept;
-    blk.limit[0] = wq_head.start[1];
-    blk.limit[1] = wq_head.start[2];
-    blk.limit[2] = wq_head.area_end;
-    blk.area_base = wq_head.start[0];
-    blk.area_end = wq_head.area_end;
-  end
 
   always_ff @(posedge clk) begin
-    if (wq_pop) blk_ue <= wq_head.ue;
+    if (wq_pop) begin
+      blk.tag <= wq_head.tag;
+      blk.start <= wq_head.start;
+      blk.limit[0] <= wq_head.start[1];
+      blk.limit[1] <= wq_head.start[2];
+      blk.limit[2] <= wq_head.area_end;
+      blk.area_base <= wq_head.start[0];
+      blk.area_end <= wq_head.area_end;
+      blk_ue <= wq_head.ue;
+    end
+    if (blk_state == BLK_READ) blk.start <= offsets_rd_data;
   end
 
   ly_ram_1r1w #(
       .WIDTH(OUT_CLASSES * ADDR_W),
-      .DEPTH(UES)
+      .DEPTH(UES),
+      .HOLD_READ(1'b0),
+      .READ_OLD(1'b0),
+      .COLLIDE(1'b0)
   ) u_offsets (
       .clk(clk),
-      .rd_en((blk_state == BLK_IDLE) && wq_valid && blk_ready && !wq_head.first),
+      .rd_en(wq_pop && !wq_head.first),
       .rd_addr(wq_head.ue),
       .rd_data(offsets_rd_data),
       .wr_en(closed_valid),
