@@ -500,6 +500,18 @@ def main():
     interleaved(section)
     out.section(section)
 
+    # Dense UCI written into a slow memory
+    section = begin("slow_writes", aw_pct=15, w_pct=20, b_lat=400)
+    section.jobs = [uci_job(q, shape(symbols=10, res=(30, 60), density=0.9, blocks=2), ue) for ue, q in enumerate((32, 18))]
+    interleaved(section)
+    out.section(section)
+
+    # Rate recovery taking one beat in ten
+    section = begin("slow_out", out_pct=10, fetch_pct=100, in_gap_pct=0)
+    section.jobs = [uci_job(6, shape(blocks=3, res=(20, 40)), 0), plain_job(2, 1, 2), uci_job(24, shape(blocks=2, res=(6, 16)), 2)]
+    interleaved(section)
+    out.section(section)
+
     # Random mixes with backpressure everywhere and some read errors
     for draw in range(6):
         section = begin(f"mix_{draw}", fetch_pct=60, in_gap_pct=30, out_pct=60, aw_pct=50, w_pct=60, b_lat=80, lat_max=120,
