@@ -506,6 +506,12 @@ def main():
     interleaved(section)
     out.section(section)
 
+    # Blocks of three UEs back to back on the loader's side
+    section = begin("back_to_back", lat_min=1, lat_max=1, fetch_pct=100, in_gap_pct=0, out_pct=100)
+    section.jobs = [uci_job(q, shape(blocks=3, res=(8, 24)), ue) for ue, q in enumerate((2, 6, 4))] + [plain_job(2, 3, 2)]
+    interleaved(section)
+    out.section(section)
+
     # Rate recovery taking one beat in ten
     section = begin("slow_out", out_pct=10, fetch_pct=100, in_gap_pct=0)
     section.jobs = [uci_job(6, shape(blocks=3, res=(20, 40)), 0), plain_job(2, 1, 2), uci_job(24, shape(blocks=2, res=(6, 16)), 2)]

@@ -292,6 +292,8 @@ module tb_uci_top;
   bit in_busy = 1'b0;
   ret_t in_current;
   int stall_cycles = 0;
+  int back_to_back = 0;
+  longint in_last_cycle = -2;
   int pass_blocks = 0;
 
   function automatic bit beat_errs(int index, int beat);
@@ -462,6 +464,8 @@ module tb_uci_top;
       // Returned beats
       if (llr_in.valid && !llr_in.ready) stall_cycles++;
       if (llr_in.valid && llr_in.ready) begin
+        if (llr_in.first && in_last_cycle == cycle - 1) back_to_back++;
+        if (llr_in.last) in_last_cycle = cycle;
         if (in_current.burst_end) outstanding--;
         in_busy = 1'b0;
       end
@@ -1055,6 +1059,7 @@ module tb_uci_top;
     error_events = 0;
     queries_done = 0;
     drain_waits = 0;
+    back_to_back = 0;
     written.delete();
     written_value.delete();
     running = 1'b1;
@@ -1071,9 +1076,9 @@ module tb_uci_top;
       fail($sformatf("pass-through stalled the loader for %0d cycles over %0d blocks", stall_cycles, blocks.size()));
     if (knobs.rate) $display("figure uci_pass_stall_cycles %0d", stall_cycles);
     $display(
-        "section %0d %s: %0d jobs (%0d with UCI), %0d blocks, %0d LLR beats in %0d cycles, %0d UCI bursts, %0d error responses, %0d queries waited for the drain",
+        "section %0d %s: %0d jobs (%0d with UCI), %0d blocks, %0d LLR beats in %0d cycles, %0d UCI bursts, %0d error responses, %0d queries waited for the drain, %0d blocks right behind another on the input",
         section, section_name, jobs.size(), uci_jobs, blocks.size(), out_beats, out_last_cycle - out_first_cycle + 1, bursts, write_errors,
-        drain_waits);
+        drain_waits, back_to_back);
   endtask
 
   always @(posedge clk) begin
