@@ -406,8 +406,8 @@ plan alone, before any of it was built. The reviewer found its use of the
 standard's placement sound: the class order, CSI part 1 avoiding the reserved
 REs, CSI part 2 and UL-SCH on reserved REs and punctured there, the step as the
 floor of available over remaining REs, and DMRS symbols carrying UL-SCH only.
-The rows below are the faults found. ly_uci is not built yet, so none of the
-tests named in the last column exists yet.
+The rows below are the faults found, each with the checks and top-level cases
+that cover it now that ly_uci is built.
 
 .. list-table::
    :header-rows: 1
@@ -428,9 +428,11 @@ tests named in the last column exists yet.
        none of its other staging buffers is in the first phase, which is stated
        and asserted. The walker saves the cursor as it passes the block's last
        UL-SCH RE, ahead of the data.
-     - the one-block assertions of ly_sched_dispatch_chk and ly_uci_chk in
-       every simulation, and top-level case ``uci_load_rate`` with one UE. Not
-       yet written.
+     - assertions ``one_block_at_commit`` and ``one_block_in_phase1`` of
+       ly_sched_dispatch_chk and ``own_cursor`` of ly_uci_top_chk in every
+       simulation, the scheduler case ``uci_cursor``, and top-level cases
+       ``uci_cb_boundary`` and ``uci_load_rate``, which runs one UE. The load
+       rate itself is listed as missed.
    * - UC-2
      - A symbol full of CSI part 2 at NL·Qm = 18 and 273 PRBs yields a beat of
        UCI a cycle, while four result write slots at 600 ns retire about 0.3
@@ -443,9 +445,10 @@ tests named in the last column exists yet.
        UCI loads at the quota's pace, as the specification states. The target
        is restated at 15% UCI over three symbols and 85% of line rate, and the
        deadline bound adds the UCI drain.
-     - top-level cases ``uci_load_rate`` at NL·Qm 2 and 18, ``uci_full_symbol``
-       at the longest latency and ``uci_deadline`` with UCI queued. Not yet
-       written.
+     - top-level cases ``uci_load_rate`` at NL·Qm 2 and 18 (below 85%, listed
+       as a known issue), ``uci_throughput`` and ``uci_deadline`` with UCI
+       queued, and the reservation assertions of ly_uci_top_chk. A case with a
+       symbol full of UCI at the longest latency is not written.
    * - UC-3
      - A DECERR on a beat inside block c's range that holds only CSI part 2
        fails block c and empties its HARQ process although none of its UL-SCH
@@ -455,8 +458,10 @@ tests named in the last column exists yet.
      - A read error fails a code block only when the beat holds UL-SCH LLRs of
        that block. Otherwise it clears UCI complete, and counter 0x0088 counts
        the job. A reload reads only beats with its own UL-SCH LLRs.
-     - top-level case ``uci_read_error`` (an error on a UCI-only beat, on a
-       mixed beat and on trailing UCI). Not yet written.
+     - top-level case ``uci_read_errors`` (an error on a UCI-only beat, on a
+       mixed beat and on trailing UCI) and the read-error sections of the
+       unit test of ly_uci. A reload still reads a beat whose only bytes of the
+       block are punctured UL-SCH, listed as a known issue.
    * - UC-4
      - Software changes a UE's scale shift while a job's CSI part 2 spans
        several code blocks, so one codeword would leave at two scalings and a
@@ -465,8 +470,8 @@ tests named in the last column exists yet.
      - None needed. UE_CFG, which holds the scale shift, is already a snapshot
        taken when the descriptor is fetched, for the whole job. The
        specification now says so for UCI.
-     - top-level case ``snapshot_in_flight`` run again with a UCI job. Not yet
-       written.
+     - top-level case ``uci_scale_change``, in which a UE changes its scale
+       shift while a UCI job waits.
    * - UC-5
      - At NL·Qm = 1 (π/2-BPSK on one layer, which validation accepts) a beat
        holds 32 REs, and a walker sized for 16 would misclassify half of each
@@ -474,4 +479,4 @@ tests named in the last column exists yet.
      - wrong data
      - The walker takes two cycles for such a beat, and the specification
        states the lower load rate.
-     - top-level case ``uci_bpsk`` at NL·Qm = 1. Not yet written.
+     - top-level case ``uci_q`` at NL·Qm of 1, 2, 6, 18, 24 and 32.
