@@ -3541,16 +3541,16 @@ def uci_validation(case):
     job(0x400, 0, base)
 
     # Record read errors, and the order DESC_READ, UCI_READ, NO_ULSCH, GRAPH
-    rec = ue.record
-    case.cmd(f"errr {rec:010x} {rec + 64:010x} 1 {RESP_SLVERR} {ID_DESC}")
+    record_address = ue.record
+    case.cmd(f"errr {record_address:010x} {record_address + 64:010x} 1 {RESP_SLVERR} {ID_DESC}")
     job(0x401, block.ERR_UCI_READ, base)
-    rec = ue.record
-    case.cmd(f"errr {rec + 32:010x} {rec + 64:010x} 1 {RESP_DECERR} {ID_DESC} 1")
+    record_address = ue.record
+    case.cmd(f"errr {record_address + 32:010x} {record_address + 64:010x} 1 {RESP_DECERR} {ID_DESC} 1")
     job(0x402, block.ERR_UCI_READ, base, overrides={"c": 0, "c_first": 0})
-    rec = ue.record
+    record_address = ue.record
     slot = ue.base + DESC_OFFSET + block.DESC_BYTES * ue.slot
     case.cmd(f"errr {slot:010x} {slot + 64:010x} 1 {RESP_SLVERR} {ID_DESC}")
-    case.cmd(f"errr {rec:010x} {rec + 64:010x} 1 {RESP_SLVERR} {ID_DESC}")
+    case.cmd(f"errr {record_address:010x} {record_address + 64:010x} 1 {RESP_SLVERR} {ID_DESC}")
     job(0x403, block.ERR_DESC_READ, base)
     job(0x404, block.ERR_NO_ULSCH, base, overrides={"c": 0, "c_first": 0})
     job(0x405, block.ERR_NO_ULSCH, base, overrides={"c": 0, "c_first": 0, "zc": 25})
