@@ -70,7 +70,7 @@ module ly_tb_axi_chk (
     id_limit[0] = 4;
     id_limit[1] = 16;
     id_limit[2] = 12;
-    id_limit[3] = 12;
+    id_limit[3] = 8;
     id_limit[4] = 4;
     id_limit[5] = 4;
   end
