@@ -13,7 +13,7 @@ import subprocess
 import sys
 import time
 
-from run_tests import BUILDS, ROOT, TIMEOUT_S, TIMES, known_times, longest_first, passed_cases, read_list, rtl_files
+from run_tests import BUILDS, ROOT, TIMES, known_times, longest_first, passed_cases, read_list, rtl_files, run_limited
 
 TARGET = 90.0
 EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
@@ -53,7 +53,7 @@ def logged(command, log, cwd):
     with log.open("a") as log_file:
         log_file.write("$ " + " ".join(command) + "\n")
         log_file.flush()
-        return subprocess.run(command, cwd=cwd, stdout=log_file, stderr=subprocess.STDOUT, timeout=TIMEOUT_S).returncode == 0
+        return run_limited(command, log_file, cwd).returncode == 0
 
 
 # Every testbench links the same simulator runtime. This one is built ahead of

@@ -7,14 +7,33 @@ import concurrent.futures
 import hashlib
 import pathlib
 import re
+import resource
 import shlex
+import signal
 import subprocess
 import sys
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 BUILDS = ("large", "small")
-TIMEOUT_S = 1800
+
+# Limits of one step of a test. The CPU-time limit is the one that ends a long run, because it holds
+# whatever else shares the cores. The wall-clock limit only catches a step that waits without running.
+CPU_LIMIT_S = 1800
+TIMEOUT_S = 4 * CPU_LIMIT_S
+
+
+def cpu_limit():
+    """Run in the child before it starts: it gets SIGXCPU at the CPU-time limit and SIGKILL a little later."""
+    resource.setrlimit(resource.RLIMIT_CPU, (CPU_LIMIT_S, CPU_LIMIT_S + 30))
+
+
+def run_limited(command, log_file, cwd):
+    """A step of a test under both limits, with a line in its log when the CPU-time limit ended it."""
+    result = subprocess.run(command, cwd=cwd, stdout=log_file, stderr=subprocess.STDOUT, timeout=TIMEOUT_S, preexec_fn=cpu_limit)
+    if result.returncode == -signal.SIGXCPU:
+        log_file.write(f"FAIL: ended at the CPU-time limit of {CPU_LIMIT_S} s\n")
+    return result
 
 # Figures of one build against another, each from the two runs of the same
 # invocation: check name -> (test, reference test, figure, least ratio)
@@ -83,7 +102,7 @@ def sim_test(name, sim, build, top, sources, extra_files, gen, gen_args, plusarg
             command = [sys.executable, str(gen), str(work), build] + gen_args
             log_file.write("$ " + " ".join(command) + "\n")
             log_file.flush()
-            result = subprocess.run(command, cwd=ROOT, stdout=log_file, stderr=subprocess.STDOUT, timeout=TIMEOUT_S)
+            result = run_limited(command, log_file, ROOT)
             if result.returncode != 0:
                 return False, log
         files = rtl_files(build)
@@ -94,7 +113,7 @@ def sim_test(name, sim, build, top, sources, extra_files, gen, gen_args, plusarg
         command = sim.format(files=" ".join(files), top=top, seed=seed, plusargs=" ".join(args), cache=out / CACHE)
         log_file.write("$ " + command + "\n")
         log_file.flush()
-        result = subprocess.run(shlex.split(command), cwd=work, stdout=log_file, stderr=subprocess.STDOUT, timeout=TIMEOUT_S)
+        result = run_limited(shlex.split(command), log_file, work)
     lines = [line for line in log.read_text().splitlines() if line.strip()]
     passed = result.returncode == 0 and bool(lines) and "PASS" in lines[-1] and not any("FAIL" in line for line in lines)
     return passed, log
@@ -108,7 +127,7 @@ def python_test(name, command, out):
     with log.open("w") as log_file:
         log_file.write("$ " + " ".join(command) + "\n")
         log_file.flush()
-        result = subprocess.run(command, cwd=ROOT, stdout=log_file, stderr=subprocess.STDOUT, timeout=TIMEOUT_S)
+        result = run_limited(command, log_file, ROOT)
     return result.returncode == 0, log
 
 
