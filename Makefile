@@ -42,12 +42,15 @@ test-%:
 	$(PYTHON) dv/run_tests.py --sim '$(SIM_CMD)' --jobs $(JOBS) --seed $(SEED) $(GEN_SEED_ARG) --out $(BUILD_DIR)/test --only $*
 
 # Line and branch coverage of the RTL per build and the cover points of dv/cover_points.txt, over every
-# testbench. Its runs are also the test list's pass under a second simulator. A run takes the generated
-# cases of the same test in make test where that passed on the same sources.
+# unit testbench and the top-level cases that dv/coverage_left_out.txt keeps. Its runs are also a pass of
+# those tests under a second simulator. A run takes the generated cases of the same test in make test where
+# that passed on the same sources. COV_ALL=1 runs every top-level case that finishes under this simulator
+# and prints a small set of cases that reaches the same points.
+COV_ALL ?=
 coverage:
 	$(PYTHON) dv/rtl_coverage.py --build-cmd '$(COV_BUILD)' --run-cmd '$(COV_RUN)' --run-notes '$(COV_RUN_NOTES)' \
 	  --merge-cmd '$(COV_MERGE)' --annotate-cmd '$(COV_ANNOTATE)' --jobs $(COV_JOBS) --build-jobs $(COV_BUILD_JOBS) \
-	  --seed $(SEED) --out $(BUILD_DIR)/coverage --cases $(BUILD_DIR)/test
+	  --seed $(SEED) --out $(BUILD_DIR)/coverage --cases $(BUILD_DIR)/test $(if $(COV_ALL),--every-case --choose)
 
 # Every build at the slow corner, with the RAM wrappers built from macros and as
 # black boxes, one run after the other; fails on negative setup slack

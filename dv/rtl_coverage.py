@@ -24,11 +24,28 @@ Bench = collections.namedtuple("Bench", "name top build sources runs")
 Run = collections.namedtuple("Run", "name build gen gen_args plusargs")
 
 
-def benches():
+# Why a top-level case is left out: its points are all reached by the runs that are kept, or it does not
+# finish under the coverage simulator
+LEFT_OUT_KINDS = ("reached", "unfinished")
+
+
+def read_left_out(every_case):
+    """Names of the top-level cases to leave out. Every case but the unfinished ones runs with every_case."""
+    left_out = set()
+    for line in read_list(LEFT_OUT):
+        fields = line.split()
+        if len(fields) < 3 or fields[1] not in LEFT_OUT_KINDS:
+            raise ValueError(f"{LEFT_OUT.name}: needs case, {' or '.join(LEFT_OUT_KINDS)} and reason: {line!r}")
+        if fields[1] == "unfinished" or not every_case:
+            left_out.add(fields[0])
+    return left_out
+
+
+def benches(every_case=False):
     """One build per testbench and build, with the runs that use it."""
     found = []
     top_dir = ROOT / "dv" / "top"
-    left_out = {line.split()[0] for line in read_list(LEFT_OUT)}
+    left_out = read_left_out(every_case)
     cases = [line.split() for line in read_list(top_dir / "cases.txt")]
     for build in BUILDS:
         runs = [Run(f"top-{c[0]}-{build}", build, top_dir / "gen.py", [c[0]], [f"+case={c[0]}"]) for c in cases
@@ -381,6 +398,43 @@ def merge_build(args, build, inputs):
     return read_points(merged), None
 
 
+def choose(args, found, data):
+    """Prints a small set of top-level cases whose passing runs, with those of the unit testbenches, reach every
+    point that the passing runs of this invocation reached. The cases are picked greedily by the points they add
+    per second of run time."""
+    times = known_times(args.out)
+    points = {}
+    for inputs in data.values():
+        for path in inputs:
+            name = path.parent.name
+            points[name] = {key for key, (count, _) in read_points(path).items() if count > 0 and (is_rtl(key[0]) or key[3] == "user")}
+    runs = {run.name: (bench.build, run) for bench in found for run in bench.runs if run.name in points}
+    needed = {}
+    for build in BUILDS:
+        reached = [points[name] for name, (run_build, _) in runs.items() if run_build == build]
+        kept = [points[name] for name, (run_build, run) in runs.items() if run_build == build and not name.startswith("top-")]
+        needed[build] = set().union(*reached) - set().union(*kept)
+    cases = collections.defaultdict(list)
+    for name, (build, run) in runs.items():
+        if name.startswith("top-"):
+            cases[run.gen_args[0]].append((build, name))
+
+    def gain(case):
+        return sum(len(points[name] & needed[build]) for build, name in cases[case])
+
+    picked = []
+    while any(needed.values()):
+        case = max(cases, key=lambda case: gain(case) / max(sum(times.get(name, 60.0) for _, name in cases[case]), 1.0))
+        if gain(case) == 0:
+            break
+        for build, name in cases[case]:
+            needed[build] -= points[name]
+        picked.append(case)
+    seconds = sum(times.get(name, 0.0) for case in picked for _, name in cases[case])
+    print(f"\n{len(picked)} of {len(cases)} top-level cases reach every point of this run, in {seconds:.0f} s of runs:")
+    print(" ".join(sorted(picked)))
+
+
 def main():
     parser = argparse.ArgumentParser()
     for option in ("build-cmd", "run-cmd", "run-notes", "merge-cmd", "annotate-cmd"):
@@ -392,6 +446,8 @@ def main():
     parser.add_argument("--only", default="")
     parser.add_argument("--cases", type=pathlib.Path, help="output folder of a test run whose generated cases are used "
                         "where that run passed on the same sources")
+    parser.add_argument("--every-case", action="store_true", help="run the top-level cases left out as reached, too")
+    parser.add_argument("--choose", action="store_true", help="print a small set of top-level cases that reach every point")
     args = parser.parse_args()
     args.out = (ROOT / args.out).resolve()
     args.passed = set()
@@ -403,7 +459,11 @@ def main():
     start = time.time()
 
     known = {line.partition(" ")[0] for line in read_list(ROOT / "dv" / "known_failures.txt")}
-    found = [bench for bench in benches() if any(args.only in run.name for run in bench.runs)]
+    try:
+        found = [bench for bench in benches(args.every_case) if any(args.only in run.name for run in bench.runs)]
+    except ValueError as error:
+        print(f"FAIL: {error}")
+        return 1
     warmed, log = warm_up(args)
     print(f"{'built' if warmed else 'FAIL':14s} build warm_up  ({log})", flush=True)
     if warmed:
@@ -448,6 +508,11 @@ def main():
         report_covers(per_build, known, failures)
     except (OSError, ValueError) as error:
         failures.append(f"cover points: {error}")
+    if args.choose:
+        try:
+            choose(args, found, data)
+        except (OSError, ValueError, KeyError) as error:
+            failures.append(f"case choice: {error}")
 
     # Closing lines in the test runner's form, so that the runs also count as the test list's second simulator
     failed = [name for name, passed in results.items() if not passed and name not in known]
