@@ -408,7 +408,16 @@ dense the fetch runs at the pace at which the UCI writer frees entries. A CSI
 part 2 byte punctured by HARQ-ACK goes to both areas (its LLR to HARQ-ACK and a
 zero to CSI part 2), so a burst of 16 beats can carry 1,024 UCI bytes and
 needs at most 37 entries. Every entry in the buffer is a whole beat ready to
-be written (see the UCI writer), so room always comes back.
+be written (see the UCI writer), so room always comes back. A fresh block's
+first burst reserves three entries more, one per class, for the partial beats
+that a deadline stop flushes, and the block's last beat or its stop gives them
+back.
+
+ly_uci sets up the next block (the record read by tag and the 16-step
+division of ``E_c`` by ``Q``) while the walker is still on the block ahead.
+When the deadline stops a block before ly_uci has taken its walk request,
+ly_llrin withdraws the request, so ly_uci never sees that block and its range
+stays unwritten.
 
 Extractor
 ~~~~~~~~~
@@ -436,9 +445,9 @@ Cursor
 ~~~~~~
 
 The cursor is the walker's state at a block's last UL-SCH RE: hop, symbol, RE
-index and grid offset, each class's remaining REs and next member in the
-symbol, and the write offsets of the three UCI classes in the output area,
-about 200 bits. The walker saves it in the UE's entry of the cursor RAM as it
+index and grid offset, and each class's remaining REs and place in the symbol,
+about 200 bits. The write offsets of the three UCI classes are kept per UE in
+a RAM of their own, written when the UCI writer closes a block's streams. The walker saves it in the UE's entry of the cursor RAM as it
 passes that RE, ahead of the returned data, together with the job tag and the
 index of the next code block. The UE's next fresh code block of the job takes
 it. A job's first code block starts at the grid's start from the record
@@ -494,7 +503,8 @@ present and UCI complete clear. ly_uci_chk asserts that every UCI burst lies
 inside its job's output area.
 
 When a job's deadline passes, a code block in its first load stops at once as
-today. ly_uci drops that block's returned beats from the stop on, gives back
+today. ly_uci takes the stop a cycle after ``abort_stage``, to keep it off the
+paths to its ports, and drops that block's returned beats from the stop on, gives back
 their reservations, closes its class streams, and does not count its range. UCI bytes of the job already in
 the buffer are still written and the completion waits for them, which the
 deadline bound of the interface specification covers. Code blocks that never
@@ -513,10 +523,13 @@ needs. Eight soft-buffer slots still carry about 1.1 beats a cycle at that
 mean, above the one beat a cycle of a second load phase, but only 0.59 at a
 fixed 600 ns, where the second load phase is then bound by them.
 
-ly_sched's code-block record gains the UCI flag, the block's ``E_c / Q``, the
-first and last block flags and the start cursor. ly_sched_build keeps its next
-LLR offsets for jobs without UCI only. ly_wr waits for ly_uci's drain of the
-tag before the completion and writes the two new bits.
+ly_sched's code-block record gains the UCI flag, and the start cursor sits in
+side arrays beside the staging, context and pool records. ly_uci divides
+``E_c`` by ``Q`` itself and takes the first block from ``cb = 0``. ly_sched_build keeps its next
+LLR offsets for jobs without UCI only. ly_wr asks ly_uci about the tag when it
+comes to build a UCI job's completion. While the tag is not drained it drops
+the build and tries again later, and other UEs' completions go ahead. Once the
+tag is drained it writes the two new bits and clears the tag's UCI state.
 
 Reset of the one clock domain covers ly_uci as every other unit. The planner,
 walker, extractor and writer state, the queue pointers, the write buffer's
