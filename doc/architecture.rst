@@ -546,9 +546,9 @@ Budgets
    * - Item
      - Large build
      - Small build
-   * - stored UCI records (about 330 bits a tag)
-     - 42 kbit
-     - 11 kbit
+   * - stored UCI records (356 bits a tag)
+     - 45.6 kbit
+     - 11.4 kbit
    * - cursors (about 200 bits a UE)
      - 13 kbit
      - 3 kbit
