@@ -126,11 +126,11 @@ a wall-clock limit. The test runner compiles each testbench once per build and
 starts the testbench's other cases from the compiled image. Every simulation
 stops at its twentieth error, so a failing run leaves a short log. The
 coverage runs build every testbench a second time under another simulator and
-run every unit test and 15 of the 90 top-level cases (registers, reset_mid,
-illegal_mix, deadline_abort, wrong_sign, desc_rderr, rv3_filler,
-deadline_resident, eviction, zero_llr, llr_slverr, ndi_resident, throughput,
-reset_load2 and throughput_retx), so they are also a second pass of those
-tests. The coverage run of cda57b8, which ran every top-level case but the five
+run every unit test, 15 of the 90 top-level cases that came before UCI
+(registers, reset_mid, illegal_mix, deadline_abort, wrong_sign, desc_rderr,
+rv3_filler, deadline_resident, eviction, zero_llr, llr_slverr, ndi_resident,
+throughput, reset_load2 and throughput_retx) and all 23 UCI cases, so they are
+also a second pass of those tests. The coverage run of cda57b8, which ran every top-level case but the five
 that do not finish under the coverage simulator, showed that these 15 cases
 and the unit tests reach every line, branch and cover point that all cases
 reached, in 181 s of its 2,395 s of top-level runs. The other cases are listed
