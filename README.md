@@ -108,9 +108,11 @@ coverage` with `make formal` beside them. The proofs start first on half the
 cores, and the other targets run at a lower priority, because every proof has
 a wall-clock limit. The test runner compiles each testbench once per build and
 starts the testbench's other cases from the compiled image. Every simulation
-stops at its twentieth error, so a failing run leaves a short log. The
-coverage runs build every testbench a second time under another simulator and
-run every unit test and 15 of the 90 top-level cases (registers, reset_mid,
+stops at its twentieth error, so a failing run leaves a short log. A step of
+a test (case generation, a simulation or a Python check) is stopped at 1,800 s
+of CPU time, which does not depend on the load, or at four times that of wall
+time. The coverage runs build every testbench a second time under another
+simulator and run every unit test and 15 of the 90 top-level cases (registers, reset_mid,
 illegal_mix, deadline_abort, wrong_sign, desc_rderr, rv3_filler,
 deadline_resident, eviction, zero_llr, llr_slverr, ndi_resident, throughput,
 reset_load2 and throughput_retx), so they are also a second pass of those
@@ -130,10 +132,18 @@ A clean clone of cda57b8 with an empty HOME ran `.ci/run` on six cores
 minute: `make lint` took 177 s, `make elab` 5 s, `make test` 2,515 s (226
 tests, 222 passed and 4 known failures), `make mutants` 350 s and `make
 formal` 1,178 s beside them, and `make coverage` 1,146 s. The whole run passed
-in 70 minutes and took 286 minutes of CPU time, so two cores need at least 143
-minutes for it. The two-core run (`taskset -c 0,1`, a clean clone
-of f35adff) was stopped after 41 minutes with 52 of the 226 tests run, so CI
-does not yet finish within 90 minutes on two cores (see Known issues).
+in 70 minutes and took 286 minutes of CPU time. That run still ran every
+top-level case in `make coverage`.
+
+A clean clone of 93ad7e0 with an empty HOME ran `.ci/run` on two cores
+(`taskset -c 0,1`) while the machine's other six cores were loaded well past
+their count, and a few processes without a core mask ran on cores 0 and 1 as
+well. `make lint` took 100 s, `make elab` 3 s, `make test` 4,931 s (228
+tests, 224 passed and 4 known failures), `make mutants` 693 s and `make
+coverage` 2,891 s, with `make formal` 2,959 s beside them on one core
+(22 tasks, all passed). The run passed in 144 minutes and took
+248 minutes of CPU time, so CI does not yet finish within 90 minutes on two
+cores (see Known issues). No run on eight cores was made of this commit.
 
 ## Measured results
 
@@ -163,7 +173,7 @@ channel.
 | loader pace, BG1 Zc 384 rate near 0.9, three staging buffers | 296.3 cycles a block | | about 350 (plan) | `make test` (unit-load) |
 | second load phase, BG1 Zc 384 first transmission | 792 words in 792 cycles | | 32 positions a cycle | `make test` (unit-harq) |
 | second load phase, BG1 Zc 384 retransmission, 4-bit soft buffer | 325 words in 325 cycles, 163 beats read and 163 written | | 32 positions a cycle | `make test` (unit-harq) |
-| RTL lines and branches over every testbench | 97.2% and 97.1% | 97.5% and 97.1% | 90% each | `make coverage` |
+| RTL lines and branches over the unit testbenches and the 15 kept top-level cases | 97.2% and 97.1% | 97.5% and 97.1% | 90% each | `make coverage` |
 | test plan cover points (dv/cover_points.txt), both builds | 61 of 62 hit | | all | `make coverage` |
 | fixed-point minus floating-point SNR at 10% BLER, BG1 and BG2 at three rates each, Zc 384 | 0.01 to 0.03 dB | | 0.3 dB | `make accuracy` |
 | 4-bit minus 8-bit soft buffers, SNR at 10% BLER after RV 0 and RV 2, four graphs and rates | 0.03 to 0.09 dB | | 0.2 dB | `make accuracy` |
@@ -307,12 +317,20 @@ These are open. A failing test or unhit cover point is also listed, with its
 reason, in `dv/known_failures.txt`, so `make test`, `make coverage` and
 `make mutants` report it without failing.
 
-- `.ci/run` does not finish within 90 minutes on two cores. The test runner
-  now compiles each testbench once per build and the proofs start first, but a
-  two-core run of f35adff had run 52 of the 226 tests after 41 minutes (lint
-  104 s), while other work loaded the machine's other cores, and a whole run
-  of cda57b8 took 286 minutes of CPU time, at least 143 minutes on two cores. Running the test
-  list once with coverage collected, and shorter proof depths, are not done.
+- `.ci/run` does not finish within 90 minutes on two cores. The two-core run
+  of 93ad7e0 took 144 minutes (see Building and testing), and both cores were
+  busy for the whole of `make test`. It holds about 116 minutes of CPU time and
+  the proofs 49, so the two alone need about 83 of the 90 minutes. The longest
+  runs were isolation_mixed and isolation_mixed_gen3 in the large build (978 s
+  and 963 s, while they shared a core with the proofs), bgpkg (411 s),
+  harq_every_tag in the large build (372 s) and isolation_mixed in the small
+  build (315 s). The proofs take 2,959 s on one core, and 889 s of it is the
+  scheduler's eviction cover. Its prover stops at step 42, where the cover is
+  reached, so a shorter stated depth would not shorten it. The coverage pass
+  now runs 15 of the top-level cases, and most of its time goes to compiling
+  its 34 testbench builds (2,637 s of its 2,891 s here). Shorter top-level
+  cases, compiled objects kept across runs and a cheaper compile of the unit
+  testbenches' coverage builds are not done.
 - UCI-on-PUSCH demultiplexing is specified (doc/interface.rst, "UCI record",
   "UCI demultiplexing" and "UCI reads and writes", and ly_uci in
   doc/architecture.rst) but not yet part of the block. The planner and walker
