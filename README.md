@@ -171,21 +171,23 @@ channel.
 
 | Figure | Large build | Small build | Target | Measured by |
 |---|---|---|---|---|
-| decoded throughput, BG1, Zc 384, rate near 0.9 | 5919.3 Mb/s (one slice: 5907.8 Mb/s, ratio 1.002) | 2508.7 Mb/s | 2300 and 450 Mb/s, and two slices not below one | `make test` (top-throughput, ratio-throughput) |
-| code blocks a second at the cap of 8, two slices over one, four UEs | **1.53** (625,171 against 408,169), no eviction with two slices | | 1.7 | `make test` (ratio-cap8) |
-| the same, eight UEs | **1.56** (646,249 against 414,465) | | 1.7 | `make test` (ratio-cap8_wide) |
-| decoded throughput, a quarter of the jobs retransmissions at RV 1 to 3 with combining, 8-bit soft buffers | 2792.3 Mb/s | 898.1 Mb/s | none | `make test` (top-throughput_retx) |
-| the same, every UE with 4-bit soft buffers | 3627.8 Mb/s (1.30 times 8-bit) | **892.1 Mb/s (0.993 times)** | not below 8-bit | `make test` (ratio-retx_sb4) |
+| decoded throughput, BG1, Zc 384, rate near 0.9 | 5250.5 Mb/s (one slice: **5369.1 Mb/s, ratio 0.978**) | 2448.8 Mb/s | 2300 and 450 Mb/s, and two slices not below one | `make test` (top-throughput, ratio-throughput) |
+| decoded throughput with UCI on about 15% of every grid's REs, 256QAM, four layers | 3873.8 Mb/s | 2530.3 Mb/s | 2300 and 450 Mb/s | `make test` (top-uci_throughput) |
+| UCI grid's load rate against the same job without UCI, NL·Qm 2 and 18, UCI on 15% of the REs in three symbols | **67.3% and 77.8%** | **73.6% and 78.7%** | 85% | `make test` (top-uci_load_rate) |
+| code blocks a second at the cap of 8, two slices over one, four UEs | **1.40** | | 1.7 | `make test` (ratio-cap8) |
+| the same, eight UEs | **1.45** | | 1.7 | `make test` (ratio-cap8_wide) |
+| decoded throughput, a quarter of the jobs retransmissions at RV 1 to 3 with combining, 8-bit soft buffers | 2732.4 Mb/s | 892.1 Mb/s | none | `make test` (top-throughput_retx) |
+| the same, every UE with 4-bit soft buffers | 1.307 times 8-bit | **0.998 times** | not below 8-bit | `make test` (ratio-retx_sb4) |
 | soft-buffer beats of a retransmission of two code blocks, read and written | 100 and 132 (8-bit: 200 and 264) | 100 and 132 | half of 8-bit | `make test` (top-sb4_traffic) |
-| lane utilization per slice, two or more of its contexts resident | 88.4% and 88.1% (one slice: 95.8%) | 98.5% | 85% | `make test` (top-utilization) |
+| lane utilization per slice, two or more of its contexts resident | 87.5% and 89.2% (one slice: 95.5%) | 99.7% | 85% | `make test` (top-utilization) |
 | lane utilization, target workload, two resident (engine alone) | 89.7% | 100.0% | 85% | `make test` (unit-core) |
-| isolation, three UEs beside one decoding noise at the cap, eight jobs a UE | 87.6% | 76.0% | 70% | `make test` (top-isolation) |
-| isolation, three UEs at rate 1/3 beside noise at rate 0.9 | 71.2% | 74.6% | 70% | `make test` (top-isolation_mixed) |
+| isolation, three UEs beside one decoding noise at the cap, eight jobs a UE | 88.6% | 76.0% | 70% | `make test` (top-isolation) |
+| isolation, three UEs at rate 1/3 beside noise at rate 0.9 | 75.7% | 74.6% | 70% | `make test` (top-isolation_mixed) |
 | evictions in the isolation and cap-8 cases | none | none | | `make test` (top-isolation, top-cap8_ratio) |
-| largest deviation of a UE's share from its weight, weights 1, 2, 3 and 2 | 8.7% | 3.8% | 20% | `make test` (top-weights) |
+| largest deviation of a UE's share from its weight, weights 1, 2, 3 and 2 | 17.6% | 4.9% | 20% | `make test` (top-weights) |
 | the same, eight UEs, one with weight field 0 | 4.9% | | 20% | `make test` (top-weights_many) |
-| completion after a deadline, one code block stopped | 2486 cycles | 2486 cycles | 4000 + 25 T and 4000 + 11 T cycles | `make test` (top-deadline_abort) |
-| the same, one job on all eight contexts at T = 2,002 cycles | 18,387 cycles | | 4000 + 25 T = 54,050 cycles | `make test` (top-deadline_all_contexts) |
+| completion after a deadline, one code block stopped | 2444 cycles | 2444 cycles | 4000 + 25 T and 4000 + 11 T cycles | `make test` (top-deadline_abort) |
+| the same, one job on all eight contexts at T = 2,003 cycles | 18,417 cycles | | 4000 + 25 T = 54,075 cycles | `make test` (top-deadline_all_contexts) |
 | first load phase streaming at 600 ns | 1.000 beats a cycle | | 1 beat a cycle | `make test` (unit-load) |
 | loader pace, BG1 Zc 384 rate near 0.9, three staging buffers | 296.3 cycles a block | | about 350 (plan) | `make test` (unit-load) |
 | second load phase, BG1 Zc 384 first transmission | 792 words in 792 cycles | | 32 positions a cycle | `make test` (unit-harq) |
@@ -401,25 +403,35 @@ reason, in `dv/known_failures.txt`, so `make test`, `make coverage` and
   positive slack (pnr/README.rst), but the six runs were not repeated on the
   merged RTL.
 - The second engine slice misses its ratio. With every code block at the cap
-  of 8, the large build decodes 1.53 times the code blocks a second of the
-  one-slice build over four UEs and 1.56 times over eight UEs, against 1.7
-  (`make test`, ratio-cap8 and ratio-cap8_wide). The waiting rule no longer
-  evicts in the large build, so the gap is in the second load phase and the
-  write channel, at about 530 cycles a block with the fill and drain of the
-  contexts where 1.7 needs about 470. This was the last attempt at this target.
-- The release throughput workload decodes 5,919.3 Mb/s with two slices and
-  5,907.8 Mb/s with one on this release's RTL (`make test`, ratio-throughput,
-  1.002), so the ratio check passes at seed 1, but it stays in the known
-  failures. The workload is bound by the load path in both builds, and the
-  ratio moves by about 1% either way with small shifts of the phase-2 starts
-  (0.992 at seed 1 on the RTL before this release's dispatch commit change).
-- The retransmission mix with 4-bit soft buffers in the small build runs 0.993
+  of 8, the large build decodes 1.40 times the code blocks a second of the
+  one-slice build over four UEs and 1.45 times over eight UEs, against 1.7
+  (`make test`, ratio-cap8 and ratio-cap8_wide). They were 1.53 and 1.56
+  before the soft-buffer write quota dropped from 12 to 8 to give UCI writes
+  their own four. The gap is in the second load phase and the write channel.
+  This was the last attempt at this target.
+- The release throughput workload decodes 5,250.5 Mb/s with two slices and
+  5,369.1 Mb/s with one (`make test`, top-throughput and ratio-throughput,
+  0.978), so two slices fall below one. Both are bound by the load path,
+  whose second phase now writes soft buffers on 8 slots instead of 12 (5,919.3
+  and 5,907.8 Mb/s, ratio 1.002, before), and the ratio moves by a few percent
+  with small shifts of the phase-2 starts. The throughput targets of 2,300 and
+  450 Mb/s are met.
+- The retransmission mix with 4-bit soft buffers in the small build runs 0.998
   times as fast as with 8-bit ones (`make test`, ratio-retx_sb4-small), below
   the target of not running slower. The small build is bound by its engine
   there, so the 4-bit copy saves nothing and its slightly different iteration
-  counts decide. It is 0.997 at seed 2 and 1.003 at seed 3, and was 0.989 to
-  1.006 at seeds 2 to 6 of an earlier commit. The large build runs 1.22 to 1.30 times
-  as fast.
+  counts decide. It was 0.989 to 1.006 at seeds 1 to 6 of earlier commits. The
+  large build runs 1.31 times as fast.
+- The largest deviation of a UE's share from its weight in the large build is
+  17.6% (`make test`, top-weights), inside the limit of 20% but up from 8.7%
+  before the soft-buffer write quota dropped to 8.
+- In the large build, sb4_mixed trips the engine checker's assertion that a
+  layer judged free of stalls does not stall, three times around cycle 29,108
+  of slice 1 (`make test`, top-sb4_mixed-large, listed). Every result matches
+  the model, so the miss costs cycles only. The engine is unchanged in this
+  release and the case passed before, so the new load timing reaches a state
+  that the stall prediction or its checker's per-layer flag gets wrong, and
+  which one is not found.
 - `make pnr` ran whole on 42eeb7f of this release and passed: the test list
   on the macro models (182 of 186 passed, the 4 others listed), the layout and
   equivalence proof of every unit but the context banks (ly_ctx), and the
