@@ -162,6 +162,17 @@ coverage` 2,891 s, with `make formal` 2,959 s beside them on one core
 248 minutes of CPU time, so CI does not yet finish within 90 minutes on two
 cores (see Known issues). No run on eight cores was made of this commit.
 
+A clean clone of 578a236, which holds UCI, with an empty HOME ran `.ci/run`
+on six cores (`taskset -c 2-7`): `make lint` took 121 s, `make elab` 6 s and
+`make test` 1,753 s (292 tests, 282 passed, 9 known failures, and
+top-sb4_mixed-large failed, which is listed since), with `make formal` 1,064 s
+beside them (22 tasks, all passed). The run stopped at that failure after 32
+minutes and 183 minutes of CPU time. `make mutants` then took 338 s on the same
+clone on eight cores (69 rows: 65 killed, 3 equivalent, the waived m022
+survived). `make coverage` failed there on the UCI unit testbenches, whose file
+lists named the UCI units a second time, and after that fix (cebc5fb) it
+passed in 299 s from the compiler cache of the failed run.
+
 ## Measured results
 
 Figures below come from the make target named with each. Throughput,
@@ -192,7 +203,7 @@ channel.
 | loader pace, BG1 Zc 384 rate near 0.9, three staging buffers | 296.3 cycles a block | | about 350 (plan) | `make test` (unit-load) |
 | second load phase, BG1 Zc 384 first transmission | 792 words in 792 cycles | | 32 positions a cycle | `make test` (unit-harq) |
 | second load phase, BG1 Zc 384 retransmission, 4-bit soft buffer | 325 words in 325 cycles, 163 beats read and 163 written | | 32 positions a cycle | `make test` (unit-harq) |
-| RTL lines and branches over the unit testbenches and the 15 kept top-level cases | 97.2% and 97.1% | 97.5% and 97.1% | 90% each | `make coverage` |
+| RTL lines and branches over the unit testbenches and the top-level cases of the coverage pass | 97.3% and 97.3% | 97.7% and 97.4% | 90% each | `make coverage` |
 | test plan cover points (dv/cover_points.txt), both builds | 61 of 62 hit | | all | `make coverage` |
 | fixed-point minus floating-point SNR at 10% BLER, BG1 and BG2 at three rates each, Zc 384 | 0.01 to 0.03 dB | | 0.3 dB | `make accuracy` |
 | 4-bit minus 8-bit soft buffers, SNR at 10% BLER after RV 0 and RV 2, four graphs and rates | 0.03 to 0.09 dB | | 0.2 dB | `make accuracy` |
@@ -372,7 +383,14 @@ reason, in `dv/known_failures.txt`, so `make test`, `make coverage` and
   the incoming beat and on rate recovery's ready, a path that is only timed
   inside ly_uci's own synthesis.
 - No test-fault rows are drawn yet for ly_uci's top, fetch and extractor
-  changes or for the other units' UCI changes.
+  changes or for the other units' UCI changes, and dv/cover_points.txt has no
+  cover point per UCI class, puncture or error yet. The UCI cases reach each of
+  them (the generator checks the placement labels and error codes of every
+  case against the model), and ly_uci's lines and branches are above 95% in
+  both builds (`make coverage`).
+- A reload of a UCI code block also reads a beat whose only bytes of the
+  block are UL-SCH punctured by HARQ-ACK, which holds no LLR the block needs
+  (`make test`, unit-uci_top_reload, listed). Its LLRs are still right.
 - The model's placement (`dv/model/lymodel/uci.py`) matches a separate
   transcription of the standard's procedure over sets of REs
   (`dv/model/uci_standard.py`) on every record of the sweep in `make test`
