@@ -11,6 +11,10 @@ PYTHON ?= python3
 # the test runner already starts one run per core, and the simulator's own
 # threads then only compete with the other runs.
 SIM_ERRORS_MAX = 20
+# Lines of a test's log that report a failure: the testbenches' own FAIL and ERROR
+# lines, and the simulator's report of a failed assertion, $error or $fatal, whose
+# indented lines continue it
+SIM_FAILURE_LINES = FAIL|\bERROR\b|^FATAL:
 SIM_CMD = poppy sim {files} --top {top} --seed {seed} --stop-after-errors $(SIM_ERRORS_MAX) --threads 1 --cache {cache} {plusargs}
 
 # Lint
@@ -42,6 +46,8 @@ COV_BUILD = env CCACHE_DIR=$(abspath $(BUILD_DIR))/ccache verilator --binary --t
 COV_RUN = {binary} +verilator+seed+{seed} +verilator+error+limit+$(SIM_ERRORS_MAX) +verilator+coverage+file+{data} {plusargs}
 # Lines that the simulator adds to a log after the testbench's own last line
 COV_RUN_NOTES = ^-\s
+# The same for the coverage simulator
+COV_FAILURE_LINES = FAIL|\bERROR\b|%Error|%Fatal
 COV_MERGE = verilator_coverage --write {output} {inputs}
 COV_ANNOTATE = verilator_coverage --annotate {dir} --annotate-min 1 {data}
 
