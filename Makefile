@@ -36,10 +36,10 @@ elab:
 	done
 
 test:
-	$(PYTHON) dv/run_tests.py --sim '$(SIM_CMD)' --jobs $(JOBS) --seed $(SEED) $(GEN_SEED_ARG) --out $(BUILD_DIR)/test
+	$(PYTHON) dv/run_tests.py --sim '$(SIM_CMD)' --failure-lines '$(SIM_FAILURE_LINES)' --jobs $(JOBS) --seed $(SEED) $(GEN_SEED_ARG) --out $(BUILD_DIR)/test
 
 test-%:
-	$(PYTHON) dv/run_tests.py --sim '$(SIM_CMD)' --jobs $(JOBS) --seed $(SEED) $(GEN_SEED_ARG) --out $(BUILD_DIR)/test --only $*
+	$(PYTHON) dv/run_tests.py --sim '$(SIM_CMD)' --failure-lines '$(SIM_FAILURE_LINES)' --jobs $(JOBS) --seed $(SEED) $(GEN_SEED_ARG) --out $(BUILD_DIR)/test --only $*
 
 # Line and branch coverage of the RTL per build and the cover points of dv/cover_points.txt, over every
 # unit testbench and the top-level cases that dv/coverage_left_out.txt keeps. Its runs are also a pass of
@@ -49,6 +49,7 @@ test-%:
 COV_ALL ?=
 coverage:
 	$(PYTHON) dv/rtl_coverage.py --build-cmd '$(COV_BUILD)' --run-cmd '$(COV_RUN)' --run-notes '$(COV_RUN_NOTES)' \
+	  --failure-lines '$(COV_FAILURE_LINES)' \
 	  --merge-cmd '$(COV_MERGE)' --annotate-cmd '$(COV_ANNOTATE)' --jobs $(COV_JOBS) --build-jobs $(COV_BUILD_JOBS) \
 	  --seed $(SEED) --out $(BUILD_DIR)/coverage --cases $(BUILD_DIR)/test $(if $(COV_ALL),--every-case --choose)
 
@@ -74,7 +75,7 @@ PNR_UNITS := ly_ldpc ly_harq ly_ratercv ly_wr ly_ctx ly_sched ly_jobq ly_reg ly_
 PNR_JOBS ?= 1
 pnr:
 	@mkdir -p $(BUILD_DIR)/layout; status=0; \
-	$(PYTHON) dv/run_tests.py --sim '$(SIM_MACRO_CMD)' --jobs $(JOBS) --seed $(SEED) --out $(BUILD_DIR)/layout/test || status=1; \
+	$(PYTHON) dv/run_tests.py --sim '$(SIM_MACRO_CMD)' --failure-lines '$(SIM_FAILURE_LINES)' --jobs $(JOBS) --seed $(SEED) --out $(BUILD_DIR)/layout/test || status=1; \
 	for u in $(PNR_UNITS); do echo $$u; done | xargs -P $(PNR_JOBS) -I UNIT sh -c '\
 	  out=$(BUILD_DIR)/layout/UNIT; mkdir -p $$out; rm -f $$out/pnr.exit; \
 	  $(PNR_CMD) UNIT rtl/ly_small.f $$out > $$out/pnr.log 2>&1; echo $$? > $$out/pnr.exit; \
@@ -102,7 +103,7 @@ formal:
 # Deliberate one-line faults of dv/mutants/mutants.tsv, each on a scratch copy. A test that make test
 # passed on the same sources, seed and simulator needs no baseline run, and its cases are used.
 mutants:
-	$(PYTHON) dv/mutants/run.py --sim '$(SIM_CMD)' --elab '$(SIM_ELAB_CMD)' --equiv '$(MUTANT_EQUIV_CMD)' --jobs $(JOBS) --seed $(SEED) \
+	$(PYTHON) dv/mutants/run.py --sim '$(SIM_CMD)' --failure-lines '$(SIM_FAILURE_LINES)' --elab '$(SIM_ELAB_CMD)' --equiv '$(MUTANT_EQUIV_CMD)' --jobs $(JOBS) --seed $(SEED) \
 	  --scratch $(BUILD_DIR)/mutants --tests $(BUILD_DIR)/test
 
 # Fixed-point against floating-point BLER, then two transmissions with 8-bit and 4-bit soft

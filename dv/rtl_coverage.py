@@ -13,7 +13,7 @@ import subprocess
 import sys
 import time
 
-from run_tests import BUILDS, ROOT, TIMES, known_times, longest_first, passed_cases, read_list, rtl_files, run_limited
+from run_tests import BUILDS, ROOT, TIMES, excused, known_times, longest_first, passed_cases, read_known, read_list, rtl_files, run_limited
 
 TARGET = 90.0
 EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
@@ -325,7 +325,7 @@ def schedule(args, found, known):
     """Builds and runs on a fixed number of cores. A build takes as many as it has compile jobs, a run one.
     Runs go ahead of builds, so the runs of a finished build never queue behind later builds, and the
     longest runs of a build go first."""
-    failures, data, results = [], collections.defaultdict(list), {}
+    failures, data, results, expected = [], collections.defaultdict(list), {}, set()
     ready, order, free = [], 0, args.jobs
     times = known_times(args.out)
     for bench in found:
@@ -371,16 +371,19 @@ def schedule(args, found, known):
                 # Only passing runs are merged
                 results[item.name] = passed
                 times[item.name] = seconds
-                state = "pass" if passed else ("known failure" if item.name in known else "FAIL")
+                if not passed and excused(known.get(item.name), args.out / "run" / item.name / "log.txt", re.compile(args.failure_lines),
+                                          re.compile(args.run_notes)):
+                    expected.add(item.name)
+                state = "pass" if passed else ("known failure" if item.name in expected else "FAIL")
                 print(f"{state:14s} {item.name}  ({log})", flush=True)
                 if passed and result.exists():
                     data[item.build].append(result)
                 elif passed:
                     failures.append(f"{item.name} wrote no coverage data")
-                elif item.name not in known:
+                elif item.name not in expected:
                     failures.append(f"{item.name} failed")
     (args.out / TIMES).write_text("".join(f"{name} {seconds:.1f}\n" for name, seconds in sorted(times.items())))
-    return failures, data, results
+    return failures, data, results, expected
 
 
 def merge_build(args, build, inputs):
@@ -444,6 +447,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--only", default="")
+    parser.add_argument("--failure-lines", default=r"FAIL|\bERROR\b", help="lines of a log that report a failure, the simulator's own included")
     parser.add_argument("--cases", type=pathlib.Path, help="output folder of a test run whose generated cases are used "
                         "where that run passed on the same sources")
     parser.add_argument("--every-case", action="store_true", help="run the top-level cases left out as reached, too")
@@ -458,7 +462,11 @@ def main():
     args.out.mkdir(parents=True, exist_ok=True)
     start = time.time()
 
-    known = {line.partition(" ")[0] for line in read_list(ROOT / "dv" / "known_failures.txt")}
+    try:
+        known = read_known()
+    except ValueError as error:
+        print(f"FAIL: {error}")
+        return 1
     try:
         found = [bench for bench in benches(args.every_case) if any(args.only in run.name for run in bench.runs)]
     except ValueError as error:
@@ -467,9 +475,9 @@ def main():
     warmed, log = warm_up(args)
     print(f"{'built' if warmed else 'FAIL':14s} build warm_up  ({log})", flush=True)
     if warmed:
-        failures, data, results = schedule(args, found, known)
+        failures, data, results, expected = schedule(args, found, known)
     else:
-        failures, data, results = ["the runtime build failed"], collections.defaultdict(list), {}
+        failures, data, results, expected = ["the runtime build failed"], collections.defaultdict(list), {}, set()
     run_time = time.time() - start
 
     # Merge, annotate and report each build
@@ -515,8 +523,7 @@ def main():
             failures.append(f"case choice: {error}")
 
     # Closing lines in the test runner's form, so that the runs also count as the test list's second simulator
-    failed = [name for name, passed in results.items() if not passed and name not in known]
-    expected = [name for name, passed in results.items() if not passed and name in known]
+    failed = [name for name, passed in results.items() if not passed and name not in expected]
     for name in sorted(name for name, passed in results.items() if passed and name in known):
         print(f"note: {name} is listed as a known failure but passed")
     print(f"\n{sum(len(inputs) for inputs in data.values())} runs merged; builds and runs took {run_time:.0f} s, "

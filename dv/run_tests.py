@@ -46,6 +46,16 @@ RATIOS = {
 }
 FIGURE = re.compile(r"^figure (\S+) ([0-9.]+)")
 
+# A testbench's closing line. A run whose log has none did not reach its end (a crash, a watchdog, a time-out,
+# too many errors), and no entry of the known-failure list excuses it.
+CLOSING = re.compile(r"^PASS\b|^FAIL: \d+ errors$")
+KNOWN = ROOT / "dv" / "known_failures.txt"
+
+# An entry of the known-failure list: the failure it excuses, as a regular expression that every failure
+# line of the run must match (an assertion's name, a check's message or a figure's label), and its reason.
+# An entry without one names no test run (a cover point or a weakness) and excuses no failed run.
+Known = collections.namedtuple("Known", "label reason")
+
 # Tests that run longest go first, so that none of them starts near the end.
 # The times of dv/test_times.txt order a fresh clone, a run's own times, kept
 # in its output folder, take over from them, and this list places a test that
@@ -79,6 +89,62 @@ def read_list(path):
         if line and not line.startswith("#"):
             lines.append(line)
     return lines
+
+
+def read_known(path=KNOWN):
+    """Entries of the known-failure list by name. A line is 'NAME [LABEL] REASON' or, for an entry that is no
+    test run, 'NAME REASON'."""
+    known = {}
+    for line in read_list(path):
+        name, _, rest = line.partition(" ")
+        rest = rest.strip()
+        label = None
+        if rest.startswith("["):
+            end = rest.find("] ")
+            if end < 0:
+                raise ValueError(f"{path.name}: {name}: the label has no closing bracket")
+            label = re.compile(rest[1:end])
+            rest = rest[end + 2:].strip()
+        known[name] = Known(label, rest)
+    return known
+
+
+def failure_records(lines, failure):
+    """The failure lines of a log, each with the indented lines that continue it, split at the testbench's
+    closing line: those before it, those after it, and whether there is one."""
+    before, after, closed = [], [], False
+    continued = False
+    for line in lines:
+        if line.startswith("$ "):
+            continued = False
+            continue
+        records = after if closed else before
+        if line[:1].isspace() and continued:
+            records[-1] += " " + line.strip()
+        elif not closed and CLOSING.search(line):
+            closed = True
+            continued = False
+        elif failure.search(line):
+            records.append(line.strip())
+            continued = True
+        else:
+            continued = False
+    return before, after, closed
+
+
+def excused(entry, log, failure, notes=None, closing=True):
+    """Whether a listed entry excuses a failed run: the run reached its closing line, only the simulator's
+    report of the closing $fatal follows it, and every failure line before it matches the entry's label.
+    Ratio checks have no testbench and no closing line (closing=False)."""
+    if entry is None or entry.label is None or log is None or not log.exists():
+        return False
+    lines = [line for line in log.read_text(errors="replace").splitlines() if line.strip() and not (notes and notes.match(line))]
+    before, after, closed = failure_records(lines, failure)
+    if closing and (not closed or len(after) > 1):
+        return False
+    if not closing:
+        before += after
+    return bool(before) and all(entry.label.search(record) for record in before)
 
 
 def rtl_files(build):
@@ -337,14 +403,13 @@ def main():
     parser.add_argument("--only", default="")
     parser.add_argument("--cases", type=pathlib.Path, help="output folder of an earlier run whose generated cases are used")
     parser.add_argument("--stop-at-failure", action="store_true", help="start no test after the first one that fails")
+    parser.add_argument("--failure-lines", default=r"FAIL|\bERROR\b", help="lines of a log that report a failure, the simulator's own included")
     args = parser.parse_args()
     out = (ROOT / args.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
 
-    known = {}
-    for line in read_list(ROOT / "dv" / "known_failures.txt"):
-        name, _, reason = line.partition(" ")
-        known[name] = reason.strip()
+    known = read_known()
+    failure = re.compile(args.failure_lines)
 
     tests = collect(args, out)
     ratios = {}
@@ -372,6 +437,7 @@ def main():
 
     start = time.time()
     results = {}
+    expected = set()
     header = run_header(ROOT, args.sim, args.seed, args.gen_seed)
     times = known_times(out)
     # A run on the cases of another folder has none of its own to offer
@@ -382,7 +448,9 @@ def main():
         log = log or out / name / "log.txt"
         results[name] = passed
         times[name] = seconds
-        state = "pass" if passed else ("known failure" if name in known else "FAIL")
+        if not passed and excused(known.get(name), log, failure):
+            expected.add(name)
+        state = "pass" if passed else ("known failure" if name in expected else "FAIL")
         print(f"{state:14s} {name}  ({log.relative_to(ROOT) if log.is_relative_to(ROOT) else log}, {seconds:.0f} s)", flush=True)
         if state == "FAIL" and args.stop_at_failure:
             break
@@ -395,7 +463,9 @@ def main():
     for name in ratios:
         passed, log = ratio_check(name, sims, out)
         results[name] = passed
-        state = "pass" if passed else ("known failure" if name in known else "FAIL")
+        if not passed and excused(known.get(name), log, failure, closing=False):
+            expected.add(name)
+        state = "pass" if passed else ("known failure" if name in expected else "FAIL")
         print(f"{state:14s} {name}  ({log.relative_to(ROOT) if log.is_relative_to(ROOT) else log})", flush=True)
         for line in log.read_text().splitlines():
             print(f"               {line}")
@@ -403,13 +473,14 @@ def main():
     if args.cases is None:
         write_results(out, header, results)
 
-    failed = [name for name, passed in results.items() if not passed and name not in known]
-    expected = [name for name, passed in results.items() if not passed and name in known]
+    failed = [name for name, passed in results.items() if not passed and name not in expected]
     fixed = [name for name, passed in results.items() if passed and name in known]
     print(f"{len(results)} tests in {time.time() - start:.0f} s: {len(results) - len(failed) - len(expected)} passed, "
           f"{len(expected)} known failures, {len(failed)} failed")
     for name in fixed:
         print(f"note: {name} is listed as a known failure but passed")
+    for name in sorted(name for name in failed if name in known):
+        print(f"note: {name} is listed, but its run failed in a way that its entry does not name")
     return 1 if failed else 0
 
 

@@ -122,10 +122,10 @@ def bounded(command, cwd, timeout, log):
     return process.returncode, output
 
 
-def run_test(copy, test, sim, seed, timeout, log, cases=None):
+def run_test(copy, test, sim, failure_lines, seed, timeout, log, cases=None):
     """The test under the copy's own runner, on the cases of the baseline where they are given. One failing
     run kills a fault, so the runner starts no run after it."""
-    command = [sys.executable, "dv/run_tests.py", "--sim", sim, "--jobs", "1", "--seed", str(seed), "--out",
+    command = [sys.executable, "dv/run_tests.py", "--sim", sim, "--failure-lines", failure_lines, "--jobs", "1", "--seed", str(seed), "--out",
                "build/test", "--only", test, "--stop-at-failure"] + (["--cases", str(cases)] if cases else [])
     log.write("$ " + shlex.join(command) + "\n")
     log.flush()
@@ -185,7 +185,7 @@ def run_row(row, args, scratch, baseline_cases):
                 result.update(outcome="build error", detail=f"{moved}see {row['id']}.log")
             else:
                 cases = baseline_cases if shares_cases(row) else None
-                code, output = run_test(copy, row["test"], args.sim, args.seed, args.timeout, log, cases)
+                code, output = run_test(copy, row["test"], args.sim, args.failure_lines, args.seed, args.timeout, log, cases)
                 failed = [line.split()[1] for line in output.splitlines() if line.startswith("FAIL ")]
                 if code is None:
                     result.update(outcome="timeout", detail=f"{moved}no verdict within {args.timeout} s")
@@ -244,7 +244,7 @@ def baseline(test, args, scratch):
         built, benches = build_check(copy, test, args.elab, log)
         code = None
         if built and benches:
-            code, _ = run_test(copy, test, args.sim, args.seed, args.timeout, log)
+            code, _ = run_test(copy, test, args.sim, args.failure_lines, args.seed, args.timeout, log)
     passed = built and benches > 0 and code == 0
     if passed:
         shutil.move(copy / "build" / "test", cases)
@@ -341,6 +341,7 @@ def run_all(rows, args, scratch):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sim", required=True, help="simulator command template of dv/run_tests.py")
+    parser.add_argument("--failure-lines", default=r"FAIL|\bERROR\b", help="failure lines of a log, passed to dv/run_tests.py")
     parser.add_argument("--elab", required=True, help="elaboration command template, with {files} and {top}")
     parser.add_argument("--equiv", default="", help="equivalence command template, with {original}, {mutant}, {top} and {work}")
     parser.add_argument("--jobs", type=int, default=4)

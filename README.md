@@ -344,8 +344,11 @@ issue.
 ## Known issues
 
 These are open. A failing test or unhit cover point is also listed, with its
-reason, in `dv/known_failures.txt`, so `make test`, `make coverage` and
-`make mutants` report it without failing.
+reason, in `dv/known_failures.txt`. A test's entry names the one failure it
+excuses (an assertion, a check's message or a figure's label), so `make test`
+and `make coverage` report the run as a known failure only when it reached its
+testbench's end and every failure line of its log is that one. Any other
+failure of a listed test fails the run.
 
 - `.ci/run` does not finish within 90 minutes on two cores. The two-core run
   of 93ad7e0 took 144 minutes (see Building and testing), and both cores were
