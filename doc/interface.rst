@@ -275,7 +275,7 @@ strobes are honoured. Fields not listed read as zero.
      - DEADLINE_HORIZON
      - RW
      - 0x40000000
-     - largest accepted distance of a deadline ahead of the counter
+     - largest accepted distance of a deadline ahead of the counter, unsigned
    * - 0x0020
      - IRQ_STATUS
      - RO, W1C
@@ -290,7 +290,8 @@ strobes are honoured. Fields not listed read as zero.
      - CPL_ERR
      - RO
      - 0
-     - [0] valid, [13:8] UE, [31:16] ring slot of the last failed completion write
+     - [0] valid, [13:8] UE, [31:16] descriptor ring slot of the job whose completion write failed, for
+       the last such write
    * - 0x0030
      - CPL_PENDING_0
      - RO
@@ -314,7 +315,8 @@ IRQ_STATUS and IRQ_ENABLE is set in both.
 
 A write takes effect in the first cycle of its write response, the first cycle
 with ``s_axil_bvalid`` high. From that cycle on the register reads the new
-value and the units see it. ``irq`` follows every cause two cycles after the
+value and the units see it. A read returns the value that the register holds
+in the cycle before its read response starts. ``irq`` follows every cause two cycles after the
 cycle in which the cause changes, which is the cycle in which
 
 - an IRQ_STATUS bit 1 to 4 changes (the cycle after its event, or the cycle in
@@ -347,7 +349,7 @@ is built and the CB counters when a status record is formed.
    * - 0x0048
      - transport blocks passed
    * - 0x004C
-     - transport blocks failed
+     - transport blocks failed. Rejected descriptors are counted only at 0x0044
    * - 0x0050
      - code blocks passed
    * - 0x0054
@@ -357,8 +359,9 @@ is built and the CB counters when a status record is formed.
    * - 0x005C
      - evictions
    * - 0x0060
-     - memory errors on LLR and soft-buffer reads and writes, without UCI read
-       and write errors that fail no code block
+     - code blocks that fail their load with LLR_READ, SB_READ or SB_WRITE, and
+       code blocks whose soft-buffer writes end with an error, at most one a
+       cycle. UCI read and write errors that fail no code block are not counted
    * - 0x0064
      - failed completion writes
    * - 0x0068
@@ -461,7 +464,8 @@ All per-UE registers reset to zero. Ring indices run from 0 to size - 1 and
 wrap to 0. A DESC_PROD or CPL_READ value at or above the ring size is ignored.
 DESC_BASE, DESC_SIZE, CPL_BASE and CPL_SIZE ignore writes while the UE is
 enabled or busy, so a ring can't move under a job. Ring indices are cleared
-only by reset.
+only by reset, so a new DESC_SIZE or CPL_SIZE must exceed the ring's current
+indices.
 
 A write of DESC_SIZE or CPL_SIZE whose value, after the strobes are applied,
 is below 2 is ignored, and the register keeps its value. Both sizes reset to
@@ -551,7 +555,8 @@ Bits of words 14 and 15 not listed are ignored.
 Code block ``c`` (0 to C - 1) uses ``E_c = E_first`` when ``c < C_first`` and
 ``E_rest`` otherwise, as in the standard's rate matching. In a job without
 UCI its LLRs are ``E_c`` bytes, one LLR a byte, starting at the LLR address
-plus the sum of ``E`` over the earlier code blocks. In a job with UCI the LLR
+plus the sum of ``E`` over the earlier code blocks, and the job reads only the
+beats that hold its LLRs. In a job with UCI the LLR
 address is the start of the grid, and each code block takes its LLRs from the
 grid as given under UCI demultiplexing. The LLRs must stay in memory until the
 job's completion, because a code block can be read again after an eviction.
@@ -704,7 +709,8 @@ The phase bit is 1 on the first lap of the ring after reset and flips every
 time ``CPL_IDX`` wraps to 0. Software that clears the ring to zero before use
 can then tell a new entry from an old one even when an entry write failed.
 Word 4 depends on timing, so the testbench does not compare it. Bits 4 and 5
-are both zero for a job without UCI and for every rejected job.
+are both zero for a job without UCI and for every rejected job, and word 3 is
+zero for every rejected job.
 
 The error code of a job is the first of these that applies:
 
@@ -1097,8 +1103,8 @@ code block of the job was loaded at all, the entry becomes not valid, so the
 next job on that process is decoded without combining. These are exactly the
 jobs with an error code in one of their status records.
 
-A job is not started while an earlier job of the same UE and HARQ process has
-not completed. The stored entry is therefore always up to date when a job
+A job is not started while an earlier accepted job of the same UE and HARQ
+process has not completed. The stored entry is therefore always up to date when a job
 starts, and a job can never overwrite the soft buffer of an earlier job that
 may still need it.
 
@@ -1153,6 +1159,7 @@ write-back, and any other layer starts the run again. A code block that reaches
 its iteration cap gets one more pass over all layers that only reads, and its
 final syndrome weight is the total from that pass. Iterations used counts the
 iterations begun, so early termination inside iteration ``i`` reports ``i``.
+A code block that terminates early reports weight 0.
 
 A code block passes when it terminated early or its final syndrome weight is
 zero, its CRC24B holds when ``C > 1``, and it has no error. A soft-buffer write
@@ -1161,20 +1168,22 @@ the decoder's iterations and syndrome weight. A deadline that stops the
 read-only pass at the cap reports the weight of the last complete iteration. A
 code block stopped by its deadline reports the syndrome weight summed over the
 layers of its last complete iteration, or 0xFFFF when it completed none. A code
-block that was never decoded (a load error, or a deadline before decoding
-began) reports zero iterations and syndrome weight 0xFFFF, and its combined
-flag is 0. A code block stopped while decoding still has the hard decisions it
-held at the stop written to the output, and its CRC24B bit is computed from
-them. When a code block has both an error of its own (such as DEADLINE) and a
-soft-buffer write error, its record carries its own error. An evicted code
-block is loaded again later and decodes from the start. In the 8-bit format it
-is reloaded from its soft buffer, and in the 4-bit format a code block of a job
-that was new data is loaded again from its LLRs, with the job's ``L_old`` of 0.
-Both give the results the code block would have had without eviction. A code
-block of a 4-bit retransmission is reloaded from its soft buffer, so it decodes
-from the levels of its stored nibbles (as the initial APP values above, with
-each combined value replaced by the level it was stored as). Its status record
-carries the reload flag, and only such a record does.
+block with no iteration since its last load (never decoded, or evicted and
+stopped before or during its reload) reports zero iterations, weight 0xFFFF,
+and byte 0 bits 0, 1, 2 and 4 clear. Bit 3 still follows the job's flush. The
+output bytes of a code block that was never decoded are unspecified. A code
+block stopped while decoding still has the hard decisions it held at the stop
+written to the output, and its CRC24B bit is computed from them. When a code
+block has both an error of its own (such as DEADLINE) and a soft-buffer write
+error, its record carries its own error. An evicted code block is loaded again
+later and decodes from the start. In the 8-bit format it is reloaded from its
+soft buffer, and in the 4-bit format a code block of a job that was new data is
+loaded again from its LLRs, with the job's ``L_old`` of 0. Both give the
+results the code block would have had without eviction. A code block of a 4-bit
+retransmission is reloaded from its soft buffer, so it decodes from the levels
+of its stored nibbles (as the initial APP values above, with each combined
+value replaced by the level it was stored as). Its status record carries the
+reload flag, and only such a record does.
 
 CRCs
 ~~~~
@@ -1281,7 +1290,8 @@ The targets of UCI jobs are these, in both builds:
   least 2.3 Gb/s and the small build at least 450 Mb/s.
 * At ``Q`` of 2 and 18, with UCI taking 15% of the REs in three symbols, a UCI
   job's grid loads at no less than 85% of the beats a cycle of the same job
-  without UCI. The case's symbols are 12 beats or longer.
+  without UCI. The case's symbols are 12 beats or longer. The rate is counted
+  from the job's first LLR read request to its last LLR read beat.
 * Every earlier target still holds.
 
 Ordering and concurrency
@@ -1614,17 +1624,23 @@ other two. The beats of the UCI round trips stay inside ``a``.
 
 Throughput and isolation. UEs that stay backlogged get engine cycles in
 proportion to their weights, whatever iterations, rate or lifting size their
-code blocks have. Cycles a held context takes in turns that no context in
-credit could use come on top of its UE's share. The rule is measured on runs of
-at least eight jobs per UE in which the UEs stay backlogged together and send
-code blocks of one kind: each UE's share of the decoded throughput of the set
-is within 20% of ``w / W`` (relative), where ``W`` is the sum of the set's
-weights, apart from the extra of held contexts. For isolation, three UEs
-decoding AWGN keep at least 70% of the throughput they reach alone when a
-fourth UE of the same weight sends pure noise at the iteration cap, in both
-builds, with at least eight jobs per UE. This holds both when all four send BG1
-code blocks near rate 0.9 and when the three send BG1 code blocks at rate 1/3
-beside noise at rate 0.9.
+code blocks have. This is a rule of the engine share and has no bound at the
+ports, for two reasons. Cycles a held context takes in turns that no context in
+credit could use come on top of its UE's share, and that extra is neither
+bounded nor visible at the ports. The credit range of ``-2 * Q * w`` to ``Q *
+w`` also lets a UE of small weight with long code blocks run more than one code
+block ahead of its share. At the ports the shares are measured on runs of at
+least eight jobs per UE in which the UEs stay backlogged together and send code
+blocks of one kind, over the window from the latest first completion of any UE
+of the set to the earliest last completion. A UE's share is its part of the
+decoded bits of the completions inside that window, against ``w / W``, where
+``W`` is the sum of the set's weights. The measured deviations are given with
+the figures of the block, and they can exceed 20% for other mixes and seeds.
+For isolation, three UEs decoding AWGN keep at least 70% of the throughput they
+reach alone when a fourth UE of the same weight sends pure noise at the
+iteration cap, in both builds, with at least eight jobs per UE. This holds both
+when all four send BG1 code blocks near rate 0.9 and when the three send BG1
+code blocks at rate 1/3 beside noise at rate 0.9.
 
 Second engine slice. With every code block at the iteration cap of 8 (BG1, Zc
 384, rate near 0.9, at an SNR where no code block terminates early), the large

@@ -184,7 +184,7 @@ channel.
 |---|---|---|---|---|
 | decoded throughput, BG1, Zc 384, rate near 0.9 | 5250.5 Mb/s (one slice: **5369.1 Mb/s, ratio 0.978**) | 2448.8 Mb/s | 2300 and 450 Mb/s, and two slices not below one | `make test` (top-throughput, ratio-throughput) |
 | decoded throughput with UCI on about 15% of every grid's REs, 256QAM, four layers | 3873.8 Mb/s | 2530.3 Mb/s | 2300 and 450 Mb/s | `make test` (top-uci_throughput) |
-| UCI grid's load rate against the same job without UCI, NL·Qm 2 and 18, UCI on 15% of the REs in three symbols | **67.3% and 77.8%** | **73.6% and 78.7%** | 85% | `make test` (top-uci_load_rate) |
+| UCI grid's load rate against the same job without UCI, NL·Qm 2 and 18, in the case's grid: 14 symbols of 64 beats, two of them DMRS, UCI on 60% of the REs of symbols 0, 3 and 7 (15% of the grid) | **67.3% and 77.8%** | **73.6% and 78.7%** | 85% | `make test` (top-uci_load_rate) |
 | code blocks a second at the cap of 8, two slices over one, four UEs | **1.40** | | 1.7 | `make test` (ratio-cap8) |
 | the same, eight UEs | **1.45** | | 1.7 | `make test` (ratio-cap8_wide) |
 | decoded throughput, a quarter of the jobs retransmissions at RV 1 to 3 with combining, 8-bit soft buffers | 2732.4 Mb/s | 892.1 Mb/s | none | `make test` (top-throughput_retx) |
@@ -195,7 +195,7 @@ channel.
 | isolation, three UEs beside one decoding noise at the cap, eight jobs a UE | 88.6% | 76.0% | 70% | `make test` (top-isolation) |
 | isolation, three UEs at rate 1/3 beside noise at rate 0.9 | 75.7% | 74.6% | 70% | `make test` (top-isolation_mixed) |
 | evictions in the isolation and cap-8 cases | none | none | | `make test` (top-isolation, top-cap8_ratio) |
-| largest deviation of a UE's share from its weight, weights 1, 2, 3 and 2 | 17.6% | 4.9% | 20% | `make test` (top-weights) |
+| largest deviation of a UE's share of the decoded bits from its weight, weights 1, 2, 3 and 2, from the latest first completion to the earliest last completion | 17.6% | 4.9% | 20% | `make test` (top-weights) |
 | the same, eight UEs, one with weight field 0 | 4.9% | | 20% | `make test` (top-weights_many) |
 | completion after a deadline, one code block stopped | 2444 cycles | 2444 cycles | 4000 + 25 T and 4000 + 11 T cycles | `make test` (top-deadline_abort) |
 | the same, one job on all eight contexts at T = 2,003 cycles | 18,417 cycles | | 4000 + 25 T = 54,075 cycles | `make test` (top-deadline_all_contexts) |
@@ -364,11 +364,14 @@ failure of a listed test fails the run.
   its 34 testbench builds (2,637 s of its 2,891 s here). Shorter top-level
   cases, compiled objects kept across runs and a cheaper compile of the unit
   testbenches' coverage builds are not done.
-- The UCI load-rate target is missed. At NL·Qm 2 and 18, with UCI taking 15%
-  of the REs in three symbols, a UCI job's grid loads at 67.3% and 77.8% of
-  the beats a cycle of the same job without UCI in the large build, and at
-  73.6% and 78.7% in the small build, against 85% (`make test`,
-  top-uci_load_rate). The walker spends about 25 cycles planning at each code
+- The UCI load-rate target is missed. At NL·Qm 2 and 18, in the grid of
+  top-uci_load_rate (14 symbols of 64 beats, two of them DMRS, UCI on 60% of
+  the REs of symbols 0, 3 and 7, 15% of the grid), a UCI job's grid loads at
+  67.3% and 77.8% of the beats a cycle of the same job without UCI in the
+  large build, and at 73.6% and 78.7% in the small build, against 85% (`make
+  test`, top-uci_load_rate). These figures belong to that grid only. Other
+  grids with 15% UCI in three symbols, such as three consecutive dense
+  symbols, were not measured and can load more slowly. The walker spends about 25 cycles planning at each code
   block's start, and the UCI writes of the three dense symbols wait on four
   write slots. This is the first attempt at this target.
 - ly_uci and the units changed for UCI (ly_jobq, ly_sched, ly_llrin, ly_mem,
@@ -444,8 +447,13 @@ failure of a listed test fails the run.
   counts decide. It was 0.989 to 1.006 at seeds 1 to 6 of earlier commits. The
   large build runs 1.31 times as fast.
 - The largest deviation of a UE's share from its weight in the large build is
-  17.6% (`make test`, top-weights), inside the limit of 20% but up from 8.7%
-  before the soft-buffer write quota dropped to 8.
+  17.6% (`make test`, top-weights), inside the 20% that the case checks but up
+  from 8.7% before the soft-buffer write quota dropped to 8. The share rule of
+  the specification is one of engine cycles, and it has no bound at the ports:
+  the extra of held contexts is not bounded, and the credit range lets a UE of
+  small weight run more than one code block ahead. The 20% is checked only on
+  the stimuli of top-weights and top-weights_many, and other mixes or seeds
+  can exceed it.
 - In the large build, sb4_mixed trips the engine checker's assertion that a
   layer judged free of stalls does not stall, three times around cycle 29,108
   of slice 1 (`make test`, top-sb4_mixed-large, listed). Every result matches
