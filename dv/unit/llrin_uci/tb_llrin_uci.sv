@@ -380,6 +380,7 @@ module tb_llrin_uci;
 
   // Tallies of what the run reached
   int withdrawn;
+  int unwalked_tails;
   int uci_cut;
   int uci_err_beats;
   int uci_tails;
@@ -672,11 +673,22 @@ module tb_llrin_uci;
     if (rst_n && llr.valid && llr.ready) begin
       int id;
       int expected_beats;
+      cb_t expected_cb;
       beat_seen = 1'b0;
       if (llr_queue.size() == 0) fail("LLR beat without a block");
       id = llr_queue[0];
       last_progress <= cycle;
-      if (llr.cb !== block_cb(id) || int'(llr.buffer) != buffer_of(id)) fail($sformatf("block %0d: beat carries another block", id));
+      // A UCI block that the walker never took ends with a tail that ly_uci
+      // must pass on like one of a block without UCI, because it holds nothing
+      // of that block and would take the tail as the stop of another
+      expected_cb = block_cb(id);
+      if (block_uci[id] && !block_requested[id]) begin
+        if (llr.count != '0) fail($sformatf("block %0d: LLR beat of a block that the walker never took", id));
+        if (llr.cb.uci) fail($sformatf("block %0d: tail of a block that the walker never took is sent as a UCI beat", id));
+        expected_cb.uci = 1'b0;
+        unwalked_tails++;
+      end
+      if (llr.cb !== expected_cb || int'(llr.buffer) != buffer_of(id)) fail($sformatf("block %0d: beat carries another block", id));
       if (llr.first != (llr_beat == 0)) fail($sformatf("block %0d: first flag on beat %0d", id, llr_beat));
       if (llr_beat == 0) first_cycle[id] = cycle;
       expected_beats = block_uci[id] ? block_beats[id] : (block_e[id] + 31) / 32;
@@ -800,6 +812,7 @@ module tb_llrin_uci;
     done_count = 0;
     rate_part = 1'b0;
     withdrawn = 0;
+    unwalked_tails = 0;
     uci_cut = 0;
     uci_err_beats = 0;
     uci_tails = 0;
@@ -854,12 +867,12 @@ module tb_llrin_uci;
     end
     repeat (4) @(posedge clk);
     if (llr.valid || rd.ar_valid || walk.req_valid || bursts.size() > 0) fail("activity after the last block");
-    $display("deadline stops: %0d UCI blocks ended by the tail beat (%0d after some of their beats), %0d plain blocks, %0d walk requests withdrawn",
-             uci_tails, uci_cut, plain_tails, withdrawn);
+    $display("deadline stops: %0d UCI blocks ended by the tail beat (%0d after some of their beats, %0d never walked), %0d plain blocks, %0d walk requests withdrawn",
+             uci_tails, uci_cut, unwalked_tails, plain_tails, withdrawn);
     $display("commands: %0d of 16 beats, %0d ending at a 4 KB edge, %0d after a reload gap, %0d cycles held by the return-buffer credit",
              full_commands, page_commands, reload_gaps, credit_waits);
     $display("%0d UCI beats with a read error, at most %0d blocks in the unit at once", uci_err_beats, max_in_flight);
-    if (uci_cut == 0 || uci_tails == uci_cut || plain_tails == 0 || withdrawn == 0) fail("a kind of deadline stop was not reached");
+    if (uci_cut == 0 || uci_tails == uci_cut || plain_tails == 0 || withdrawn == 0 || unwalked_tails == 0) fail("a kind of deadline stop was not reached");
     if (full_commands == 0 || page_commands == 0 || reload_gaps == 0 || credit_waits == 0) fail("a kind of command was not reached");
     if (uci_err_beats == 0 || max_in_flight != STAGE_BUFFERS) fail("read errors or a full unit were not reached");
     report_rate();
