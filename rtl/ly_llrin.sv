@@ -45,6 +45,7 @@ module ly_llrin
   logic [BEATS_W-1:0] entry_issued[ENTRIES];
   logic [ENTRIES-1:0] entry_req_done;
   logic [ENTRIES-1:0] entry_aborted;
+  logic [ENTRIES-1:0] entry_walked;
   logic [ENTRY_W-1:0] alloc_index;
   logic [ENTRY_W-1:0] req_index;
   logic [ENTRY_W-1:0] out_index;
@@ -60,6 +61,7 @@ module ly_llrin
   logic [BUF_W-1:0] head_buffer;
   logic [BEATS_W-1:0] head_issued;
   logic head_req_done;
+  logic head_walked;
   logic [BUFFER_SLOTS-1:0] stage_abort;
 
   // Request side
@@ -159,6 +161,7 @@ module ly_llrin
     head_buffer = '0;
     head_issued = '0;
     head_req_done = 1'b0;
+    head_walked = 1'b0;
     head_aborted = 1'b0;
     for (int i = 0; i < ENTRIES; i++) begin
       if (alloc_index == ENTRY_W'(i)) alloc_busy = entry_valid[i];
@@ -174,6 +177,7 @@ module ly_llrin
         head_buffer = entry_buffer[i];
         head_issued = entry_issued[i];
         head_req_done = entry_req_done[i];
+        head_walked = entry_walked[i];
         head_aborted = entry_aborted[i];
       end
     end
@@ -209,7 +213,9 @@ module ly_llrin
   // Walk request in dispatch order. There is at most one, because the request
   // side stays on a UCI block until its last command. We withdraw it when a
   // deadline stop ends the block first, so the walker never starts a block
-  // whose reads are over.
+  // whose reads are over. Such a block's tail beat then leaves with cb.uci
+  // clear, because ly_uci holds nothing of it and takes a UCI tail as the
+  // stop of the block it holds.
   assign walk.req_valid = rst_n && walk_pending && !req_abort;
   assign walk.req_cb = req_cb;
   assign walk.req_buffer = req_buffer;
@@ -311,6 +317,7 @@ module ly_llrin
       entry_valid <= '0;
       entry_req_done <= '0;
       entry_aborted <= '0;
+      entry_walked <= '0;
       for (int i = 0; i < ENTRIES; i++) begin
         entry_cb[i] <= '0;
         entry_buffer[i] <= '0;
@@ -323,6 +330,7 @@ module ly_llrin
 
       if (issue) entry_issued[req_index] <= req_issued + BEATS_W'(issue_beats);
       if (req_abort || (issue && issue_last)) entry_req_done[req_index] <= 1'b1;
+      if (walk.req_valid && walk.req_ready) entry_walked[req_index] <= 1'b1;
 
       if (emit_last) entry_valid[out_index] <= 1'b0;
 
@@ -333,6 +341,7 @@ module ly_llrin
         entry_issued[alloc_index] <= '0;
         entry_req_done[alloc_index] <= 1'b0;
         entry_aborted[alloc_index] <= stage_abort[dispatch.buffer];
+        entry_walked[alloc_index] <= 1'b0;
       end
     end
   end
@@ -453,6 +462,7 @@ module ly_llrin
         llr.first <= !first_sent;
         llr.last <= emit_last;
         llr.cb <= head_cb;
+        llr.cb.uci <= head_uci && head_walked;
         llr.buffer <= head_buffer;
         llr.llr <= emit_tail ? '0 : scaled;
         llr.count <= emit_tail ? '0 : emit_count;

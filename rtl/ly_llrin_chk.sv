@@ -76,6 +76,8 @@ module ly_llrin_chk
   logic [SLOT_RANGE-1:0] slot_aborted;
   logic [SLOT_RANGE-1:0] slot_err;
   logic [SLOT_RANGE-1:0] slot_uci;
+  logic [SLOT_RANGE-1:0] slot_walked;
+  logic [SLOT_W-1:0] slot_open;
   logic [BEATS_W-1:0] slot_err_beats[SLOT_RANGE];
   logic [BEATS_W-1:0] slot_sent[SLOT_RANGE];
   logic [BEATS_W-1:0] slot_sent_err[SLOT_RANGE];
@@ -108,6 +110,7 @@ module ly_llrin_chk
   logic tail_unaborted;
   logic short_unaborted;
   logic uci_beats_lost;
+  logic uci_mark_wrong;
 
   function automatic logic [SLOT_W-1:0] next_slot(input logic [SLOT_W-1:0] slot);
     return (slot == SLOT_W'(SLOTS - 1)) ? '0 : slot + 1'b1;
@@ -143,7 +146,10 @@ module ly_llrin_chk
       tail_unaborted <= 1'b0;
       short_unaborted <= 1'b0;
       uci_beats_lost <= 1'b0;
+      uci_mark_wrong <= 1'b0;
       slot_uci <= '0;
+      slot_walked <= '0;
+      slot_open <= '0;
       for (int i = 0; i < SLOT_RANGE; i++) begin
         slot_err_beats[i] <= '0;
         slot_sent[i] <= '0;
@@ -164,6 +170,10 @@ module ly_llrin_chk
       tail_unaborted <= 1'b0;
       short_unaborted <= 1'b0;
       uci_beats_lost <= 1'b0;
+      uci_mark_wrong <= 1'b0;
+
+      // The request side's block, whose walk request the walker may take
+      if (walk_req_valid && walk_req_ready) slot_walked[slot_open] <= 1'b1;
 
       // Deadline stops of each block's own buffer
       for (int i = 0; i < SLOTS; i++) begin
@@ -199,6 +209,7 @@ module ly_llrin_chk
       if (llr_valid && llr_ready) begin
         if (!slot_valid[slot_out] || llr_cb.tag != slot_tag[slot_out] || llr_cb.cb != slot_cb[slot_out] || llr_buffer != slot_buffer[slot_out])
           beat_foreign <= 1'b1;
+        if (llr_cb.uci != (slot_uci[slot_out] && slot_walked[slot_out])) uci_mark_wrong <= 1'b1;
         if (llr_count != '0) begin
           slot_sent[slot_out] <= slot_sent[slot_out] + 1'b1;
           if (llr_err) slot_sent_err[slot_out] <= slot_sent_err[slot_out] + 1'b1;
@@ -225,6 +236,8 @@ module ly_llrin_chk
         slot_aborted[slot_in] <= stage_abort[dispatch_buffer];
         slot_err[slot_in] <= 1'b0;
         slot_uci[slot_in] <= dispatch_cb.uci;
+        slot_walked[slot_in] <= 1'b0;
+        slot_open <= slot_in;
         slot_err_beats[slot_in] <= '0;
         slot_sent[slot_in] <= '0;
         slot_sent_err[slot_in] <= '0;
@@ -254,6 +267,10 @@ module ly_llrin_chk
   assert property (@(posedge clk) disable iff (!rst_n) !short_unaborted);
   uci_beats_sent :
   assert property (@(posedge clk) disable iff (!rst_n) !uci_beats_lost);
+  // A UCI block's beats carry cb.uci exactly when the walker took its
+  // request, so a withdrawn block's tail passes ly_uci as a plain one
+  uci_beats_walked :
+  assert property (@(posedge clk) disable iff (!rst_n) !uci_mark_wrong);
 
   // UCI walk requests and fetch commands. The request side works on the block
   // of the latest dispatch, so we follow that block alone: its walk request

@@ -61,14 +61,19 @@ module ly_uci_top_chk
     // Input side
     input logic data_go,
     input logic stop_go,
+    input logic llr_in_valid,
+    input logic llr_in_uci,
     input logic llr_in_last,
     input logic [TAG_W-1:0] llr_in_tag,
+    input logic [BUF_W-1:0] llr_in_buffer,
+    input logic [SEQ_W:0] blocks,
     input logic [SEQ_W-1:0] in_seq,
     input logic [SEQ_W-1:0] queue_seq,
     input logic queue_burst_end,
     input logic [CREDIT_W-1:0] queue_credit,
     input logic [(1<<SEQ_W)-1:0] seq_fresh,
     input logic [TAG_W-1:0] in_tag,
+    input logic [BUF_W-1:0] in_buffer,
     input logic [11:0] in_credit_open,
 
     // Writer blocks
@@ -168,7 +173,12 @@ module ly_uci_top_chk
   entry_of_block :
   assert property (@(posedge clk) disable iff (!rst_n) data_go |-> (queue_seq == in_seq) && (llr_in_tag == in_tag));
   stop_of_block :
-  assert property (@(posedge clk) disable iff (!rst_n) stop_go |-> (llr_in_tag == in_tag));
+  assert property (@(posedge clk) disable iff (!rst_n) stop_go |-> (llr_in_tag == in_tag) && (llr_in_buffer == in_buffer));
+  // Every UCI beat, tails included, is one of the oldest block we hold, so
+  // none waits for a block that the walker never took
+  uci_beat_of_block :
+  assert property (@(posedge clk) disable iff (!rst_n) llr_in_valid && llr_in_uci |->
+      (blocks != '0) && (llr_in_tag == in_tag) && (llr_in_buffer == in_buffer));
 
   // UCI areas: every block of a job writes inside the extent its record gives
   logic [AREA_ADDR_W-1:0] area_base[JOBS];
@@ -294,14 +304,19 @@ bind ly_uci ly_uci_top_chk #(
     .reserve_entries(reserve_entries),
     .data_go(data_go),
     .stop_go(stop_go),
+    .llr_in_valid(llr_in.valid),
+    .llr_in_uci(llr_in.cb.uci),
     .llr_in_last(llr_in.last),
     .llr_in_tag(llr_in.cb.tag),
+    .llr_in_buffer(llr_in.buffer),
+    .blocks(blocks),
     .in_seq(in_seq),
     .queue_seq(queue_seq),
     .queue_burst_end(queue_burst_end),
     .queue_credit(queue_credit),
     .seq_fresh(seq_fresh),
     .in_tag(seq_tag[in_seq]),
+    .in_buffer(seq_buffer[in_seq]),
     .in_credit_open(credit_open[in_seq]),
     .blk_valid(blk_valid),
     .blk_ready(blk_ready),
