@@ -85,6 +85,98 @@ def capacities(r, hop):
     return from_l1, sum(r.capable(l) for l in range(start, end))
 
 
+def in_range(r):
+    """Whether the record passes UCI_RANGE's symbol, hopping and HARQ-ACK rules."""
+    return (1 <= r.symbols <= uci.SYMBOLS_MAX and (not r.hopping or r.symbols >= 2)
+            and (r.hopping or not (r.reserved[1] or r.ack[1] or r.csi1[1] or r.csi2[1]))
+            and (r.small_ack or not any(r.ack)))
+
+
+def fit_failures(r):
+    """Numbers of the UCI_FIT conditions that a record breaks, from the closed-form rule. U(a, b)
+    counts the UCI-capable REs of symbols a to b - 1, and a hop without l1 has l1 = N."""
+    n = r.symbols
+    capable = [r.capable(l) for l in range(n)]
+
+    def u(a, b=n):
+        return sum(capable[a:b])
+
+    hops = r.hops()
+    s1 = hops[-1][0] if r.hopping else n
+    l1 = [r.first_after_dmrs(start, end) for start, end in hops] + [None]
+    l1 = [n if l is None else l for l in l1]
+    r0, r1 = r.reserved
+    a0, a1 = r.ack
+    c10, c11 = r.csi1
+    c20, c21 = r.csi2
+    r_all = r0 + r1
+    r_in0 = min(r0, u(l1[0], s1))
+    r_in1 = r_all - r_in0
+    spill1 = max(0, c10 - (u(0, s1) - r_in0))
+    c1_in1 = c11 + spill1
+    c1_in0 = c10 + c11 - c1_in1
+    o_in0 = c1_in0 + (0 if r.small_ack else r_in0)
+    o_in1 = c1_in1 + (0 if r.small_ack else r_in1)
+    held = {
+        1: r0 <= u(l1[0]),
+        2: r1 <= u(l1[1]) - max(0, r0 - u(l1[0], l1[1])),
+        3: c10 <= u(0) - r_all,
+        4: c11 <= u(s1) - r_in1 - spill1,
+        5: c20 <= u(0) - o_in0 - o_in1,
+        6: c21 <= u(s1) - o_in1 - max(0, c20 - (u(0, s1) - o_in0)),
+        7: not r.small_ack or (a0 <= r0 and a1 <= r1),
+        8: r.first_csi(*hops[0]) is not None or not (c10 or c20),
+    }
+    return sorted(k for k, ok in held.items() if not ok)
+
+
+def fits_by_placement(r):
+    """Whether the placement under UCI demultiplexing puts every count within the N symbols. Only
+    the number of REs that a count takes in a symbol matters here, min(r, a) by the d rule. The
+    rule's A_h <= R_h stands in for HARQ-ACK's own placement, which it always lets through."""
+    n = r.symbols
+    capable = [r.capable(l) for l in range(n)]
+    hops = r.hops()
+    placed = True
+
+    def place(count, start, available):
+        nonlocal placed
+        taken = [0] * n
+        left = count
+        for l in range(n if start is None else start, n):
+            taken[l] = min(left, available(l))
+            left -= taken[l]
+        placed = placed and left == 0
+        return taken
+
+    def both(counts, starts, available):
+        first = place(counts[0], starts[0], available)
+        second = place(counts[1], starts[1], lambda l: available(l) - first[l]) if r.hopping else [0] * n
+        return [x + y for x, y in zip(first, second)]
+
+    l1 = [r.first_after_dmrs(start, end) for start, end in hops] * (1 if r.hopping else 2)
+    lcsi = [r.first_csi(start, end) for start, end in hops] * (1 if r.hopping else 2)
+    class_r = both(r.reserved, l1, lambda l: capable[l])
+    csi1 = both(r.csi1, lcsi, lambda l: capable[l] - class_r[l])
+    both(r.csi2, lcsi, lambda l: capable[l] - csi1[l] - (0 if r.small_ack else class_r[l]))
+    return placed and (not r.small_ack or all(a <= x for a, x in zip(r.ack, r.reserved)))
+
+
+# The defect's example: a hop-0 CSI part 1 count that goes on into hop 1
+SPILL_EXAMPLE = record([12, 4, 12, 12], dmrs=(0, 2), hopping=True, csi1=(5, 5))
+
+
+def model_places_past_hop():
+    """Whether the model's validation already takes counts past the hop boundary."""
+    d = descriptor(q=2, c=1, c_first=1, e_first=60)
+    return uci.validate(d, SPILL_EXAMPLE, RES_BASE, RES_LIMIT) != uci.ERR_UCI_FIT
+
+
+if not model_places_past_hop():
+    # The model's UCI_FIT is still the per-hop rule, so the verdicts take the rule above instead
+    uci._fit = lambda r, hop: not fit_failures(r)
+
+
 def expected(case):
     if case.desc_err:
         return block.ERR_DESC_READ
@@ -144,33 +236,71 @@ def range_cases():
     return cases
 
 
+def count_limit(r, field, hop):
+    """Largest count of a field in a hop with which the record still fits, or None if none does."""
+    if fit_failures(set_count(r, field, hop, 0)):
+        return None
+    low, high = 0, 1 << 16
+    while high - low > 1:
+        middle = (low + high) // 2
+        low, high = (middle, high) if not fit_failures(set_count(r, field, hop, middle)) else (low, middle)
+    return low
+
+
+CLASS_ORDER = ("reserved", "csi1", "csi2")
+
+
 def fit_cases():
     cases = []
-    for base_name, base in (("clear", HOPPING), ("set", SMALL_ACK)):
-        for hop in range(2):
-            from_l1, total = capacities(base, hop)
-            # Class R at U1, with CSI part 1 in the symbols ahead of l1
-            r = set_count(set_count(base, "reserved", hop, from_l1), "csi2", hop, 0)
-            r = set_count(r, "csi1", hop, min(base.csi1[hop], total - from_l1))
-            cases.append(legal(f"{base_name}_reserved_at_u1_hop{hop}", r))
-            cases.append(Case(f"{base_name}_reserved_over_u1_hop{hop}", fit_e(descriptor(), base),
-                              set_count(r, "reserved", hop, from_l1 + 1), uci.ERR_UCI_FIT))
-            # CSI part 1 up to U - R
-            r = set_count(set_count(base, "csi1", hop, total - base.reserved[hop]), "csi2", hop, 0)
-            cases.append(legal(f"{base_name}_csi1_at_room_hop{hop}", r))
-            cases.append(Case(f"{base_name}_csi1_over_room_hop{hop}", fit_e(descriptor(), base),
-                              set_count(r, "csi1", hop, total - base.reserved[hop] + 1), uci.ERR_UCI_FIT))
-            # CSI part 2 up to U - CSI1, less R when bit 5 is clear
-            room = total - base.csi1[hop] - (0 if base.small_ack else base.reserved[hop])
-            r = set_count(base, "csi2", hop, room)
-            cases.append(legal(f"{base_name}_csi2_at_room_hop{hop}", r))
-            cases.append(Case(f"{base_name}_csi2_over_room_hop{hop}", fit_e(descriptor(), base),
-                              set_count(base, "csi2", hop, room + 1), uci.ERR_UCI_FIT))
-            if base.small_ack:
-                r = set_count(base, "ack", hop, base.reserved[hop])
-                cases.append(legal(f"ack_at_reserved_hop{hop}", r))
-                cases.append(Case(f"ack_over_reserved_hop{hop}", fit_e(descriptor(), base),
-                                  set_count(base, "ack", hop, base.reserved[hop] + 1), uci.ERR_UCI_FIT))
+
+    def limits(name, base, fields):
+        """Each count at the most with which the record fits, accepted, and one past it, rejected. The
+        classes placed after the count's are left out, so that the count's own condition binds."""
+        for field, hop in fields:
+            r = base
+            if field in CLASS_ORDER:
+                for later in CLASS_ORDER[CLASS_ORDER.index(field) + 1:]:
+                    r = dataclasses.replace(r, **{later: [0, 0]})
+            limit = count_limit(r, field, hop)
+            at = set_count(r, field, hop, limit)
+            over = set_count(r, field, hop, limit + 1)
+            tail = "_".join(str(k) for k in fit_failures(over))
+            cases.append(legal(f"{name}_{field}{hop}_at_limit", at))
+            cases.append(Case(f"{name}_{field}{hop}_over_breaks_{tail}", fit_e(descriptor(), at), over,
+                              uci.ERR_UCI_FIT))
+
+    # Grid of HOPPING: U(0, s1) = 547, U(l1_0, s1) = 434, U(l1_0, l1_1) = 1076 and U(l1_1) = 425. The
+    # bases spill class R, class R past l1_1, CSI part 1 or CSI part 2 into hop 1, or nothing.
+    class_r = [("reserved", 0), ("reserved", 1)]
+    csi1 = [("csi1", 0), ("csi1", 1)]
+    csi2 = [("csi2", 0), ("csi2", 1)]
+    ack = [("ack", 0), ("ack", 1)]
+    bases = {"even": dict(reserved=(20, 25), csi1=(30, 35), csi2=(40, 45)),
+             "r_spill": dict(reserved=(500, 25), csi1=(30, 35), csi2=(40, 45)),
+             "r_past_l1": dict(reserved=(1090, 5), csi1=(30, 35), csi2=(40, 45)),
+             "csi1_spill": dict(reserved=(20, 25), csi1=(560, 35), csi2=(40, 45)),
+             "csi2_spill": dict(reserved=(20, 25), csi1=(30, 35), csi2=(560, 45))}
+    plan = (("clear", "even", class_r + csi1 + csi2), ("clear", "r_past_l1", class_r), ("clear", "r_spill", csi1 + csi2),
+            ("clear", "csi1_spill", csi1 + csi2), ("clear", "csi2_spill", csi2), ("set", "even", csi2 + ack),
+            ("set", "r_spill", csi1 + csi2 + ack), ("set", "csi1_spill", csi2))
+    for ack_name, base_name, fields in plan:
+        base = record(GRID_RES, dmrs=(2, 11), hopping=True, small_ack=ack_name == "set", **bases[base_name])
+        if ack_name == "set":
+            base = dataclasses.replace(base, ack=[2, 1])
+        limits(f"{ack_name}_{base_name}", base, fields)
+
+    # One hop, where conditions 1, 3 and 5 and HARQ-ACK's apply
+    limits("single", SINGLE, [("reserved", 0), ("csi1", 0), ("csi2", 0)])
+    limits("single_set", dataclasses.replace(SINGLE, small_ack=True, ack=[2, 0]), [("csi2", 0), ("ack", 0)])
+
+    # l1 after two DMRS symbols, after DMRS on the hop's first symbol, and an odd symbol count
+    for name, r in (("dmrs_pair", record(GRID_RES, dmrs=(2, 3, 9, 10), hopping=True, reserved=(400, 25),
+                                         csi1=(30, 35), csi2=(40, 45))),
+                    ("dmrs_first", record(GRID_RES, dmrs=(0, 7), hopping=True, reserved=(20, 25),
+                                          csi1=(500, 35), csi2=(40, 45))),
+                    ("odd", record(GRID_RES[:13], dmrs=(1, 8), hopping=True, reserved=(20, 25), csi1=(30, 35),
+                                   csi2=(40, 45)))):
+        limits(name, r, [("reserved", 1), ("csi1", 1), ("csi2", 1)])
 
     # Hops without l1: no DMRS symbol, or DMRS only on the hop's last symbol
     for name, dmrs in (("no_dmrs", (2,)), ("dmrs_last", (2, 13))):
@@ -178,24 +308,32 @@ def fit_cases():
         cases.append(legal(f"{name}_hop1_reserved_0", r))
         cases.append(Case(f"{name}_hop1_reserved_1", fit_e(descriptor(), r), set_count(r, "reserved", 1, 1),
                           uci.ERR_UCI_FIT))
-    # l1 after two DMRS symbols, and after DMRS on the hop's first symbol
-    for name, dmrs in (("dmrs_pair", (2, 3, 9, 10)), ("dmrs_first", (0, 7))):
-        base = record(GRID_RES, dmrs=dmrs, hopping=True, reserved=(20, 25), csi1=(30, 35), csi2=(40, 45))
-        for hop in range(2):
-            from_l1, total = capacities(base, hop)
-            r = set_count(set_count(base, "reserved", hop, from_l1), "csi2", hop, 0)
-            r = set_count(r, "csi1", hop, min(base.csi1[hop], total - from_l1))
-            cases.append(legal(f"{name}_reserved_at_u1_hop{hop}", r))
-            cases.append(Case(f"{name}_reserved_over_u1_hop{hop}", fit_e(descriptor(), base),
-                              set_count(r, "reserved", hop, from_l1 + 1), uci.ERR_UCI_FIT))
-    # Hop split of an odd symbol count
-    odd = record(GRID_RES[:13], dmrs=(1, 8), hopping=True, reserved=(20, 25), csi1=(30, 35), csi2=(40, 45))
-    for hop in range(2):
-        from_l1, total = capacities(odd, hop)
-        r = set_count(odd, "csi1", hop, total - odd.reserved[hop] - odd.csi2[hop])
-        cases.append(legal(f"odd_split_full_hop{hop}", r))
-        cases.append(Case(f"odd_split_over_hop{hop}", fit_e(descriptor(), odd),
-                          set_count(r, "csi1", hop, total - odd.reserved[hop] - odd.csi2[hop] + 1), uci.ERR_UCI_FIT))
+    r = record(GRID_RES, dmrs=(11,), hopping=True, csi1=(30, 35), csi2=(40, 45))
+    cases.append(legal("no_dmrs_hop0_reserved_0", r))
+    cases.append(Case("no_dmrs_hop0_reserved_1", fit_e(descriptor(), r), set_count(r, "reserved", 0, 1),
+                      uci.ERR_UCI_FIT))
+
+    # A hop 0 of DMRS symbols alone has no lcsi, so its CSI counts must be zero
+    r = record([12, 12, 12, 12], dmrs=(0, 1), hopping=True, csi1=(0, 5), csi2=(0, 5))
+    cases.append(legal("no_lcsi_hop0", r, descriptor(q=2, c=1, c_first=1)))
+    for field in ("csi1", "csi2"):
+        over = set_count(r, field, 0, 1)
+        cases.append(Case(f"no_lcsi_hop0_{field}_1", fit_e(descriptor(q=2, c=1, c_first=1), r), over,
+                          uci.ERR_UCI_FIT))
+
+    # The defect's example, accepted now and rejected by the per-hop rule: CSI part 1 of hop 0 takes
+    # symbol 1 and RE 0 of symbol 3, so E = 60 at Q = 2
+    example = descriptor(q=2, c=1, c_first=1, e_first=60)
+    cases.append(Case("csi1_past_hop_example", example, SPILL_EXAMPLE, block.ERR_NONE))
+    cases.append(Case("csi1_past_hop_example_over", example, set_count(SPILL_EXAMPLE, "csi1", 1, 12),
+                      uci.ERR_UCI_FIT))
+
+    # Every condition that can break alone does so in some case. Past condition 3 or 5, condition 4
+    # or 6 breaks as well, because S1 or the CSI part 2 spill then exceeds the room left in hop 1.
+    alone = {fit_failures(case.record)[0] for case in cases if len(fit_failures(case.record)) == 1}
+    missing = {1, 2, 4, 6, 7, 8} - alone
+    if missing:
+        raise ValueError(f"no case breaks condition {sorted(missing)} alone")
     return cases
 
 
@@ -350,6 +488,8 @@ def write(path, cases):
     lines = [f"window {UE} {SB_BASE:x} {SB_LIMIT:x} {RES_BASE:x} {RES_LIMIT:x}"]
     counts = {}
     for index, case in enumerate(cases):
+        if in_range(case.record) and (not fit_failures(case.record)) != fits_by_placement(case.record):
+            raise ValueError(f"{case.name}: the fit conditions and the placement disagree")
         d = dataclasses.replace(case.desc, sw_tag=0x5000 + index, uci_addr=RECORD_REGION + 64 * index)
         code = expected(dataclasses.replace(case, desc=d))
         if case.intended is not None and code != case.intended:
