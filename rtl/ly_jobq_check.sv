@@ -191,7 +191,9 @@ module ly_jobq_check
   // data REs of the grid and of each hop, steps 0 to 2 also add up the
   // record's counts, and the products of the UL-SCH and output rules are then
   // formed by shift and add, one bit of the multiplier a step. The products
-  // hold 152 blocks of the largest E.
+  // hold 152 blocks of the largest E. The fit conditions run beside the
+  // products from step 14, one add or compare deep a step, and are done by
+  // step 22.
   localparam int unsigned SYMBOLS = ly_uci_pkg::SYMBOLS_MAX;
   localparam int unsigned SYMBOL_W = ly_uci_pkg::SYMBOL_W;
   localparam int unsigned RE_W = ly_uci_pkg::RE_W;
@@ -201,6 +203,8 @@ module ly_jobq_check
   localparam int unsigned PRODUCT_W = 24;
   localparam int unsigned MUL_STEPS = C_W;
   localparam int unsigned STEP_FIT = SYMBOLS;
+  localparam int unsigned STEP_FIT_DONE = STEP_FIT + 8;
+  localparam int unsigned FIT_W = COUNT_W + 4;
   localparam int unsigned STEP_SUM = STEP_FIT + 1 + MUL_STEPS;
   localparam int unsigned STEP_LAST = STEP_SUM + 1;
   localparam int unsigned STEP_W = $clog2(STEP_LAST + 1);
@@ -220,11 +224,12 @@ module ly_jobq_check
   logic [1:0][GRID_W-1:0] capable_res;
   logic [1:0][GRID_W-1:0] capable_from_l1;
   logic [1:0] dmrs_seen;
+  logic l1_seen;
+  logic lcsi_seen;
   logic data_res_over;
 
   // Record counts
   logic counts_bad;
-  logic [1:0][COUNT_W:0] reserved_csi1;
   logic [1:0][COUNT_W:0] csi_both;
   logic [1:0][COUNT_W-1:0] ack_res;
   logic [1:0][COUNT_W+1:0] csi_taken;
@@ -249,6 +254,38 @@ module ly_jobq_check
   logic [PRODUCT_W:0] e_sum;
   logic [WIDE_W-1:0] output_end;
   logic output_below;
+
+  // Fit conditions, in signed sums wide enough for every difference. U(a, b)
+  // counts the capable REs of symbols a to b - 1, l1_h starts class R in hop
+  // h and s1 starts hop 1. The conditions on CSI1_0 and CSI2_0 against U(0)
+  // are left out, because a count that breaks one of them spills more into
+  // hop 1 than hop 1 has room for, and breaks the hop-1 condition as well.
+  typedef logic signed [FIT_W-1:0] fit_t;
+
+  function automatic fit_t positive_part(input fit_t value);
+    return value[FIT_W-1] ? fit_t'(0) : value;
+  endfunction
+
+  fit_t u_from_l1_0;
+  fit_t u_from_l1_0_to_l1_1;
+  fit_t hop1_before_l1;
+  fit_t r_all;
+  fit_t r_in0;
+  fit_t r_in1;
+  fit_t r_over;
+  fit_t r1_need;
+  fit_t csi1_room0;
+  fit_t csi1_over;
+  fit_t csi1_in0;
+  fit_t csi1_in1;
+  fit_t r_room1;
+  fit_t other_in0;
+  fit_t other_in1;
+  fit_t csi2_room0;
+  fit_t csi2_room1;
+  fit_t csi2_over;
+  fit_t csi2_hop1_need;
+  logic [5:0] fit_fails;
 
   // Results, held until the job's decision
   logic uci_range_bad;
@@ -280,6 +317,8 @@ module ly_jobq_check
       capable_res <= '0;
       capable_from_l1 <= '0;
       dmrs_seen <= '0;
+      l1_seen <= 1'b0;
+      lcsi_seen <= 1'b0;
       data_res_over <= 1'b0;
     end else if (uci_busy) begin
       uci_step <= uci_step + 1'b1;
@@ -289,6 +328,8 @@ module ly_jobq_check
       if (uci_step < STEP_W'(STEP_FIT) && symbol_in_grid) begin
         grid_res <= grid_res + GRID_W'(symbol_res);
         if (symbol_res > RE_LIMIT) data_res_over <= 1'b1;
+        if (!symbol_dmrs && !symbol_hop) lcsi_seen <= 1'b1;
+        if (!symbol_dmrs && !symbol_hop && dmrs_seen[0]) l1_seen <= 1'b1;
         for (int h = 0; h < 2; h++) begin
           if (symbol_hop == h[0]) begin
             if (symbol_dmrs) begin
@@ -307,7 +348,6 @@ module ly_jobq_check
             (!record.hopping && (record.reserved[1] != '0 || record.ack[1] != '0 || record.csi1[1] != '0 || record.csi2[1] != '0)) ||
             (!record.ack_small && (record.ack[0] != '0 || record.ack[1] != '0));
         for (int h = 0; h < 2; h++) begin
-          reserved_csi1[h] <= {1'b0, record.reserved[h]} + {1'b0, record.csi1[h]};
           csi_both[h] <= {1'b0, record.csi1[h]} + {1'b0, record.csi2[h]};
           ack_res[h] <= record.ack_small ? record.ack[h] : record.reserved[h];
         end
@@ -327,14 +367,8 @@ module ly_jobq_check
         output_res <= OUTPUT_RES_W'(output_hop[0]) + OUTPUT_RES_W'(output_hop[1]);
       end
 
-      // Fit, and the multipliers loaded
+      // The multipliers loaded
       if (uci_step == STEP_W'(STEP_FIT)) begin
-        uci_fit_bad <= 1'b0;
-        for (int h = 0; h < 2; h++) begin
-          if ((record.reserved[h] > capable_from_l1[h]) || (reserved_csi1[h] > (COUNT_W + 1)'(capable_res[h])) ||
-              (csi_taken[h] > (COUNT_W + 2)'(capable_res[h])) || (record.ack_small && record.ack[h] > record.reserved[h]))
-            uci_fit_bad <= 1'b1;
-        end
         ulsch_term <= PRODUCT_W'(grid_res - taken_res);
         output_term <= PRODUCT_W'(output_res);
         first_term <= PRODUCT_W'(s1.desc.e_first);
@@ -347,6 +381,59 @@ module ly_jobq_check
         first_product <= '0;
         rest_product <= '0;
       end
+
+      // Fit step 0: whole sums. A hop without l1 has l1 = N, so U(l1_0) and
+      // U(l1_0, l1_1) are zero without l1 in hop 0, and U(l1_0, l1_1) runs to
+      // the grid's end without l1 in hop 1. Without hopping every hop-1 sum
+      // and count is zero, and the conditions reduce to the one-hop rule.
+      if (uci_step == STEP_W'(STEP_FIT)) begin
+        u_from_l1_0 <= l1_seen ? fit_t'(capable_from_l1[0]) + fit_t'(capable_res[1]) : fit_t'(0);
+        hop1_before_l1 <= fit_t'(capable_res[1]) - fit_t'(capable_from_l1[1]);
+        r_all <= fit_t'(record.reserved[0]) + fit_t'(record.reserved[1]);
+        r_in0 <= (record.reserved[0] < capable_from_l1[0]) ? fit_t'(record.reserved[0]) : fit_t'(capable_from_l1[0]);
+        fit_fails[0] <= record.ack_small && ((record.ack[0] > record.reserved[0]) || (record.ack[1] > record.reserved[1]));
+        fit_fails[1] <= !lcsi_seen && ((record.csi1[0] != '0) || (record.csi2[0] != '0));
+      end
+
+      // Fit step 1: class R in hop 0, and the room of CSI part 1 in hop 0
+      if (uci_step == STEP_W'(STEP_FIT + 1)) begin
+        fit_fails[2] <= fit_t'(record.reserved[0]) > u_from_l1_0;
+        u_from_l1_0_to_l1_1 <= l1_seen ? fit_t'(capable_from_l1[0]) + hop1_before_l1 : fit_t'(0);
+        r_in1 <= r_all - r_in0;
+        csi1_room0 <= fit_t'(capable_res[0]) - r_in0;
+      end
+
+      // Fit step 2: class R past l1_1, CSI part 1 in hop 0
+      if (uci_step == STEP_W'(STEP_FIT + 2)) begin
+        r_over <= fit_t'(record.reserved[0]) - u_from_l1_0_to_l1_1;
+        csi1_over <= fit_t'(record.csi1[0]) - csi1_room0;
+        csi1_in0 <= (fit_t'(record.csi1[0]) < csi1_room0) ? fit_t'(record.csi1[0]) : csi1_room0;
+        r_room1 <= fit_t'(capable_res[1]) - r_in1;
+      end
+
+      // Fit step 3: what each class holds in hop 1
+      if (uci_step == STEP_W'(STEP_FIT + 3)) begin
+        r1_need <= fit_t'(record.reserved[1]) + positive_part(r_over);
+        csi1_in1 <= fit_t'(record.csi1[1]) + positive_part(csi1_over);
+        other_in0 <= csi1_in0 + (record.ack_small ? fit_t'(0) : r_in0);
+      end
+
+      // Fit step 4: class R in hop 1, CSI part 1 in hop 1
+      if (uci_step == STEP_W'(STEP_FIT + 4)) begin
+        fit_fails[3] <= r1_need > fit_t'(capable_from_l1[1]);
+        fit_fails[4] <= csi1_in1 > r_room1;
+        other_in1 <= csi1_in1 + (record.ack_small ? fit_t'(0) : r_in1);
+        csi2_room0 <= fit_t'(capable_res[0]) - other_in0;
+      end
+
+      // Fit steps 5 to 7: CSI part 2 in hop 1
+      if (uci_step == STEP_W'(STEP_FIT + 5)) begin
+        csi2_over  <= fit_t'(record.csi2[0]) - csi2_room0;
+        csi2_room1 <= fit_t'(capable_res[1]) - other_in1;
+      end
+      if (uci_step == STEP_W'(STEP_FIT + 6)) csi2_hop1_need <= fit_t'(record.csi2[1]) + positive_part(csi2_over);
+      if (uci_step == STEP_W'(STEP_FIT + 7)) fit_fails[5] <= csi2_hop1_need > csi2_room1;
+      if (uci_step == STEP_W'(STEP_FIT_DONE)) uci_fit_bad <= fit_fails != '0;
 
       // Shift and add
       if (uci_step > STEP_W'(STEP_FIT) && uci_step < STEP_W'(STEP_SUM)) begin
