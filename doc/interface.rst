@@ -826,7 +826,7 @@ Error codes
      - symbol count, data RE count, hopping or HARQ-ACK counts out of range
    * - 0x0D
      - UCI_FIT
-     - a UCI class does not fit the REs available to it in its hop
+     - a UCI count cannot be placed within the PUSCH's symbols
    * - 0x0E
      - UCI_ULSCH
      - the UL-SCH REs of the grid do not match the E values
@@ -911,9 +911,7 @@ DEADLINE_RANGE) apply only to a descriptor with UCI present.
        ``N >= 2``, and without hopping the four hop-1 counts are zero. With bit 5
        clear both ``A`` are zero
    * - UCI_FIT
-     - in each hop ``h``, ``R_h <= U1_h`` and ``CSI1_h <= U_h - R_h``. With bit 5
-       clear also ``CSI2_h <= U_h - CSI1_h - R_h``. With bit 5 set also ``CSI2_h
-       <= U_h - CSI1_h`` and ``A_h <= R_h``
+     - the fit conditions below hold
    * - UCI_ULSCH
      - the sum of ``M_l`` over ``l < N``, less ``CSI1`` and ``CSI2`` of both hops,
        and less ``R`` of both hops when bit 5 is clear, equals the sum of
@@ -922,12 +920,39 @@ DEADLINE_RANGE) apply only to a descriptor with UCI present.
      - the UCI output address ``uci`` is a multiple of 32, ``RES_BASE <= uci`` and
        ``uci + T_uci <= RES_LIMIT``, with ``T_uci`` the size of the UCI output area
 
-In the UCI rules ``U_h`` is the number of UCI-capable REs of hop ``h``, the sum
-of ``M_l`` over its symbols that are not DMRS symbols. ``U1_h`` is the same sum
-taken from ``l1`` of the hop to the hop's end, and zero when the hop has no
-``l1``. ``l1`` and ``T_uci`` are defined under UCI demultiplexing. ``R_h``,
-``A_h``, ``CSI1_h`` and ``CSI2_h`` are the record's counts of hop ``h``. For
-example, a hop without a DMRS symbol has no ``l1``, so its ``R`` must be zero.
+In the UCI rules ``U(a, b)`` is the number of UCI-capable REs of symbols ``a``
+to ``b - 1``, zero when ``a >= b``, and ``U(a)`` is ``U(a, N)``. ``l1``,
+``lcsi`` and ``T_uci`` are defined under UCI demultiplexing, and a hop without
+``l1`` is taken to have ``l1 = N``. ``R_h``, ``A_h``, ``CSI1_h`` and ``CSI2_h``
+are the record's counts of hop ``h``, ``l1_h`` is ``l1`` of hop ``h``,
+``s1 = floor(N / 2)`` is the first symbol of hop 1 and ``Rall = R_0 + R_1``.
+Every count and sum is a non-negative integer, and the right side of each
+condition below is non-negative once the conditions before it hold.
+
+With hopping, class R has ``Rin0 = min(R_0, U(l1_0, s1))`` REs in hop 0 and
+``Rin1 = Rall - Rin0`` in hop 1. CSI part 1 spills ``S1 = max(0, CSI1_0 -
+(U(0, s1) - Rin0))`` REs of its hop-0 count into hop 1, so it has ``C1in1 =
+CSI1_1 + S1`` REs in hop 1 and ``C1in0 = CSI1_0 + CSI1_1 - C1in1`` in hop 0.
+The REs that CSI part 2 must avoid are ``Oin0 = C1in0`` in hop 0 and ``Oin1 =
+C1in1`` in hop 1 with bit 5 set, and ``Oin0 = C1in0 + Rin0`` and ``Oin1 = C1in1
++ Rin1`` with bit 5 clear. The fit conditions are:
+
+1. ``R_0 <= U(l1_0)``
+2. ``R_1 <= U(l1_1) - max(0, R_0 - U(l1_0, l1_1))``
+3. ``CSI1_0 <= U(0) - Rall``
+4. ``CSI1_1 <= U(s1) - Rin1 - S1``
+5. ``CSI2_0 <= U(0) - Oin0 - Oin1``
+6. ``CSI2_1 <= U(s1) - Oin1 - max(0, CSI2_0 - (U(0, s1) - Oin0))``
+7. with bit 5 set, ``A_0 <= R_0`` and ``A_1 <= R_1``
+8. with hopping, ``CSI1_0`` and ``CSI2_0`` are zero when hop 0 has no ``lcsi``
+
+They hold exactly when the placement under UCI demultiplexing places every
+count within the ``N`` symbols. Without hopping, conditions 1, 3 and 5 apply
+with the hop-1 counts zero, and with bit 5 set also ``A_0 <= R_0``. The block
+checks them with additions, subtractions, comparisons, ``max`` and ``min``
+alone. A hop without a DMRS symbol has no ``l1``, so its ``R`` must be zero.
+Condition 7 keeps hop 1's HARQ-ACK inside the reserved REs left to it, and the
+standard's split of a reserved set sized for two bits always meets it.
 
 Windows and the settings in UE_CFG are taken as a snapshot when the
 descriptor is fetched and hold for the whole job. The scale shift is part of
@@ -964,21 +989,31 @@ placement of the standard's data and control multiplexing (NR Multiplexing and
 channel coding, section 6.2.7), which reads as follows for the cases the block
 supports. UCI on a configured grant is not supported.
 
-Each hop is placed on its own. The UCI-capable REs of a symbol are its ``M_l``
-data REs when it is not a DMRS symbol, and none when it is. ``l1`` of a hop is
-the first symbol that is not a DMRS symbol and comes after the first DMRS
-symbol of the hop. A hop has no ``l1`` when it has no DMRS symbol, or when no
-symbol after its first DMRS symbol inside the hop is free of DMRS. ``lcsi`` of
-a hop is its first symbol that is not a DMRS symbol.
+The UCI-capable REs of a symbol are its ``M_l`` data REs when it is not a
+DMRS symbol, and none when it is. ``l1`` of a hop is the first symbol that is
+not a DMRS symbol and comes after the first DMRS symbol of the hop. A hop has
+no ``l1`` when it has no DMRS symbol, or when no symbol after its first DMRS
+symbol inside the hop is free of DMRS. ``lcsi`` of a hop is its first symbol
+that is not a DMRS symbol.
 
-A class places its REs symbol by symbol with one rule. Say it has ``r`` REs
-still to place, and the REs of the current symbol that are available to it are
-``a`` in number, counted 0 to ``a - 1`` in increasing RE index. When ``r >=
+Every class has a count for each hop, its hop-0 count and its hop-1 count (zero
+without hopping). A count is placed from its start symbol inside its own hop
+(``l1`` or ``lcsi`` of that hop), but it is not bound to the hop. When the REs
+available to the class run out at the hop's end, the count goes on with the
+next symbols, past the hop boundary, until it is placed. This is the
+standard's rule, whose loop over symbols has no hop bound, and it matters when
+the hops differ in UCI-capable REs, for example with an odd ``N``.
+
+A count places its REs symbol by symbol with one rule. Say it has ``r`` REs
+still to place, and the REs of the current symbol that are available to it
+are ``a`` in number, counted 0 to ``a - 1`` in increasing RE index. When ``r >=
 a`` it takes all ``a``. Otherwise it takes those counted ``j * d`` for ``j =
 0`` to ``r - 1``, with ``d = floor(a / r)``. Then ``r`` drops by the number
-taken, and the class goes on to the next symbol of the hop until ``r`` is
-zero. A symbol with ``a = 0`` takes nothing. The classes are placed in this
-order, each in hop 0 and then in hop 1:
+taken, and the count goes on to the next symbol until ``r`` is zero. A symbol
+with ``a = 0`` takes nothing. The REs that a class took for its hop-0 count
+are not available to its hop-1 count, so in a symbol that both counts reach,
+the hop-1 count places over the REs left by the hop-0 count. The classes are
+placed in this order, each with its hop-0 count and then its hop-1 count:
 
 1. Class R places ``R`` REs from ``l1``, over all UCI-capable REs. It is the
    reserved set when bit 5 of the record is set and HARQ-ACK when it is clear.
@@ -990,8 +1025,10 @@ order, each in hop 0 and then in hop 1:
    HARQ-ACK (bit 5 clear), CSI part 1 and CSI part 2 did not take. With bit 5
    set, a reserved RE therefore carries CSI part 2 or UL-SCH at this point.
 5. With bit 5 set, HARQ-ACK places ``A`` REs from ``l1``, over the reserved
-   REs of each symbol in increasing RE index, with the same rule. These REs
-   carry HARQ-ACK, and the CSI part 2 or UL-SCH RE placed there is punctured.
+   REs of each symbol in increasing RE index, with the same rule. The hop-0
+   count has every reserved RE available, and the hop-1 count the reserved REs
+   that the hop-0 count did not take. These REs carry HARQ-ACK, and the CSI
+   part 2 or UL-SCH RE placed there is punctured.
 
 The UL-SCH REs form one sequence in grid order. Code block ``c`` takes the next
 ``E_c / Q`` of them, so block 0 starts with the first UL-SCH RE and block ``c``
@@ -1002,11 +1039,13 @@ code block, in beats of 32 counted from the block's first LLR, as in a job
 without UCI.
 
 The UCI LLRs go to the UCI output area, one byte each as loaded. The area
-holds HARQ-ACK, then CSI part 1, then CSI part 2. Inside a class come hop 0
-first, then symbols in increasing order, then REs in increasing index, then the
-``Q`` LLRs of an RE in order. HARQ-ACK has ``A`` REs a hop with bit 5 set and
-``R`` with bit 5 clear. A CSI part 2 RE punctured by HARQ-ACK is written as
-``Q`` zero bytes, and its LLRs go to HARQ-ACK. The area takes
+holds HARQ-ACK, then CSI part 1, then CSI part 2. Inside a class come the REs
+placed for its hop-0 count, those past the hop boundary included, and then the
+REs placed for its hop-1 count. Each count's REs come in increasing symbol,
+then in increasing RE index, and each RE gives its ``Q`` LLRs in order.
+HARQ-ACK has ``A`` REs a hop with bit 5 set and ``R`` with bit 5 clear. A
+CSI part 2 RE punctured by HARQ-ACK is written as ``Q`` zero bytes, and its
+LLRs go to HARQ-ACK. The area takes
 
 ``T_uci = Q * sum over both hops of (HARQ-ACK REs + CSI1 + CSI2)``
 
@@ -1021,6 +1060,19 @@ to 5 of symbol 0, REs 2, 4, 6, 8, 9, 10 and 11 of symbol 2 and all of symbol 3.
 With ``E = 24`` and ``26``, block 0 takes the first 12 of them and ends with
 RE 10 of symbol 2, and block 1 takes the other 13. The UCI area is 34 bytes:
 HARQ-ACK in bytes 0 to 9, CSI part 1 in 10 to 25 and CSI part 2 in 26 to 33.
+
+A second example shows a count that passes the hop boundary. Take ``Q = 2``,
+``N = 4`` with hopping, DMRS in symbols 0 and 2, ``M = 12, 4, 12, 12``, no
+HARQ-ACK, 5 CSI part 1 REs in each hop and no CSI part 2. Hop 0 is symbols 0
+and 1, and its ``lcsi`` is symbol 1, which has only 4 REs. The hop-0 count of
+CSI part 1 takes all of them and goes on to symbol 3, the next symbol with
+UCI-capable REs, where it takes RE 0 (``a = 12``, ``r = 1``, ``d = 12``). The
+hop-1 count starts at symbol 3, the ``lcsi`` of hop 1, over the 11 REs left
+there (REs 1 to 11). With ``d = 2`` it takes those counted 0, 2, 4, 6 and 8,
+which are REs 1, 3, 5, 7 and 9. UL-SCH takes the 12 data REs of each DMRS
+symbol and the 6 REs left in symbol 3, 30 REs, so ``E = 60``. The UCI area is
+20 bytes of CSI part 1: REs 0 to 3 of symbol 1 and RE 0 of symbol 3 for the
+hop-0 count, then REs 1, 3, 5, 7 and 9 of symbol 3 for the hop-1 count.
 
 Rate recovery
 ~~~~~~~~~~~~~
