@@ -947,7 +947,8 @@ C1in1`` in hop 1 with bit 5 set, and ``Oin0 = C1in0 + Rin0`` and ``Oin1 = C1in1
 8. with hopping, ``CSI1_0`` and ``CSI2_0`` are zero when hop 0 has no ``lcsi``
 
 They hold exactly when the placement under UCI demultiplexing places every
-count within the ``N`` symbols. Without hopping, conditions 1, 3 and 5 apply
+count within the ``N`` symbols and, with bit 5 set, neither hop's ``A``
+exceeds its ``R``. Without hopping, conditions 1, 3 and 5 apply
 with the hop-1 counts zero, and with bit 5 set also ``A_0 <= R_0``. The block
 checks them with additions, subtractions, comparisons, ``max`` and ``min``
 alone. A hop without a DMRS symbol has no ``l1``, so its ``R`` must be zero.

@@ -210,6 +210,152 @@ class Placement(unittest.TestCase):
             uci.place(record([2, 3], dmrs=[0], reserved=(4, 0)))
 
 
+def hop_tables(plans):
+    """Per hop, {symbol: {class: (m, d)}} leaving out classes that took nothing."""
+    return [counts_table([hop]) for hop in plans]
+
+
+def grid_values(found, q):
+    """A grid whose LLRs count up from -31, wrapping, so that each byte tells where it came from."""
+    return (np.arange(q * found.grid_res()) % 63 - 31).astype(np.int8)
+
+
+def re_bytes(found, grid, q, symbol, re):
+    offset = q * (sum(found.data_res[:symbol]) + re)
+    return list(grid[offset:offset + q])
+
+
+# N = 4 with hopping, DMRS in symbols 0 and 2, and a hop 0 whose only UCI symbol has 4 REs
+SHORT_HOP = dict(data_res=[12, 4, 12, 12], dmrs=[0, 2], hopping=True)
+# N = 5 with hopping: hop 0 is symbols 0 and 1, hop 1 symbols 2 to 4
+ODD = dict(data_res=[6, 3, 6, 6, 6], dmrs=[0, 2], hopping=True)
+
+
+class Spill(unittest.TestCase):
+    """Hop-0 counts that run past the hop boundary, worked by hand."""
+
+    def check(self, found, expected, tables, q, es, output):
+        self.assertEqual(uci.place(found), [labels(text) for text in expected])
+        self.assertEqual(hop_tables(uci.place_counts(found)), tables)
+        self.assertTrue(uci.fits(found))
+        self.assertTrue(uci.placement_fits(found))
+        d = descriptor(q=q, es=es)
+        self.assertEqual(uci.validate(d, dataclasses.replace(found, out_addr=RES_BASE), RES_BASE, RES_LIMIT),
+                         uci.ERR_NONE)
+        grid = grid_values(found, q)
+        streams, out = uci.extract(found, grid.tobytes(), q, list(es))
+        expected_out = []
+        for symbol, re in output:
+            expected_out += [0] * q if re is None else re_bytes(found, grid, q, symbol, re)
+        self.assertEqual(list(np.frombuffer(out, dtype=np.int8)), expected_out)
+        self.assertEqual(len(out), uci.output_bytes(found, q))
+        self.assertEqual(sum(len(s) for s in streams), sum(es))
+
+    def test_interface_example(self):
+        # Second worked example of the interface specification, section UCI demultiplexing
+        found = record(**SHORT_HOP, csi1=(5, 5))
+        self.check(found, [" ".join("U" * 12), "1 1 1 1", " ".join("U" * 12), "1 1 U 1 U 1 U 1 U 1 U U"],
+                   [{1: {"1": (4, 1)}, 3: {"1": (1, 12)}}, {3: {"1": (5, 2)}}], 2, (60,),
+                   [(1, 0), (1, 1), (1, 2), (1, 3), (3, 0), (3, 1), (3, 3), (3, 5), (3, 7), (3, 9)])
+        hops = [[plan.symbol for plan in hop] for hop in uci.place_counts(found)]
+        self.assertEqual(hops, [[0, 1, 2, 3], [2, 3]])
+
+    def test_output_follows_the_counts(self):
+        # Hop 0 spills two REs (d = 6) and its RE 6 lies after hop 1's REs 1, 3 and 5, yet comes first
+        found = record(**SHORT_HOP, csi1=(6, 5))
+        self.check(found, [" ".join("U" * 12), "1 1 1 1", " ".join("U" * 12), "1 1 U 1 U 1 1 U 1 U 1 U"],
+                   [{1: {"1": (4, 1)}, 3: {"1": (2, 6)}}, {3: {"1": (5, 2)}}], 2, (58,),
+                   [(1, 0), (1, 1), (1, 2), (1, 3), (3, 0), (3, 6), (3, 1), (3, 3), (3, 5), (3, 8), (3, 10)])
+
+    def test_csi2_spills(self):
+        found = record(**SHORT_HOP, csi2=(6, 2))
+        self.check(found, [" ".join("U" * 12), "2 2 2 2", " ".join("U" * 12), "2 2 U U U U 2 2 U U U U"],
+                   [{1: {"2": (4, 1)}, 3: {"2": (2, 6)}}, {3: {"2": (2, 5)}}], 2, (64,),
+                   [(1, 0), (1, 1), (1, 2), (1, 3), (3, 0), (3, 6), (3, 1), (3, 7)])
+
+    def test_every_class_spills_odd_symbol_count(self):
+        # HARQ-ACK (bit 5 clear) takes all of symbol 1 and RE 0 of symbol 3, and hop 1 takes REs 1 and 3 of
+        # the five left. CSI part 1 of hop 0 finds symbol 1 full and takes the three REs left in symbol 3,
+        # hop 1 takes REs 0 and 3 of symbol 4, and CSI part 2 of hop 0 ends up in symbol 4 as well
+        found = record(**ODD, reserved=(4, 2), csi1=(3, 2), csi2=(1, 0))
+        self.check(found, ["U U U U U U", "A A A", "U U U U U U", "A A 1 A 1 1", "1 2 U 1 U U"],
+                   [{1: {"R": (3, 1)}, 3: {"R": (1, 6), "1": (3, 1)}, 4: {"2": (1, 4)}},
+                    {3: {"R": (2, 2)}, 4: {"1": (2, 3)}}], 2, (30,),
+                   [(1, 0), (1, 1), (1, 2), (3, 0), (3, 1), (3, 3), (3, 2), (3, 4), (3, 5), (4, 0), (4, 3), (4, 1)])
+
+    def test_harq_ack_over_spilled_reserved_set(self):
+        # The reserved set is that of the case above. HARQ-ACK of hop 0 takes symbol 1 and the spilled
+        # reserved RE 0 of symbol 3, so hop 1's HARQ-ACK counts only REs 1 and 3 there and takes RE 1.
+        # CSI part 2 with bit 5 set goes onto reserved REs 0 and 1 of symbol 1, which HARQ-ACK punctures
+        found = record(**ODD, small_ack=True, reserved=(4, 2), ack=(4, 1), csi1=(3, 2), csi2=(2, 0))
+        self.check(found, ["U U U U U U", "A2 A2 AU", "U U U U U U", "AU AU 1 U 1 1", "1 U U 1 U U"],
+                   [{1: {"R": (3, 1), "2": (2, 1), "A": (3, 1)}, 3: {"R": (1, 6), "1": (3, 1), "A": (1, 3)}},
+                    {3: {"R": (2, 2), "A": (1, 2)}, 4: {"1": (2, 3)}}], 2, (40,),
+                   [(1, 0), (1, 1), (1, 2), (3, 0), (3, 1), (3, 2), (3, 4), (3, 5), (4, 0), (4, 3),
+                    (1, None), (1, None)])
+
+    def test_cursor_carries_hop_zero(self):
+        # Block 0 ends at RE 2 of DMRS symbol 2, so the walk resumes in hop 1 with hop 0's spilled
+        # CSI part 1 RE still to come
+        found = record(**SHORT_HOP, csi1=(5, 5))
+        ranges = uci.block_ranges(found, 2, [30, 30])
+        zero = {"R": 0, "1": 0, "2": 0, "A": 0}
+        self.assertEqual(ranges[0].cursor, uci.Cursor(1, 2, 3, 38, dict(zero, **{"1": 5}), dict(zero, **{"1": 1})))
+        self.assertEqual(uci.output_owners(found, 2, [30, 30]), [0] * 4 + [1] * 6)
+
+    def test_hop_one_without_room(self):
+        # Hop 0's spill leaves hop 1 one RE short
+        self.assertFalse(uci.fits(record(**SHORT_HOP, csi1=(5, 12))))
+        self.assertFalse(uci.placement_fits(record(**SHORT_HOP, csi1=(5, 12))))
+        self.assertTrue(uci.fits(record(**SHORT_HOP, csi1=(5, 11))))
+
+
+class FitConditions(unittest.TestCase):
+    """The closed-form UCI_FIT conditions against the placement running out of symbols, and against the
+    transcription of the standard, over records small enough that every edge is met often."""
+
+    def test_sweep(self):
+        import uci_standard as standard
+        rng = np.random.default_rng(2027)
+        outcomes = {True: 0, False: 0}
+        spilled = 0
+        disagree = []
+        for _ in range(10000):
+            symbols = int(rng.integers(1, 9))
+            hopping = bool(symbols >= 2 and rng.random() < 0.8)
+            dmrs = [l for l in range(symbols) if rng.random() < 0.3]
+            data_res = [int(rng.integers(0, 7)) for _ in range(symbols)]
+            small_ack = bool(rng.random() < 0.5)
+            found = record(data_res, dmrs=dmrs, hopping=hopping, small_ack=small_ack)
+            capable = sum(found.capable(l) for l in range(symbols))
+            for hop in range(2 if hopping else 1):
+                for name in ("reserved", "csi1", "csi2"):
+                    if rng.random() < 0.6:
+                        getattr(found, name)[hop] = int(rng.integers(0, capable // 2 + 2))
+                if small_ack:
+                    found.ack[hop] = int(rng.integers(0, found.reserved[hop] + 2))
+            closed = uci.fits(found)
+            placed = uci.placement_fits(found)
+            fields = standard.decode(struct.unpack("<16I", uci.pack_record(found)))
+            try:
+                standard.place(fields)
+                transcribed = True
+            except ValueError:
+                transcribed = False
+            # Condition 7 asks A <= R of each hop, which is more than placing HARQ-ACK needs
+            if small_ack and any(found.ack[h] > found.reserved[h] for h in range(2)):
+                placed = transcribed = False
+            if not closed == placed == transcribed:
+                disagree.append((found, closed, placed, transcribed))
+            outcomes[closed] += 1
+            if placed and hopping:
+                _, _, owner = uci._placement(found)
+                spilled += any(l >= symbols // 2 and 0 in hops.values() for (l, _), hops in owner.items())
+        self.assertEqual(disagree[:3], [])
+        self.assertGreater(min(outcomes.values()), 2000)
+        self.assertGreater(spilled, 200)
+
+
 class CountsAgainstSets(unittest.TestCase):
     """place works on sets of REs and place_counts on counts alone; over random records they must agree."""
 

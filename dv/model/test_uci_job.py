@@ -39,6 +39,9 @@ RECORDS = {
     "csi1": record([0, 8, 8], [0], csi1=(16, 0)),
     "csi1_csi2": record([0, 10, 10, 10], [0], csi1=(7, 0), csi2=(9, 0)),
     "hopping": record([0, 8, 8, 0, 8, 8], [0, 3], hopping=True, reserved=(3, 2), csi1=(4, 3), csi2=(3, 5)),
+    "hop_spill": record([0, 4, 12, 12], [0, 2], hopping=True, csi1=(5, 5), csi2=(3, 2)),
+    "reserved_spill": record([0, 3, 6, 6, 6], [0, 2], hopping=True, small_ack=True, reserved=(4, 2), ack=(4, 1),
+                             csi1=(3, 2), csi2=(2, 0)),
 }
 
 
@@ -154,7 +157,8 @@ class Decoding(unittest.TestCase):
 
     def test_each_record(self):
         rng = np.random.default_rng(5)
-        for name, q in (("harq_ack", 2), ("small_ack", 6), ("csi1", 18), ("csi1_csi2", 24), ("hopping", 32)):
+        for name, q in (("harq_ack", 2), ("small_ack", 6), ("csi1", 18), ("csi1_csi2", 24), ("hopping", 32),
+                        ("hop_spill", 2), ("reserved_spill", 6)):
             with self.subTest(record=name, q=q):
                 job = make_job(rng, name, q)
                 model = new_model()

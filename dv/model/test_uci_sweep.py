@@ -174,6 +174,9 @@ def random_record(rng):
         csi2 = pick(rng, [(l, n) for l, n in csi2_sequence if n > 0])
         fields.reserved[hop], fields.ack[hop], fields.csi1[hop], fields.csi2[hop] = reserved, ack, csi1, csi2
 
+    if hopping and rng.random() < 0.5:
+        spill(rng, fields)
+
     # a PUSCH always carries UL-SCH
     direct = 0 if ack_small else 1
     while ulsch_count(fields) <= 0:
@@ -185,6 +188,32 @@ def random_record(rng):
         else:
             fields.reserved[hop] -= 1
     return fields
+
+
+def places(fields):
+    try:
+        standard.place(fields)
+    except ValueError:
+        return False
+    return True
+
+
+def spill(rng, fields):
+    """Moves part of each class's hop-1 count to hop 0 where the standard still places it, so that hop 0's
+    counts often run past the hop boundary. The totals stay, so UL-SCH keeps its REs."""
+    for name in ("reserved", "csi1", "csi2"):
+        counts = getattr(fields, name)
+        if not counts[1]:
+            continue
+        moved = rng.randint(1, counts[1])
+        before = (list(fields.reserved), list(fields.ack), list(counts))
+        counts[0] += moved
+        counts[1] -= moved
+        if name == "reserved" and fields.ack_small:
+            fields.ack[1] = min(fields.ack[1], fields.reserved[1])
+        if not places(fields):
+            fields.reserved[:], fields.ack[:] = before[0], before[1]
+            counts[:] = before[2]
 
 
 def ulsch_count(fields):
@@ -204,16 +233,16 @@ def conservation(fields, labels):
             return f"symbol {l} has labels {sorted(set(row) - LABELS)}"
         if fields.dmrs[l] and set(row) - {"U"}:
             return f"DMRS symbol {l} carries UCI"
-    for hop, (start, end) in enumerate(standard.hop_bounds(fields)):
-        counts = {label: sum(row.count(label) for row in labels[start:end]) for label in LABELS}
-        expect = {"A": 0 if fields.ack_small else fields.reserved[hop],
-                  "AU+A2": fields.ack[hop] if fields.ack_small else 0,
-                  "1": fields.csi1[hop], "2+A2": fields.csi2[hop]}
-        found = {"A": counts["A"], "AU+A2": counts["AU"] + counts["A2"],
-                 "1": counts["1"], "2+A2": counts["2"] + counts["A2"]}
-        for name in expect:
-            if expect[name] != found[name]:
-                return f"hop {hop} has {found[name]} REs of {name} for {expect[name]}"
+    # A hop-0 count may run into hop 1, so only the totals of a class are fixed
+    counts = {label: sum(row.count(label) for row in labels) for label in LABELS}
+    expect = {"A": 0 if fields.ack_small else sum(fields.reserved),
+              "AU+A2": sum(fields.ack) if fields.ack_small else 0,
+              "1": sum(fields.csi1), "2+A2": sum(fields.csi2)}
+    found = {"A": counts["A"], "AU+A2": counts["AU"] + counts["A2"],
+             "1": counts["1"], "2+A2": counts["2"] + counts["A2"]}
+    for name in expect:
+        if expect[name] != found[name]:
+            return f"{found[name]} REs of {name} for {expect[name]}"
     ulsch = sum(row.count("U") + row.count("AU") for row in labels)
     if ulsch != ulsch_count(fields):
         return f"{ulsch} REs of UL-SCH for {ulsch_count(fields)}"

@@ -122,18 +122,19 @@ class Placement:
         self.uci[l] = [k for k in self.uci[l] if k not in gone]
         self.ulsch[l] = [k for k in self.ulsch[l] if k not in gone]
 
-    # Step 1
+    # Step 1. A hop's loop runs on past its hop until the count is placed, and the REs that hop 0 reserved
+    # are not reserved again for hop 1
     def reserve(self):
         for hop, target in enumerate(self.record.reserved[:len(self.hops)]):
             l = self.start("ack", hop, target)
             count = 0
             while count < target:
                 self.check_symbol(l, "reserved set", hop)
-                available = len(self.uci[l])
-                if available > 0:
-                    d, res = self.spread(available, target - count)
-                    for j in range(res):
-                        self.rvd[l].append(self.uci[l][j * d])
+                reserved = set(self.rvd[l])
+                free = [k for k in self.uci[l] if k not in reserved]
+                if free:
+                    d, res = self.spread(len(free), target - count)
+                    self.rvd[l] = sorted(self.rvd[l] + [free[j * d] for j in range(res)])
                     count += res
                 l += 1
 
@@ -204,18 +205,18 @@ class Placement:
             for k in self.ulsch[l]:
                 self.labels[l][k] = "U"
 
-    # Step 5
+    # Step 5, hop 1 over the reserved REs that hop 0's HARQ-ACK left
     def puncture_ack(self):
         for hop, target in enumerate(self.record.ack[:len(self.hops)]):
             l = self.start("ack", hop, target)
             count = 0
             while count < target:
                 self.check_symbol(l, "HARQ-ACK", hop)
-                available = len(self.rvd[l])
-                if available > 0:
-                    d, res = self.spread(available, target - count)
+                free = [k for k in self.rvd[l] if not self.labels[l][k].startswith("A")]
+                if free:
+                    d, res = self.spread(len(free), target - count)
                     for j in range(res):
-                        k = self.rvd[l][j * d]
+                        k = free[j * d]
                         self.labels[l][k] = "A" + self.labels[l][k]
                     count += res
                 l += 1

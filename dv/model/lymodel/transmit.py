@@ -84,13 +84,37 @@ def uci_grid(rng, desc, record, codewords, amplitude=10.0, sigma=0.0):
     counts = {uci.ACK: sum(record.harq_res(hop) for hop in range(2)), uci.CSI1: sum(record.csi1),
               uci.CSI2: sum(record.csi2)}
     coded = {name: rng.integers(0, 2, q * count).astype(np.int8) for name, count in counts.items()}
+    grid, _, owner = uci._placement(record)
+    ack_class = "A" if record.small_ack else "R"
+
+    # Each class's coded bits fill its REs in output order: its hop-0 count, then its hop-1 count
+    places = {name: [] for name in counts}
+    offset = 0
+    for symbol, row in enumerate(grid):
+        for re, label in enumerate(row):
+            hops = owner.get((symbol, re), {})
+            if label in uci.ACK_LABELS:
+                places[uci.ACK].append((hops[ack_class], offset))
+            if label in uci.CSI2_LABELS:
+                places[uci.CSI2].append((hops["2"], offset))
+            if label == uci.CSI1:
+                places[uci.CSI1].append((hops["1"], offset))
+            offset += q
+    flat = [label for row in grid for label in row]
+    bits_at = {}
     sources = {name: [] for name in counts}
-    taken = dict.fromkeys(counts, 0)
+    for name, spots in places.items():
+        for index, (_, start) in enumerate(sorted(spots)):
+            if name == uci.CSI2 and flat[start // q] == uci.ACK_ON_CSI2:
+                sources[name] += [-1] * q
+                continue
+            bits_at[start] = coded[name][index * q:(index + 1) * q]
+            sources[name] += range(start, start + q)
 
     sent = []
     block, used = 0, 0
     offset = 0
-    for row in uci.place(record):
+    for row in grid:
         for label in row:
             # A UL-SCH RE under HARQ-ACK still uses up its Q bits of the code block
             if label in uci.BLOCK_LABELS:
@@ -98,14 +122,8 @@ def uci_grid(rng, desc, record, codewords, amplitude=10.0, sigma=0.0):
                     block, used = block + 1, 0
                 bits = blocks[block][used:used + q]
                 used += q
-            if label == uci.ACK_ON_CSI2:
-                sources[uci.CSI2] += [-1] * q
-                taken[uci.CSI2] += q
             if label != uci.ULSCH:
-                name = uci.ACK if label in uci.ACK_LABELS else label
-                bits = coded[name][taken[name]:taken[name] + q]
-                sources[name] += range(offset, offset + q)
-                taken[name] += q
+                bits = bits_at[offset]
             sent.append(bits)
             offset += q
 

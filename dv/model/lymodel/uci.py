@@ -140,7 +140,7 @@ def _step(remaining, available):
 
 
 def _take(count, first, end, members):
-    """REs a class takes from symbol first on: dict symbol -> RE indices."""
+    """REs a count takes from symbol first on, past its hop if need be: dict symbol -> RE indices."""
     taken = {}
     remaining = count
     if first is not None:
@@ -157,46 +157,71 @@ def _take(count, first, end, members):
     return taken
 
 
+def start_symbols(record):
+    """Per hop in use, (l1, lcsi), each None where the hop has none."""
+    return [(record.first_after_dmrs(start, end), record.first_csi(start, end)) for start, end in record.hops()]
+
+
 def place(record):
     """Label of every data RE, a list over symbols of lists over the symbol's data REs."""
     return _placement(record)[0]
 
 
 def _placement(record):
-    """Labels and the members of class R, a set of (symbol, RE) over both hops."""
-    grid = [[ULSCH] * record.data_res[l] for l in range(record.symbols)]
-    members = set()
+    """Labels, the members of class R, and for every UCI RE the hop of the count that placed it in each of
+    its planner classes: dict (symbol, RE) -> {class: hop}."""
+    symbols = record.symbols
+    grid = [[ULSCH] * record.data_res[l] for l in range(symbols)]
+    starts = start_symbols(record)
+    owner = {}
+    placed = {name: [set() for _ in range(symbols)] for name in CLASSES}
 
-    for hop, (start, end) in enumerate(record.hops()):
-        l1 = record.first_after_dmrs(start, end)
-        lcsi = record.first_csi(start, end)
+    def capable(l):
+        return list(range(record.capable(l)))
 
-        def capable(l):
-            return list(range(record.capable(l)))
-
-        first = _take(record.reserved[hop], l1, end, capable)
-        first_sets = {l: set(first.get(l, ())) for l in range(start, end)}
-        members |= {(l, k) for l, res in first.items() for k in res}
-        csi1 = _take(record.csi1[hop], lcsi, end, lambda l: [k for k in capable(l) if k not in first_sets[l]])
-        blocked = {l: set(csi1.get(l, ())) | (set() if record.small_ack else first_sets[l]) for l in range(start, end)}
-        csi2 = _take(record.csi2[hop], lcsi, end, lambda l: [k for k in capable(l) if k not in blocked[l]])
-
-        for taken, label in ((csi1, CSI1), (csi2, CSI2)):
+    def place_class(name, counts, first_of, members):
+        for hop, count in enumerate(counts[:len(starts)]):
+            taken = _take(count, first_of(hop), symbols, members)
             for l, res in taken.items():
+                placed[name][l].update(res)
                 for k in res:
-                    grid[l][k] = label
+                    owner.setdefault((l, k), {})[name] = hop
 
-        if not record.small_ack:
-            for l, res in first.items():
-                for k in res:
-                    grid[l][k] = ACK
-            continue
+    def l1(hop):
+        return starts[hop][0]
 
-        ack = _take(record.ack[hop], l1, end, lambda l: sorted(first_sets[l]))
-        for l, res in ack.items():
-            for k in res:
-                grid[l][k] = ACK_ON_CSI2 if grid[l][k] == CSI2 else ACK_ON_ULSCH
-    return grid, members
+    def lcsi(hop):
+        return starts[hop][1]
+
+    # Class R, CSI part 1 and CSI part 2, each count over what the earlier ones left
+    place_class("R", record.reserved, l1, lambda l: [k for k in capable(l) if k not in placed["R"][l]])
+    place_class("1", record.csi1, lcsi,
+                lambda l: [k for k in capable(l) if k not in placed["R"][l] and k not in placed["1"][l]])
+    blocked = [placed["1"][l] | (set() if record.small_ack else placed["R"][l]) for l in range(symbols)]
+    place_class("2", record.csi2, lcsi,
+                lambda l: [k for k in capable(l) if k not in blocked[l] and k not in placed["2"][l]])
+
+    for name, label in (("1", CSI1), ("2", CSI2)):
+        for l in range(symbols):
+            for k in placed[name][l]:
+                grid[l][k] = label
+
+    members = {(l, k): hops["R"] for (l, k), hops in owner.items() if "R" in hops}
+    if not record.small_ack:
+        for l, k in members:
+            grid[l][k] = ACK
+        return grid, members, owner
+
+    place_class("A", record.ack, l1, lambda l: sorted(placed["R"][l] - placed["A"][l]))
+    for l in range(symbols):
+        for k in placed["A"][l]:
+            grid[l][k] = ACK_ON_CSI2 if grid[l][k] == CSI2 else ACK_ON_ULSCH
+    return grid, members, owner
+
+
+def count_hop(owner, entry, name):
+    """Hop of the count of class name that placed an RE."""
+    return owner[(entry.symbol, entry.re)][name]
 
 
 @dataclasses.dataclass
@@ -207,55 +232,108 @@ class SymbolPlan:
 
 
 def place_counts(record):
-    """Per hop, per symbol, the (m, d) of each class of CLASSES, (0, 0) where it takes nothing."""
-    plans = []
-    for hop, (start, end) in enumerate(record.hops()):
-        l1 = record.first_after_dmrs(start, end)
-        lcsi = record.first_csi(start, end)
-        remaining = {"R": record.reserved[hop], "1": record.csi1[hop], "2": record.csi2[hop],
-                     "A": record.ack[hop] if record.small_ack else 0}
-        hop_plans = []
-        for l in range(start, end):
-            capable = record.capable(l)
-            after_l1 = l1 is not None and l >= l1
-            after_lcsi = lcsi is not None and l >= lcsi
-            available = {"R": capable if after_l1 else 0}
-            counts = {}
-
-            counts["R"] = _step(remaining["R"], available["R"])
-            taken_r = counts["R"][0]
-
-            available["1"] = capable - taken_r if after_lcsi else 0
-            counts["1"] = _step(remaining["1"], available["1"])
-
-            available["2"] = capable - counts["1"][0] - (0 if record.small_ack else taken_r) if after_lcsi else 0
-            counts["2"] = _step(remaining["2"], available["2"])
-
-            available["A"] = taken_r if record.small_ack and after_l1 else 0
-            counts["A"] = _step(remaining["A"], available["A"])
-
-            for name in CLASSES:
-                remaining[name] -= counts[name][0]
-            hop_plans.append(SymbolPlan(hop, l, counts))
-        plans.append(hop_plans)
+    """Per hop, per symbol, the (m, d) of each class of CLASSES for that hop's counts, (0, 0) where it takes
+    nothing. A hop's list runs over its own symbols and then over the later symbols that its counts reach."""
+    hops = record.hops()
+    starts = start_symbols(record)
+    remaining = [{"R": record.reserved[hop], "1": record.csi1[hop], "2": record.csi2[hop],
+                  "A": record.ack[hop] if record.small_ack else 0} for hop in range(len(hops))]
+    plans = [[] for _ in hops]
+    for l in range(record.symbols):
+        capable = record.capable(l)
+        taken = {name: 0 for name in CLASSES}
+        counts = [{} for _ in hops]
+        for name in CLASSES:
+            for hop, (start, end) in enumerate(hops):
+                first = starts[hop][1 if name in ("1", "2") else 0]
+                if first is None or l < first:
+                    counts[hop][name] = (0, 0)
+                    continue
+                if name == "R":
+                    available = capable - taken["R"]
+                elif name == "1":
+                    available = capable - taken["R"] - taken["1"]
+                elif name == "2":
+                    available = capable - taken["1"] - taken["2"] - (0 if record.small_ack else taken["R"])
+                else:
+                    available = taken["R"] - taken["A"] if record.small_ack else 0
+                counts[hop][name] = _step(remaining[hop][name], available)
+                taken[name] += counts[hop][name][0]
+                remaining[hop][name] -= counts[hop][name][0]
+        for hop, (start, end) in enumerate(hops):
+            if start <= l < end or l >= end and any(step != (0, 0) for step in counts[hop].values()):
+                plans[hop].append(SymbolPlan(hop, l, counts[hop]))
+    # A spill may skip a symbol where the hop's counts take nothing, which stays in its list
+    for hop, (start, end) in enumerate(hops):
+        if plans[hop] and plans[hop][-1].symbol >= end:
+            last = plans[hop][-1].symbol
+            present = {plan.symbol for plan in plans[hop]}
+            for l in range(end, last):
+                if l not in present:
+                    plans[hop].append(SymbolPlan(hop, l, {name: (0, 0) for name in CLASSES}))
+            plans[hop].sort(key=lambda plan: plan.symbol)
     return plans
 
 
 # Validation
 
-def _fit(record, hop):
-    start, end = record.hops()[hop]
-    l1 = record.first_after_dmrs(start, end)
-    from_l1 = 0 if l1 is None else sum(record.capable(l) for l in range(l1, end))
-    total = sum(record.capable(l) for l in range(start, end))
-    reserved, csi1 = record.reserved[hop], record.csi1[hop]
-    if reserved > from_l1:
+def capable_sum(record, first, end=None):
+    """U(first, end): UCI-capable REs of symbols first to end - 1, with None for a missing start taken as N."""
+    end = record.symbols if end is None else end
+    first = record.symbols if first is None else first
+    return sum(record.capable(l) for l in range(first, end))
+
+
+def fits(record):
+    """The closed-form fit conditions of UCI_FIT, which hold exactly when every count is placed within the
+    record's symbols."""
+    r, a, csi1, csi2 = record.reserved, record.ack, record.csi1, record.csi2
+    starts = start_symbols(record)
+    if not record.hopping:
+        l1 = starts[0][0]
+        return (r[0] <= capable_sum(record, l1)
+                and csi1[0] <= capable_sum(record, 0) - r[0]
+                and csi2[0] <= capable_sum(record, 0) - csi1[0] - (0 if record.small_ack else r[0])
+                and (not record.small_ack or a[0] <= r[0]))
+
+    half = record.symbols // 2
+    l1_0 = record.symbols if starts[0][0] is None else starts[0][0]
+    l1_1 = record.symbols if starts[1][0] is None else starts[1][0]
+    if starts[0][1] is None and (csi1[0] or csi2[0]):
         return False
-    if csi1 > total - reserved:
+    if r[0] > capable_sum(record, l1_0):
         return False
-    if record.csi2[hop] > total - csi1 - (0 if record.small_ack else reserved):
+    if r[1] > capable_sum(record, l1_1) - max(0, r[0] - capable_sum(record, l1_0, l1_1)):
         return False
-    return not record.small_ack or record.ack[hop] <= reserved
+
+    hop0 = capable_sum(record, 0, half)
+    hop1 = capable_sum(record, half)
+    r_in0 = min(r[0], capable_sum(record, l1_0, half))
+    r_in1 = r[0] + r[1] - r_in0
+    if csi1[0] > hop0 + hop1 - r[0] - r[1]:
+        return False
+    spill1 = max(0, csi1[0] - (hop0 - r_in0))
+    if csi1[1] > hop1 - r_in1 - spill1:
+        return False
+
+    c1_in1 = csi1[1] + spill1
+    c1_in0 = csi1[0] + csi1[1] - c1_in1
+    o_in0 = c1_in0 + (0 if record.small_ack else r_in0)
+    o_in1 = c1_in1 + (0 if record.small_ack else r_in1)
+    if csi2[0] > hop0 + hop1 - o_in0 - o_in1:
+        return False
+    if csi2[1] > hop1 - o_in1 - max(0, csi2[0] - (hop0 - o_in0)):
+        return False
+    return not record.small_ack or (a[0] <= r[0] and a[1] <= r[1])
+
+
+def placement_fits(record):
+    """Whether the placement itself places every count within the record's symbols."""
+    try:
+        _placement(record)
+    except ValueError:
+        return False
+    return True
 
 
 def ulsch_res(record):
@@ -299,7 +377,7 @@ def validate(desc, record, res_base, res_limit):
     if not record.small_ack and any(record.ack):
         return ERR_UCI_RANGE
 
-    if not all(_fit(record, hop) for hop in range(len(record.hops()))):
+    if not fits(record):
         return ERR_UCI_FIT
 
     q = desc.layers * desc.qm
@@ -369,40 +447,50 @@ def extract(record, grid_bytes, q, es, read_errors=(), llr_addr=0):
             llrs[first:max(first, last)] = 0
     zeros = np.zeros(q, dtype=np.int32)
     blocks = [[] for _ in es]
+    grid, _, owner = _placement(record)
     ack, csi1, csi2 = [], [], []
 
-    for entry in walk(record, q, es):
+    for entry in walk(record, q, es, grid):
         values = llrs[entry.offset:entry.offset + q]
         if entry.label == ULSCH:
             blocks[entry.block].append(values)
-        elif entry.label == ACK_ON_ULSCH:
+            continue
+        ack_hop = count_hop(owner, entry, "A" if record.small_ack else "R") if entry.label in ACK_LABELS else None
+        if entry.label == ACK_ON_ULSCH:
             blocks[entry.block].append(zeros)
-            ack.append(values)
+            ack.append((ack_hop, entry.offset, values))
         elif entry.label == ACK:
-            ack.append(values)
+            ack.append((ack_hop, entry.offset, values))
         elif entry.label == ACK_ON_CSI2:
-            ack.append(values)
-            csi2.append(zeros)
+            ack.append((ack_hop, entry.offset, values))
+            csi2.append((count_hop(owner, entry, "2"), entry.offset, zeros))
         elif entry.label == CSI1:
-            csi1.append(values)
+            csi1.append((count_hop(owner, entry, "1"), entry.offset, values))
         else:
-            csi2.append(values)
+            csi2.append((count_hop(owner, entry, "2"), entry.offset, values))
 
     streams = [np.concatenate(parts) if parts else np.zeros(0, dtype=np.int32) for parts in blocks]
-    uci = ack + csi1 + csi2
+    uci = [values for part in (ack, csi1, csi2) for _, _, values in sorted(part, key=lambda item: item[:2])]
     out = np.concatenate(uci).astype(np.int8).tobytes() if uci else b""
     return streams, out
 
 
 # Code-block ranges and beats
 
+def _no_carry():
+    return {name: 0 for name in CLASSES}
+
+
 @dataclasses.dataclass
 class Cursor:
+    """The walk ahead of an RE: its hop and place, each class's REs still to come for the counts of that hop,
+    and in hop 1 the REs still to come for the hop-0 counts that passed the hop boundary (carry)."""
     hop: int
     symbol: int
     re: int
     offset: int
     remaining: dict
+    carry: dict = dataclasses.field(default_factory=_no_carry)
 
 
 @dataclasses.dataclass
@@ -426,7 +514,7 @@ def beat_of(offset, phase):
 
 def _classes_of(label, member):
     """Planner classes an RE counts toward."""
-    names = ["R"] if member else []
+    names = ["R"] if member is not None else []
     if label in (ACK_ON_ULSCH, ACK_ON_CSI2):
         names.append("A")
     if label in CSI2_LABELS:
@@ -436,24 +524,27 @@ def _classes_of(label, member):
     return names
 
 
-def _cursor(record, entries, index, hop_of, size, members):
-    """Cursor ahead of entries[index]: the next RE to walk and each class's REs of its hop still to come."""
+def _cursor(record, entries, index, hop_of, size, members, owner):
+    """Cursor ahead of entries[index]: the next RE to walk and the REs of each class still to come."""
     if index >= len(entries):
-        return Cursor(len(record.hops()) - 1, record.symbols, 0, size, {name: 0 for name in CLASSES})
+        return Cursor(len(record.hops()) - 1, record.symbols, 0, size, _no_carry())
     entry = entries[index]
     hop = hop_of[entry.symbol]
-    remaining = {name: 0 for name in CLASSES}
+    remaining = _no_carry()
+    carry = _no_carry()
     for later in entries[index:]:
-        if hop_of[later.symbol] != hop:
-            break
-        for name in _classes_of(later.label, (later.symbol, later.re) in members):
-            remaining[name] += 1
-    return Cursor(hop, entry.symbol, entry.re, entry.offset, remaining)
+        for name in _classes_of(later.label, members.get((later.symbol, later.re))):
+            placed_for = owner[(later.symbol, later.re)][name]
+            if placed_for == hop:
+                remaining[name] += 1
+            elif placed_for < hop:
+                carry[name] += 1
+    return Cursor(hop, entry.symbol, entry.re, entry.offset, remaining, carry)
 
 
 def block_ranges(record, q, es, llr_addr=0):
     """Grid range, beats and end cursor of every code block."""
-    grid, members = _placement(record)
+    grid, members, owner = _placement(record)
     entries = walk(record, q, es, grid)
     phase = llr_addr % BEAT
     size = q * record.grid_res()
@@ -489,7 +580,7 @@ def block_ranges(record, q, es, llr_addr=0):
         beats = range(beat_of(start, phase), beat_of(end - 1, phase) + 1) if end > start else range(0)
         own = {b for b in beats if block in ulsch_beats.get(b, ())}
         uci = set().union(*[touched for offset, touched in uci_beats if start <= offset < end])
-        cursor = _cursor(record, entries, after, hop_of, size, members)
+        cursor = _cursor(record, entries, after, hop_of, size, members, owner)
         ranges.append(BlockRange(block, start, end, beats, own, uci, set(beats) - own, cursor))
         start = end
     return ranges
@@ -521,18 +612,19 @@ def output_owners(record, q, es, llr_addr=0):
     """Code block whose range holds each UCI RE of the output area, in output order."""
     ranges = block_ranges(record, q, es, llr_addr)
     ends = [item.end for item in ranges]
+    grid, _, owner = _placement(record)
     ack, csi1, csi2 = [], [], []
     block = 0
-    for entry in walk(record, q, es):
+    for entry in walk(record, q, es, grid):
         while entry.offset >= ends[block]:
             block += 1
         if entry.label in ACK_LABELS:
-            ack.append(block)
+            ack.append((count_hop(owner, entry, "A" if record.small_ack else "R"), entry.offset, block))
         if entry.label in CSI2_LABELS:
-            csi2.append(block)
+            csi2.append((count_hop(owner, entry, "2"), entry.offset, block))
         if entry.label == CSI1:
-            csi1.append(block)
-    return ack + csi1 + csi2
+            csi1.append((count_hop(owner, entry, "1"), entry.offset, block))
+    return [block for part in (ack, csi1, csi2) for _, _, block in sorted(part)]
 
 
 def outcome(record, grid_bytes, q, es, llr_addr=0, read_errors=(), write_error=False, unloaded=()):

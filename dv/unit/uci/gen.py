@@ -52,9 +52,8 @@ def random_counts(rng, record, density):
 
 
 def check_fit(record):
-    for hop in range(len(record.hops())):
-        if not uci._fit(record, hop):
-            raise ValueError(f"record does not fit hop {hop}: {record}")
+    if not uci.fits(record):
+        raise ValueError(f"record does not fit: {record}")
 
 
 def block_sizes(record, q, rng, blocks, forced=()):

@@ -68,7 +68,7 @@ def make_record(rng, shape):
             record.csi2[hop] = csi2
             if record.small_ack:
                 record.ack[hop] = rng.randint(reserved // 2, reserved)
-        if all(uci._fit(record, hop) for hop in range(len(record.hops()))) and uci.ulsch_res(record) >= shape["blocks"]:
+        if uci.fits(record) and uci.ulsch_res(record) >= shape["blocks"]:
             return record
     raise RuntimeError("no record fits the shape")
 

@@ -70,7 +70,7 @@ def draw_record(rng, shape):
             record.csi2[hop] = csi2
             if record.small_ack and reserved:
                 record.ack[hop] = rng.randint(max(1, reserved // 2), reserved)
-        fits = all(uci._fit(record, hop) for hop in range(len(record.hops())))
+        fits = uci.fits(record)
         if fits and uci.ulsch_res(record) >= shape["blocks"] and record.uci_res() > 0:
             return record
     raise RuntimeError("no record fits the shape")
