@@ -162,19 +162,8 @@ def fits_by_placement(r):
     return placed and (not r.small_ack or all(a <= x for a, x in zip(r.ack, r.reserved)))
 
 
-# The defect's example: a hop-0 CSI part 1 count that goes on into hop 1
+# The specification's example of a hop-0 CSI part 1 count that goes on into hop 1
 SPILL_EXAMPLE = record([12, 4, 12, 12], dmrs=(0, 2), hopping=True, csi1=(5, 5))
-
-
-def model_places_past_hop():
-    """Whether the model's validation already takes counts past the hop boundary."""
-    d = descriptor(q=2, c=1, c_first=1, e_first=60)
-    return uci.validate(d, SPILL_EXAMPLE, RES_BASE, RES_LIMIT) != uci.ERR_UCI_FIT
-
-
-if not model_places_past_hop():
-    # The model's UCI_FIT is still the per-hop rule, so the verdicts take the rule above instead
-    uci._fit = lambda r, hop: not fit_failures(r)
 
 
 def expected(case):
@@ -321,7 +310,7 @@ def fit_cases():
         cases.append(Case(f"no_lcsi_hop0_{field}_1", fit_e(descriptor(q=2, c=1, c_first=1), r), over,
                           uci.ERR_UCI_FIT))
 
-    # The defect's example, accepted now and rejected by the per-hop rule: CSI part 1 of hop 0 takes
+    # The specification's example of a spill: CSI part 1 of hop 0 takes
     # symbol 1 and RE 0 of symbol 3, so E = 60 at Q = 2
     example = descriptor(q=2, c=1, c_first=1, e_first=60)
     cases.append(Case("csi1_past_hop_example", example, SPILL_EXAMPLE, block.ERR_NONE))
@@ -488,8 +477,9 @@ def write(path, cases):
     lines = [f"window {UE} {SB_BASE:x} {SB_LIMIT:x} {RES_BASE:x} {RES_LIMIT:x}"]
     counts = {}
     for index, case in enumerate(cases):
-        if in_range(case.record) and (not fit_failures(case.record)) != fits_by_placement(case.record):
-            raise ValueError(f"{case.name}: the fit conditions and the placement disagree")
+        if in_range(case.record) and len({uci.fits(case.record), not fit_failures(case.record),
+                                          fits_by_placement(case.record)}) > 1:
+            raise ValueError(f"{case.name}: the model's fit, the fit conditions and the placement disagree")
         d = dataclasses.replace(case.desc, sw_tag=0x5000 + index, uci_addr=RECORD_REGION + 64 * index)
         code = expected(dataclasses.replace(case, desc=d))
         if case.intended is not None and code != case.intended:
