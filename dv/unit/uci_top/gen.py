@@ -200,7 +200,7 @@ class Writer:
             job = section.jobs[job_index]
             e = job.es[block]
             if not job.uci:
-                self.lines.append(f"blk {job_index} {block} {e:x} 0 0 0 0 0 {len(job.beats[block]):x} 0 0")
+                self.lines.append(f"blk {job_index} {block} {e:x} 0 0 0 0 0 {len(job.beats[block]):x} 0 0 0")
                 for llr, count, first, last, err in job.beats[block]:
                     self.lines.append(f"p {llr:048x} {count:x} {first} {last} {err}")
                 continue
@@ -215,11 +215,13 @@ class Writer:
                 errors = sorted(beat for b, beat in job.errors if b == block)
                 stream = job.streams[block]
                 err = int(block in job.failed)
-            abort = job.abort[1] if (job.abort is not None and job.abort[0] == block and not reload) else 0
+            stopped = job.abort is not None and job.abort[0] == block and not reload
+            abort = job.abort[1] if stopped else 0
             drop = job.abort[2] if abort else 0
+            withdrawn = int(stopped and abort == 0)
             words = (e + BEAT - 1) // BEAT
             self.lines.append(f"blk {job_index} {block} {e:x} {reload} {err} {abort:x} {drop} {item.start:x} {words:x} "
-                              f"{len(fetch):x} {len(errors):x}")
+                              f"{len(fetch):x} {len(errors):x} {withdrawn}")
             self.lines.append("f " + " ".join(f"{beat:x}" for beat in fetch))
             self.lines.append("r " + " ".join(f"{beat:x}" for beat in errors))
             for index in range(words):
@@ -461,6 +463,22 @@ def main():
     job.abort = (1, 2, 0)
     section.jobs = [job]
     section.order = [(0, 0, 0), (0, 1, 0)]
+    out.section(section)
+
+    # Deadline stops that come before the walker takes the block's request, so
+    # that the LLR fetch withdraws it and sends the block's tail with cb.uci
+    # clear: on a job's second block with nothing else held, on a first block,
+    # and on a second block behind a long block of another UE, while a third
+    # UE's block can be taken (with three staging buffers)
+    section = begin("withdrawn", alone=True, out_pct=30)
+    for ue in range(5):
+        section.jobs.append(uci_job(rng.choice((2, 6, 8)), shape(blocks=3, res=(30, 60), density=0.2), ue))
+    section.jobs[3] = uci_job(8, shape(blocks=3, res=(150, 200), density=0.2), 3)
+    section.jobs[0].abort = (1, 0, 0)
+    section.jobs[1].abort = (0, 0, 0)
+    section.jobs[2].abort = (1, 0, 0)
+    section.order = [(0, 0, 0), (0, 1, 0), (1, 0, 0), (3, 0, 0), (2, 0, 0), (3, 1, 0), (2, 1, 0), (4, 0, 0), (3, 2, 0),
+                     (4, 1, 0), (4, 2, 0)]
     out.section(section)
 
     # Random stops and reloads among random jobs

@@ -53,6 +53,7 @@ module tb_uci_top;
     bit err;
     int abort_after;
     bit drop;
+    bit withdrawn;
     int start;
     int words;
     int fetch_first;
@@ -236,7 +237,7 @@ module tb_uci_top;
           blk_buffer[dispatch_next] = free;
           blk_dispatched[dispatch_next] = 1'b1;
           issue_q.push_back(dispatch_next);
-          if (jobs[blocks[dispatch_next].job].uci) request_q.push_back(dispatch_next);
+          if (jobs[blocks[dispatch_next].job].uci && !blocks[dispatch_next].withdrawn) request_q.push_back(dispatch_next);
           if (trace)
             $display(
                 "trace %0d: block %0d (job %0d cb %0d) dispatched on buffer %0d",
@@ -295,6 +296,8 @@ module tb_uci_top;
   int back_to_back = 0;
   longint in_last_cycle = -2;
   int pass_blocks = 0;
+  int withdrawn_tails = 0;
+  int withdrawn_held = 0;
 
   function automatic bit beat_errs(int index, int beat);
     for (int i = 0; i < blocks[index].err_count; i++) if (error_beats[blocks[index].err_first+i] == beat) return 1'b1;
@@ -438,7 +441,7 @@ module tb_uci_top;
       stopping = 1'b0;
       if (issue_q.size() > 0) begin
         head = issue_q[0];
-        if (blocks[head].abort_after > 0 && !blk_aborted[head] && blk_commands[head] >= blocks[head].abort_after) begin
+        if ((blocks[head].withdrawn || (blocks[head].abort_after > 0 && blk_commands[head] >= blocks[head].abort_after)) && !blk_aborted[head]) begin
           if (trace) $display("trace %0d: deadline stop of block %0d on buffer %0d", cycle, head, blk_buffer[head]);
           blk_aborted[head] = 1'b1;
           stopping = 1'b1;
@@ -467,6 +470,10 @@ module tb_uci_top;
         if (llr_in.first && in_last_cycle == cycle - 1) back_to_back++;
         if (llr_in.last) in_last_cycle = cycle;
         if (in_current.burst_end) outstanding--;
+        if (in_current.tail && blocks[in_current.block].withdrawn) begin
+          withdrawn_tails++;
+          if (u_uci.blocks != '0) withdrawn_held++;
+        end
         in_busy = 1'b0;
       end
       if (!in_busy && returns.size() > 0 && returns[0].ready_at <= cycle && int'($urandom % 100) >= knobs.in_gap_pct) begin
@@ -478,6 +485,9 @@ module tb_uci_top;
         in_busy = 1'b1;
         llr_in.valid <= 1'b1;
         llr_in.cb <= cb_of(index);
+        // The LLR fetch sends the tail of a block whose walk request it
+        // withdrew as one without UCI, because ly_uci holds nothing of it
+        if (blocks[index].withdrawn) llr_in.cb.uci <= 1'b0;
         llr_in.buffer <= BUF_W'(blk_buffer[index]);
         llr_in.llr <= beat.llr;
         llr_in.count <= beat.count;
@@ -551,7 +561,7 @@ module tb_uci_top;
     ue_busy[job.ue]--;
     job_blocks_left[blocks[index].job]--;
     if (job_blocks_left[blocks[index].job] == 0 && job.uci) query_q.push_back(blocks[index].job);
-    if (jobs[blocks[index].job].uci && !blocks[index].reload && !blk_cursor[index] &&
+    if (jobs[blocks[index].job].uci && !blocks[index].reload && !blocks[index].withdrawn && !blk_cursor[index] &&
         !(start_cursor.valid && int'(start_cursor.buffer) == blk_buffer[index]))
       fail($sformatf("job %0d block %0d left without a start cursor", blocks[index].job, blocks[index].cb));
   endtask
@@ -575,7 +585,8 @@ module tb_uci_top;
           item = blocks[out_block];
           job  = jobs[item.job];
           word = blk_out_word[out_block];
-          if (int'(llr_out.cb.tag) != job.tag || int'(llr_out.cb.cb) != item.cb || llr_out.cb.reload != item.reload || llr_out.cb.uci != job.uci ||
+          if (int'(llr_out.cb.tag) != job.tag || int'(llr_out.cb.cb) != item.cb || llr_out.cb.reload != item.reload ||
+              llr_out.cb.uci != (job.uci && !item.withdrawn) ||
               int'(llr_out.buffer) != blk_buffer[out_block])
             fail($sformatf(
                  "block %0d beat %0d: tag %0d cb %0d reload %0b buffer %0d, job %0d cb %0d reload %0b buffer %0d expected",
@@ -615,7 +626,7 @@ module tb_uci_top;
           end else begin
             logic [LANES_W-1:0] want;
             bit stopped_end;
-            stopped_end = item.abort_after > 0 && llr_out.last;
+            stopped_end = (item.abort_after > 0 || item.withdrawn) && llr_out.last;
             expect_count = (word == item.words - 1) ? item.e - 32 * word : 32;
             want = word < item.words ? llr_words[item.llr_first+word] : '0;
             if (word >= item.words) fail($sformatf("job %0d block %0d: beat %0d past its %0d", item.job, item.cb, word, item.words));
@@ -650,7 +661,7 @@ module tb_uci_top;
             if (llr_out.last && !stopped_end && llr_out.err != item.err)
               fail($sformatf("job %0d block %0d: err %0b on the last beat, %0b expected", item.job, item.cb, llr_out.err, item.err));
             if (stopped_end && !llr_out.err) fail($sformatf("job %0d block %0d stopped by the deadline ends without err", item.job, item.cb));
-            if (llr_out.last && item.abort_after > 0 && !blk_aborted[out_block])
+            if (llr_out.last && (item.abort_after > 0 || item.withdrawn) && !blk_aborted[out_block])
               fail($sformatf("job %0d block %0d ends before its deadline stop", item.job, item.cb));
           end
           blk_out_word[out_block]++;
@@ -976,7 +987,7 @@ module tb_uci_top;
         jobs.push_back(job);
       end else if (label == "blk") begin
         block_t item;
-        void'($fscanf(fd, "%d %d %h %d %d %h %d %h %h %h %h", v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9], v[10]));
+        void'($fscanf(fd, "%d %d %h %d %d %h %d %h %h %h %h %d", v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9], v[10], v[11]));
         item.job = v[0];
         item.cb = v[1];
         item.e = v[2];
@@ -984,6 +995,7 @@ module tb_uci_top;
         item.err = v[4] != 0;
         item.abort_after = v[5];
         item.drop = v[6] != 0;
+        item.withdrawn = v[11] != 0;
         item.start = v[7];
         item.words = v[8];
         item.fetch_count = v[9];
@@ -1060,6 +1072,8 @@ module tb_uci_top;
     queries_done = 0;
     drain_waits = 0;
     back_to_back = 0;
+    withdrawn_tails = 0;
+    withdrawn_held = 0;
     written.delete();
     written_value.delete();
     running = 1'b1;
@@ -1067,8 +1081,16 @@ module tb_uci_top;
 
   task automatic check_section(int section);
     int uci_jobs;
+    int withdrawn_blocks;
     uci_jobs = 0;
+    withdrawn_blocks = 0;
     foreach (jobs[j]) if (jobs[j].uci) uci_jobs++;
+    foreach (blocks[i]) if (blocks[i].withdrawn) withdrawn_blocks++;
+    if (withdrawn_tails != withdrawn_blocks) fail($sformatf("%0d tails of withdrawn blocks taken, %0d expected", withdrawn_tails, withdrawn_blocks));
+    // A third staging buffer lets another UE's block in while one is extracted and the next one's tail waits
+    if (withdrawn_blocks > 1 && STAGE_BUFFERS > 2 && withdrawn_held == 0) fail("no tail of a withdrawn block came while ly_uci held another block");
+    if (withdrawn_blocks > 0)
+      $display("%0d tails of withdrawn blocks, %0d of them while ly_uci held another block", withdrawn_tails, withdrawn_held);
     if (error_events > write_errors) fail($sformatf("%0d write error events for %0d error responses", error_events, write_errors));
     if (write_errors > 0 && error_events == 0) fail($sformatf("no write error event for %0d error responses", write_errors));
     if (knobs.wr_err_want && write_errors == 0) fail("no write error was injected");
