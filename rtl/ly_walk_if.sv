@@ -1,6 +1,7 @@
 // UCI code blocks from the LLR fetch to the walker, and the walker's reads
-// back. A request is made in dispatch order for every block with cb.uci set;
-// the cursor is the block's start cursor when cb.reload is set. The fetch
+// back. A request is made in dispatch order for every block with cb.uci set,
+// and withdrawn when a deadline stop comes before it is taken; the cursor is
+// the block's start cursor when cb.reload is set. The fetch
 // commands of a block come in grid order, each up to BURST_MAX beats inside
 // one 4 KB page, counted from the beat that holds the grid's first byte, and
 // the block's last command has fetch_last set.
