@@ -640,10 +640,15 @@ reads the stored edges in issue order, one a cycle, and may start on a pass
 once the pass's record is stored, four cycles after its last edge issues. So
 as soon as a pass's last edge issues we know the cycle in which the write-back
 will read it. One counter (``wb_horizon``) counts down to the read of the
-newest pass's last edge, and each context keeps the same count (``lag``) for
-its newest layer and for the layer before (``lag2``). A layer that has been
-picked but has not issued its last edge yet holds an estimate that assumes it
-issues without a stall. The estimate counts down only while the front end
+newest pass's last edge, and each context keeps the same count for its three
+newest layers (``lag``, ``lag2`` and ``lag3``). Three are enough, because a
+context is ready only while fewer than four of its layers are in flight, and
+its write-back layers leave with their last write in the order they were
+picked. A read-only layer leaves as soon as it is accumulated, so early in the
+read-only pass the last write-back layer can be in flight without being among
+the three. The flag is then set until that layer has left. A layer that has
+been picked but has not issued its last edge yet holds an estimate that assumes
+it issues without a stall. The estimate counts down only while the front end
 advances, and the exact count replaces it when the last edge issues.
 
 The next layer reads its edge ``k`` in stage D seven cycles after its pick.
@@ -653,24 +658,25 @@ three cycles later. The next layer therefore stalls when ``lag`` reaches
 ``4 + k + (n - 1 - j)`` for any column the two rows share. The least
 ``k + (n - 1 - j)`` of two rows is their column gap. The engine builds gap
 tables from the base-graph tables at elaboration, for row ``r`` after rows
-``r - 1`` and ``r - 2``, and for rows 0 and 1 after each row that can end an
-iteration. For example, BG1 rows 1 and 2 both start with column 0, which gives
-a gap of 18, so row 2 stalls if the write-back reads the last edge of row 1 22
-or more cycles after row 2 is picked. The comparison is registered, and the
-pick reads one flag per context.
+``r - 1``, ``r - 2`` and ``r - 3``, and for rows 0, 1 and 2 after each row
+that can end an iteration. For example, BG1 rows 1 and 2 both start with
+column 0, which gives a gap of 18, so row 2 stalls if the write-back reads the
+last edge of row 1 22 or more cycles after row 2 is picked. The layer three
+back matters where short rows follow each other, as in the last rows of BG2.
+BG2 row 39 shares a column only with row 36, at a gap of 2. The comparison is
+registered, and the pick reads one flag per context.
 
 The prediction can be wrong in a few cases. An estimate leaves out the passes
 still ahead of its layer in the front end and comes out early when they back up
-the write-back, a layer three back is not tracked, and with passes (the small
-build) the earlier layer's last pass is taken against the next layer's first,
-since which word a pass reads depends on the shift. A wrong prediction costs
-cycles, not results, because the scoreboard still holds back every read of a
-pending word. The engine's checker asserts the part that is exact in every
-simulation. The exact count replaces a tracked layer's estimate in the cycle
-after its last edge issues, and a layer picked with its flag clear once both
-tracked layers have their exact counts never stalls. It also asserts that a
-context keeps the engine for a second layer only when that layer shares no
-column with the one before.
+the write-back, and with passes (the small build) the earlier layer's last pass
+is taken against the next layer's first, since which word a pass reads depends
+on the shift. A wrong prediction costs cycles, not results, because the
+scoreboard still holds back every read of a pending word. The engine's checker
+asserts the part that is exact in every simulation. The exact count replaces a
+tracked layer's estimate in the cycle after its last edge issues, and a layer
+picked with its flag clear once all three tracked layers have their exact
+counts never stalls. It also asserts that a context keeps the engine for a
+second layer only when that layer shares no column with the one before.
 
 A held context (see below) gets a turn only when no context that isn't held is
 ready, or when every such context's next layer would stall and its own would

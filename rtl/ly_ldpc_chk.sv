@@ -32,8 +32,10 @@ module ly_ldpc_chk
     input logic advance,
     input logic [ROW_W-1:0] lag_layer[CONTEXTS],
     input logic [ROW_W-1:0] lag2_layer[CONTEXTS],
+    input logic [ROW_W-1:0] lag3_layer[CONTEXTS],
     input logic lag_known[CONTEXTS],
     input logic lag2_known[CONTEXTS],
+    input logic lag3_known[CONTEXTS],
     input logic hold[CONTEXTS],
     input logic record_push,
     input logic wb_edge_read,
@@ -199,13 +201,13 @@ module ly_ldpc_chk
   repeat_only_independent :
   assert property (@(posedge clk) disable iff (!rst_n) !repeat_shares);
 
-  // Stall prediction. Once the last edges of a context's two newest layers have
-  // issued, the write-back's timing behind its waits flag is exact, so a layer
-  // picked then with the flag clear never stalls in stage D. A flag that rests on
-  // an estimate can be wrong, which costs only cycles and is not checked. The
-  // flag is kept by context and layer, because a context takes at least
-  // LAYERS_MIN layers of three or more edges before it repeats one, while the
-  // front end holds fewer edges.
+  // Stall prediction. Once the last edges of a context's three newest layers
+  // have issued, the write-back's timing behind its waits flag is exact, so a
+  // layer picked then with the flag clear never stalls in stage D. A flag that
+  // rests on an estimate can be wrong, which costs only cycles and is not
+  // checked. The flag is kept by context and layer, because a context takes at
+  // least LAYERS_MIN layers of three or more edges before it repeats one, while
+  // the front end holds fewer edges.
   localparam int unsigned LAYER_SLOTS = 1 << ROW_W;
 
   logic clear_exact[CONTEXTS][LAYER_SLOTS];
@@ -215,7 +217,7 @@ module ly_ldpc_chk
       for (int c = 0; c < CONTEXTS; c++) for (int l = 0; l < LAYER_SLOTS; l++) clear_exact[c][l] <= 1'b0;
     end else if (decide) begin
       clear_exact[ctx_slot(pick)][layer[ctx_slot(pick)]] <=
-          !waits[ctx_slot(pick)] && lag_known[ctx_slot(pick)] && lag2_known[ctx_slot(pick)];
+          !waits[ctx_slot(pick)] && lag_known[ctx_slot(pick)] && lag2_known[ctx_slot(pick)] && lag3_known[ctx_slot(pick)];
     end
   end
 
@@ -237,7 +239,8 @@ module ly_ldpc_chk
   lag_exact_after_last_edge :
   assert property (@(posedge clk) disable iff (!rst_n) last_edge_issued |->
       (lag_layer[last_edge_ctx] != last_edge_layer || lag_known[last_edge_ctx])
-      && (lag2_layer[last_edge_ctx] != last_edge_layer || lag2_known[last_edge_ctx]));
+      && (lag2_layer[last_edge_ctx] != last_edge_layer || lag2_known[last_edge_ctx])
+      && (lag3_layer[last_edge_ctx] != last_edge_layer || lag3_known[last_edge_ctx]));
 
   // Symmetric saturation never gives -128
   logic write_wrapped;
@@ -277,8 +280,10 @@ bind ly_ldpc ly_ldpc_chk u_ly_ldpc_chk (
     .advance(advance),
     .lag_layer(u_stall.lag_layer),
     .lag2_layer(u_stall.lag2_layer),
+    .lag3_layer(u_stall.lag3_layer),
     .lag_known(u_stall.lag_known),
     .lag2_known(u_stall.lag2_known),
+    .lag3_known(u_stall.lag3_known),
     .hold(ctl.hold),
     .record_push(u_cnu.record_push),
     .wb_edge_read(wb_edge_read),

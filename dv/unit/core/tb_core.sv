@@ -440,7 +440,7 @@ module tb_core;
   end
 
   // Stall prediction of each layer: whether its flag was clear when it was
-  // picked, whether both tracked layers had exact counts then, and whether it
+  // picked, whether every tracked layer had an exact count then, and whether it
   // stalled in stage D. The checker asserts that a clear flag from exact counts
   // never stalls, and here we count how often one from an estimate does.
   localparam int unsigned LAYER_SLOTS = 1 << ROW_W;
@@ -466,7 +466,7 @@ module tb_core;
         c = int'(u_slice.u_ldpc.pick);
         l = int'(u_slice.u_ldpc.layer[c]);
         picked_clear[c][l] = !u_slice.u_ldpc.waits[c];
-        picked_exact[c][l] = u_slice.u_ldpc.u_stall.lag_known[c] && u_slice.u_ldpc.u_stall.lag2_known[c];
+        picked_exact[c][l] = u_slice.u_ldpc.u_stall.lag_known[c] && u_slice.u_ldpc.u_stall.lag2_known[c] && u_slice.u_ldpc.u_stall.lag3_known[c];
         layer_stalled[c][l] = 1'b0;
         if (u_slice.u_ldpc.pick_again) repeated_picks++;
       end
