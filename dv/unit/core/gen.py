@@ -355,6 +355,15 @@ def main():
     for _ in range(2):
         add(Block(hold_rng, 1, 96, 2, 96 * 40, 1.5, 8, filler=0), target=held)
     (out / "hold.txt").write_text(f"{len(held)}\n" + "\n".join(held) + "\n")
+
+    # Three layers in flight: BG2 blocks, whose last rows are short and often
+    # share a column only with the row three before, beside BG1 blocks, whose
+    # long rows back up the write-back. All run to their cap.
+    deep_rng = np.random.default_rng(20261225)
+    deep = []
+    for graph, columns in ((2, 50), (1, 66), (2, 46), (1, 60), (2, 50), (1, 52), (2, 42), (1, 66))[: 2 * contexts]:
+        add(Block(deep_rng, graph, 96, 2, columns * 96, -3.0, 8, filler=0), target=deep)
+    (out / "deep.txt").write_text(f"{len(deep)}\n" + "\n".join(deep) + "\n")
     return 0
 
 

@@ -447,6 +447,10 @@ module tb_core;
   bit picked_clear[CONTEXTS][LAYER_SLOTS];
   bit picked_exact[CONTEXTS][LAYER_SLOTS];
   bit layer_stalled[CONTEXTS][LAYER_SLOTS];
+  bit picked_deep[CONTEXTS][LAYER_SLOTS];
+  bit deep_watch = 1'b0;
+  int deep_picks = 0;
+  int deep_stalls = 0;
   int clear_layers[2] = '{0, 0};
   int clear_stalled[2] = '{0, 0};
   int repeated_picks = 0;
@@ -462,12 +466,16 @@ module tb_core;
         clear_layers[picked_exact[c][l]]++;
         if (layer_stalled[c][l]) clear_stalled[picked_exact[c][l]]++;
       end
+      if (u_slice.u_ldpc.issue && u_slice.u_ldpc.d_tag.pass_last && u_slice.u_ldpc.d_tag.edge_last && picked_deep[c][l] && layer_stalled[c][l])
+        deep_stalls++;
       if (u_slice.u_ldpc.decide) begin
         c = int'(u_slice.u_ldpc.pick);
         l = int'(u_slice.u_ldpc.layer[c]);
         picked_clear[c][l] = !u_slice.u_ldpc.waits[c];
         picked_exact[c][l] = u_slice.u_ldpc.u_stall.lag_known[c] && u_slice.u_ldpc.u_stall.lag2_known[c] && u_slice.u_ldpc.u_stall.lag3_known[c];
         layer_stalled[c][l] = 1'b0;
+        picked_deep[c][l] = deep_watch && u_slice.u_ldpc.inflight_wb[c] == 3;
+        if (picked_deep[c][l]) deep_picks++;
         if (u_slice.u_ldpc.pick_again) repeated_picks++;
       end
     end
@@ -761,6 +769,24 @@ module tb_core;
       if (free_turns == 0 || held_turns == 0) fail("the hold case gave no turns to one of its contexts while both were resident");
     end
 
+    // Three layers in flight, where the write-back of the third one back
+    // can still hold up the next layer
+    if (!$test$plusargs("only=")) begin
+      case_t deep[$];
+      read_cases("deep.txt", deep);
+      residents_max = CONTEXTS;
+      deep_watch = 1'b1;
+      hold_random = 1'b1;
+      run_phase(deep, 1'b0);
+      hold_random = 1'b0;
+      deep_watch = 1'b0;
+      @(negedge clk);
+      for (int c = 0; c < CONTEXTS; c++) ctx_hold[c] = 1'b0;
+      $display("three layers in flight: %0d picks with three earlier layers of the context in flight, %0d of them stalled", deep_picks,
+               deep_stalls);
+      if (deep_picks == 0) fail("no layer was picked with three earlier layers of its context in flight");
+    end
+
     // Short BG2 layers, measured only
     if (short_layers.size() != 0) begin
       residents_max = 2;
@@ -788,6 +814,7 @@ module tb_core;
       if (first_blocks == 0) fail("no block ended at the first possible layer");
       if (cap_flip_blocks == 0) fail("no block failed at the cap after a late flip");
       if (clear_layers[1] == 0) fail("no layer was picked with a clear stall flag from exact counts");
+      if (clear_stalled[1] != 0) fail($sformatf("%0d layers picked with a clear stall flag from exact counts stalled", clear_stalled[1]));
       if (repeated_picks == 0) fail("no context kept the engine for a second layer");
     end
     if (errors == 0) $display("PASS tb_core: %0d blocks, %0d cycles", finished, cycle);
