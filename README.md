@@ -454,13 +454,6 @@ failure of a listed test fails the run.
   small weight run more than one code block ahead. The 20% is checked only on
   the stimuli of top-weights and top-weights_many, and other mixes or seeds
   can exceed it.
-- In the large build, sb4_mixed trips the engine checker's assertion that a
-  layer judged free of stalls does not stall, three times around cycle 29,108
-  of slice 1 (`make test`, top-sb4_mixed-large, listed). Every result matches
-  the model, so the miss costs cycles only. The engine is unchanged in this
-  release and the case passed before, so the new load timing reaches a state
-  that the stall prediction or its checker's per-layer flag gets wrong, and
-  which one is not found.
 - `make pnr` ran whole on 42eeb7f of this release and passed: the test list
   on the macro models (182 of 186 passed, the 4 others listed), the layout and
   equivalence proof of every unit but the context banks (ly_ctx), and the
@@ -574,14 +567,16 @@ failure of a listed test fails the run.
   and one other layer does not cover the gap to the write-back. This is a
   listed miss of an earlier release. The target workload and the top-level
   figures meet it.
-- The engine's stall prediction follows a context's two newest layers and can
-  be wrong when passes ahead back up the write-back, which costs cycles but
-  never a result. Of the layers picked with a clear flag that rests on an
-  estimate, 28 of 1,524 (large) and 32 of 1,537 (small) stalled, and none of
-  those picked on exact counts, which the engine's checker asserts (`make
-  test`, unit-core). The per-slice utilization of top-utilization met 85% at
-  seeds 1 to 4 of an earlier commit of this release (87.1% to 89.6% per slice
-  with two slices, 94.9% to 96.6% with one, 98.2% to 98.4% small).
+- The engine's stall prediction follows a context's three newest layers,
+  which covers every write-back that its next layer can wait for, and it is
+  an estimate while passes ahead back up the write-back, which costs cycles
+  but never a result. Of the layers picked with a clear flag that rests on an
+  estimate, 41 of 2,204 (large) and 47 of 1,997 (small) stalled, and none of
+  those picked on exact counts, which the engine's checker and the core
+  testbench assert (`make test`, unit-core). The per-slice utilization of
+  top-utilization met 85% at seeds 1 to 4 of an earlier commit of this release
+  (87.1% to 89.6% per slice with two slices, 94.9% to 96.6% with one, 98.2%
+  to 98.4% small).
 - The bound on the engine's write-back buffers (at most 23 of 32 edges) rests
   on a written argument checked by assertions in every simulation, not on a
   formal proof.
