@@ -19,6 +19,7 @@ KIND_ABORT = 1
 KIND_EVICT = 2
 KIND_FIRST = 3
 KIND_CAP_FLIP = 4
+KIND_ABORT_FIRST = 5
 LLR_STEP = 4.0
 SHORT_SNR_DB = 2.5
 
@@ -156,7 +157,9 @@ def expected_lines(outcome):
     payload = np.asarray(final.payload, dtype=np.uint8)
     data = np.packbits(payload).tolist()
     error = 0x20 if final.aborted else 0
-    head = f"{int(final.passed)} {int(final.crc24b_ok)} {final.iterations} {final.weight} {error} {final.partial_crc} {len(data)}"
+    # A block with no iteration reports no CRC24B result
+    crc24b_ok = final.crc24b_ok and final.iterations > 0
+    head = f"{int(final.passed)} {int(crc24b_ok)} {final.iterations} {final.weight} {error} {final.partial_crc} {len(data)}"
     return [head] + [f"{byte:02x}" for byte in data]
 
 
@@ -170,7 +173,7 @@ def write_case(out, index, block, kind, trigger, lanes, fold_max, manifest):
     layers_run = len(normal[0].trace)
     if not normal[0].terminated:
         layers_run += block.layers
-    if kind == KIND_ABORT:
+    if kind in (KIND_ABORT, KIND_ABORT_FIRST):
         for stop in range(max(trigger - 1, 0), trigger + 10):
             outcome = block.decode(abort_after=stop)
             (out / f"exp_{index}_{stop}.txt").write_text("\n".join(expected_lines(outcome)) + "\n")
@@ -355,6 +358,14 @@ def main():
     for _ in range(2):
         add(Block(hold_rng, 1, 96, 2, 96 * 40, 1.5, 8, filler=0), target=held)
     (out / "hold.txt").write_text(f"{len(held)}\n" + "\n".join(held) + "\n")
+
+    # Deadline stop before the first layer: a long block keeps the engine busy
+    # while the stopped block waits for its first turn
+    first_rng = np.random.default_rng(20261225)
+    early = []
+    add(Block(first_rng, 1, 96, 2, 96 * 40, 1.5, 8, filler=0), target=early)
+    add(Block(first_rng, 2, 52, 2, 52 * 16, 1.0, 6), KIND_ABORT_FIRST, 0, target=early)
+    (out / "abort_first.txt").write_text(f"{len(early)}\n" + "\n".join(early) + "\n")
     return 0
 
 

@@ -10,6 +10,7 @@ module tb_core;
   localparam int unsigned KIND_EVICT = 2;
   localparam int unsigned KIND_FIRST = 3;
   localparam int unsigned KIND_CAP_FLIP = 4;
+  localparam int unsigned KIND_ABORT_FIRST = 5;
 
   typedef struct {
     int id;
@@ -44,6 +45,7 @@ module tb_core;
     byte unsigned data[$];
     bit combined;
     bit flush_warn;
+    bit reloaded;
     bit zero_switch;
     bit ended_early;
     int last_layer;
@@ -122,6 +124,8 @@ module tb_core;
   int first_blocks = 0;
   int cap_flip_blocks = 0;
   int zero_switch_try = -1;
+  int unflagged_blocks = 0;
+  int abort_first_tries = 0;
   bit hold_watch = 1'b0;
   bit hold_random = 1'b0;
   int free_turns = 0;
@@ -244,6 +248,11 @@ module tb_core;
     slots[ctx].data.delete();
     slots[ctx].combined = 1'($urandom_range(1));
     slots[ctx].flush_warn = 1'($urandom_range(1));
+    slots[ctx].reloaded = 1'($urandom_range(1));
+    if (item.kind == KIND_ABORT_FIRST) begin
+      slots[ctx].combined = 1'b1;
+      slots[ctx].reloaded = 1'b1;
+    end
     slots[ctx].zero_switch = 1'b0;
     slots[ctx].ended_early = 1'b0;
     slots[ctx].last_layer = -1;
@@ -266,6 +275,7 @@ module tb_core;
     load.cb.tbcrc24 = item.tbcrc24;
     load.cb.combined = slots[ctx].combined;
     load.cb.flush_warn = slots[ctx].flush_warn;
+    load.cb.reloaded = slots[ctx].reloaded;
     decisions[ctx] = 0;
     tag_next = (tag_next + 1) % JOBS;
     @(negedge clk);
@@ -276,6 +286,22 @@ module tb_core;
         stop_block(ctx, item);
       join_none
     end
+    if (item.kind == KIND_ABORT_FIRST) begin
+      fork
+        first_stop(ctx);
+      join_none
+    end
+  endtask
+
+  // Deadline stop in the first cycle the context is resident
+  task automatic first_stop(input int ctx);
+    for (int n = 0; n < 4 && !ctx_resident[ctx]; n++) @(negedge clk);
+    if (!ctx_resident[ctx]) return;
+    slots[ctx].stop_sent = 1'b1;
+    slots[ctx].stop_at   = decisions[ctx];
+    ctx_abort[ctx] = 1'b1;
+    @(negedge clk);
+    ctx_abort[ctx] = 1'b0;
   endtask
 
   // Deadline abort or eviction once the context has taken its trigger layer
@@ -316,6 +342,23 @@ module tb_core;
         zero_switch_try = delay / ZERO_SWITCH_STEP;
         return;
       end
+    end
+  endtask
+
+  // Deadline stop before the first layer. A long block takes the engine, then
+  // a block loaded as combined and reloaded is stopped before its first turn,
+  // and its record must carry neither flag. Each try starts the stopped block
+  // a little later into the long block's layers.
+  task automatic abort_first_case(input case_t pair[$]);
+    residents_max = 2;
+    for (int delay = 0; delay < 8 && unflagged_blocks == 0; delay++) begin
+      abort_first_tries++;
+      expected_total += 2;
+      load_block(pair[0], 0, 1'b0);
+      while (decisions[0] < 2) @(posedge clk);
+      repeat (delay) @(negedge clk);
+      load_block(pair[1], 1, 1'b0);
+      while (finished < expected_total) @(posedge clk);
     end
   endtask
 
@@ -575,7 +618,7 @@ module tb_core;
     case_t item;
     item = slots[c].cb;
     errors_before = errors;
-    if (slots[c].stop_sent && item.kind == KIND_ABORT) begin
+    if (slots[c].stop_sent && (item.kind == KIND_ABORT || item.kind == KIND_ABORT_FIRST)) begin
       if (decisions[c] > slots[c].stop_at + 1)
         fail($sformatf("case %0d ran %0d layers after an abort at %0d", item.id, decisions[c], slots[c].stop_at));
       name = $sformatf("%s/exp_%0d_%0d.txt", dir, item.id, decisions[c]);
@@ -608,15 +651,25 @@ module tb_core;
            error
            ));
     end
-    if (slots[c].result.combined != slots[c].combined || slots[c].result.flush_warn != slots[c].flush_warn)
-      fail($sformatf(
-           "case %0d combined %0d flush %0d, loaded with %0d %0d",
-           item.id,
-           slots[c].result.combined,
-           slots[c].result.flush_warn,
-           slots[c].combined,
-           slots[c].flush_warn
-           ));
+    // A block with no iteration since its load reports neither the combined nor the reload flag
+    begin
+      bit decoded;
+      decoded = slots[c].result.iterations != '0;
+      if (slots[c].result.combined != (slots[c].combined && decoded) || slots[c].result.flush_warn != slots[c].flush_warn
+          || slots[c].result.reloaded != (slots[c].reloaded && decoded))
+        fail($sformatf(
+             "case %0d iterations %0d combined %0d flush %0d reloaded %0d, loaded with %0d %0d %0d",
+             item.id,
+             slots[c].result.iterations,
+             slots[c].result.combined,
+             slots[c].result.flush_warn,
+             slots[c].result.reloaded,
+             slots[c].combined,
+             slots[c].flush_warn,
+             slots[c].reloaded
+             ));
+      else if (!decoded && slots[c].combined && slots[c].reloaded) unflagged_blocks++;
+    end
     if (int'(slots[c].crc) != partial) fail($sformatf("case %0d partial CRC %06h, model %06h", item.id, slots[c].crc, partial));
     if (slots[c].payload_bits != item.kp - (item.crc24b ? 24 : 0)) fail($sformatf("case %0d payload bits %0d", item.id, slots[c].payload_bits));
     if (slots[c].data.size() != bytes) fail($sformatf("case %0d gave %0d payload bytes, model %0d", item.id, slots[c].data.size(), bytes));
@@ -746,6 +799,16 @@ module tb_core;
       $display("context switch as the syndrome reached zero: directed case hit at try %0d", zero_switch_try);
       if (zero_switch_try < 0)
         fail($sformatf("the directed case saw no context switch as the syndrome reached zero in %0d tries", ZERO_SWITCH_TRIES));
+    end
+
+    // Deadline stop before the first layer
+    if (!$test$plusargs("only=")) begin
+      case_t pair[$];
+      read_cases("abort_first.txt", pair);
+      abort_first_case(pair);
+      $display("deadline stop before the first layer: %0d blocks loaded as combined and reloaded reported neither flag, in %0d tries",
+               unflagged_blocks, abort_first_tries);
+      if (unflagged_blocks == 0) fail("no block loaded as combined and reloaded was stopped before its first layer with both flags clear");
     end
 
     // Held context
