@@ -421,11 +421,14 @@ module ly_term_unload
     end
   end
 
-  // Status and partial TB CRC
+  // Status and partial TB CRC. A block stopped before its first iteration since
+  // its last load was never decoded, so its record keeps only the flush flag.
+  logic decoded;
   logic crc24b_ok;
   logic syndrome_ok;
-  assign crc24b_ok = cb.crc24b && crc_24b == '0;
-  assign syndrome_ok = reason == END_EARLY || (reason == END_CAP && weight == '0);
+  assign decoded = iterations != '0;
+  assign crc24b_ok = decoded && cb.crc24b && crc_24b == '0;
+  assign syndrome_ok = decoded && (reason == END_EARLY || (reason == END_CAP && weight == '0));
 
   assign result.tag = cb.tag;
   assign result.ue = cb.ue;
@@ -433,9 +436,9 @@ module ly_term_unload
   assign result.loaded = 1'b1;
   assign result.result.pass = syndrome_ok && (!cb.crc24b || crc24b_ok);
   assign result.result.crc24b_ok = crc24b_ok;
-  assign result.result.combined = cb.combined;
+  assign result.result.combined = decoded && cb.combined;
   assign result.result.flush_warn = cb.flush_warn;
-  assign result.result.reloaded = cb.reloaded;
+  assign result.result.reloaded = decoded && cb.reloaded;
   assign result.result.iterations = iterations;
   assign result.result.syndrome = weight;
   assign result.result.error = (reason == END_ABORT) ? ERR_DEADLINE : ERR_NONE;
