@@ -1,7 +1,8 @@
 // Scheduler fail records: code blocks that end without a decode, through a
 // load error or their deadline, get a record on the fail port. One record a
 // cycle is taken, load reports first, then deadline steps of head jobs,
-// expired reload entries and expired staged buffers. Also the event pulses.
+// expired reload entries and expired staged buffers. Also the eviction and
+// memory-error events.
 module ly_sched_fail
   import ly_pkg::*;
 #(
@@ -18,15 +19,10 @@ module ly_sched_fail
     input logic [2:0] buf_state_bits[STAGE_BUFFERS],
     input cb_t buf_rec[STAGE_BUFFERS],
     input logic buf_expired[STAGE_BUFFERS],
-    input logic [1:0] ctx_state_bits[CTX_ALL],
     input cb_t ctx_rec[CTX_ALL],
-    input logic ctx_expired[CTX_ALL],
-    input logic ctx_abort[CTX_ALL],
     input logic pool_valid[RELOADS],
     input cb_t pool_rec[RELOADS],
     input logic pool_expired[RELOADS],
-    input logic release_valid[ENGINES],
-    input logic [GCTX_W-1:0] release_ctx[ENGINES],
     input logic evict_go,
 
     input logic step_request,
@@ -44,10 +40,7 @@ module ly_sched_fail
     output logic [$clog2(FAIL_DEPTH+1)-1:0] fail_level
 );
 
-  // Room for a deadline stop of every context at once, paced out one a cycle
-  localparam int unsigned EVENT_W = $clog2(4 * CTX_ALL + 1);
   localparam logic [2:0] BUF_STAGED = 3'd3;
-  localparam logic [1:0] CTX_RESIDENT = 2'd3;
   localparam logic [SYND_W-1:0] NO_WEIGHT = '1;
 
   typedef struct packed {
@@ -186,34 +179,15 @@ module ly_sched_fail
   assign fail.result.syndrome = NO_WEIGHT;
   assign fail.result.error = fail_out.err;
 
-  // Events. Deadline stops are counted as they happen and paced out one a
-  // cycle. A deadline record is counted a cycle after its push, which keeps
-  // the record's choice out of the counter's adder.
-  logic [EVENT_W-1:0] deadline_events;
-  logic deadline_pushed;
-
+  // Events. Deadline stops are counted by the writer, from the DEADLINE records.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      deadline_events  <= '0;
-      deadline_pushed  <= 1'b0;
       stat.ev_eviction <= 1'b0;
       stat.ev_mem_err  <= 1'b0;
     end else begin
-      logic [EVENT_W-1:0] added;
-      deadline_pushed <= fail_push && fail_in_ready && fail_in.err == ERR_DEADLINE;
-      added = deadline_pushed ? EVENT_W'(1) : '0;
-      for (int k = 0; k < CTX_ALL; k++) begin
-        logic released;
-        released = 1'b0;
-        for (int e = 0; e < ENGINES; e++) if (release_valid[e] && release_ctx[e] == GCTX_W'(k)) released = 1'b1;
-        if (!ctx_abort[k] && (ctx_state_bits[k] == CTX_RESIDENT) && ctx_expired[k] && !released) added = added + 1'b1;
-      end
-      deadline_events  <= deadline_events + added - ((deadline_events != '0) ? EVENT_W'(1) : '0);
       stat.ev_eviction <= evict_go;
       stat.ev_mem_err  <= (loaded_take && memory_error(loaded.err)) || (staged_take && memory_error(staged.err));
     end
   end
-
-  assign stat.ev_deadline_abort = (deadline_events != '0);
 
 endmodule

@@ -16,6 +16,7 @@ interface ly_stat_if;
   logic ev_result_write_err;
   logic ev_cb_pass;
   logic ev_cb_fail;
+  logic ev_deadline_abort;
   logic ev_tb_pass;
   logic ev_tb_fail;
   logic ev_sb_write_err;
@@ -26,7 +27,6 @@ interface ly_stat_if;
   logic ev_uci_write_err;
 
   // Scheduler and load path
-  logic ev_deadline_abort;
   logic ev_eviction;
   logic ev_mem_err;
 
@@ -45,13 +45,14 @@ interface ly_stat_if;
       output ev_result_write_err,
       output ev_cb_pass,
       output ev_cb_fail,
+      output ev_deadline_abort,
       output ev_tb_pass,
       output ev_tb_fail,
       output ev_sb_write_err,
       output ev_uci_incomplete
   );
   modport uci(output ev_uci_write_err);
-  modport sched(output ev_deadline_abort, output ev_eviction, output ev_mem_err);
+  modport sched(output ev_eviction, output ev_mem_err);
   modport reg_side(
       input desc_cons,
       input tags_held,

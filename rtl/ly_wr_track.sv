@@ -418,6 +418,7 @@ module ly_wr_track
       stat.ev_result_write_err <= 1'b0;
       stat.ev_cb_pass <= 1'b0;
       stat.ev_cb_fail <= 1'b0;
+      stat.ev_deadline_abort <= 1'b0;
       stat.ev_tb_pass <= 1'b0;
       stat.ev_tb_fail <= 1'b0;
       stat.ev_uci_incomplete <= 1'b0;
@@ -428,6 +429,7 @@ module ly_wr_track
       stat.ev_result_write_err <= retire_valid && (retire.src != SRC_CPL) && retire.err;
       stat.ev_cb_pass <= record_valid && record.pass;
       stat.ev_cb_fail <= record_valid && !record.pass;
+      stat.ev_deadline_abort <= record_valid && record.error == ERR_DEADLINE;
       stat.ev_tb_pass <= (build_state == B_ADDRESS) && !job_rejected && tb_pass;
       stat.ev_tb_fail <= (build_state == B_ADDRESS) && !job_rejected && !tb_pass;
       stat.ev_uci_incomplete <= (build_state == B_READ) && uci_build && uci_tag.drained && !uci_tag.complete;
