@@ -2603,6 +2603,45 @@ module tb_sched;
     wait_done("reset");
   endtask
 
+  // Reset of one cycle with jobs of three UEs in flight, a UE out of credit
+  // and a UE eligible. The specification sets no least length for rst_n, so
+  // no checker may compare state from before the reset with state after it.
+  task automatic test_short_reset();
+    int tag;
+    bit came_about;
+    do_reset();
+    for (int u = 0; u < 3; u++) begin
+      weight[u] = u + 1;
+      layer_cost_of_ue[u] = 4 * (u + 1);
+      for (int n = 0; n < TAGS_PER_UE; n++) send(u, 8, n, 400000, 300, tag);
+    end
+    came_about = 0;
+    for (int n = 0; n < 50000 && !came_about; n++) begin
+      bit out_of_credit;
+      bit eligible;
+      @(negedge clk);
+      out_of_credit = 0;
+      eligible = 0;
+      for (int u = 0; u < 3; u++) begin
+        if (!dut.in_credit[u]) out_of_credit = 1;
+        if (dut.eligible_q[u]) eligible = 1;
+      end
+      came_about = out_of_credit && eligible;
+    end
+    if (!came_about) begin
+      $display("FAIL: short reset: no cycle had a UE out of credit beside an eligible UE");
+      errors++;
+    end
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+    $display("short reset: one cycle of reset with a UE out of credit and a UE eligible %0d", came_about);
+    do_reset();
+    send(5, 2, 0, 400000, 50, tag);
+    wait_done("short reset");
+  endtask
+
   string only_case;
 
   initial begin
@@ -2625,6 +2664,7 @@ module tb_sched;
         "dropped_turn": test_dropped_turn();
         "round_robin": test_round_robin();
         "uci_cursor": test_uci_cursor();
+        "short_reset": test_short_reset();
         default: $fatal(1, "FAIL: unknown case %s", only_case);
       endcase
       if (errors == 0) $display("PASS: tb_sched case %s (%0d UEs, %0d contexts)", only_case, UES, CTX_ALL);
@@ -2650,6 +2690,7 @@ module tb_sched;
     test_phase1_pair();
     test_sb4();
     test_reset();
+    test_short_reset();
     if (errors == 0) $display("PASS: tb_sched (%0d UEs, %0d contexts)", UES, CTX_ALL);
     else begin
       $display("FAIL: tb_sched with %0d errors", errors);
