@@ -172,6 +172,12 @@ module ly_sched_dispatch_chk
   assert property (@(posedge clk) disable iff (!rst_n) dispatch_valid && dispatch_ready && !dispatch_cb.reload && dispatch_cb.cb != '0 |->
     sent_any[dispatch_cb.ue] && sent_tag[dispatch_cb.ue] == dispatch_cb.tag && sent_cb[dispatch_cb.ue] + 1'b1 == dispatch_cb.cb);
 
+  // Out of reset at the previous edge too. A reset can last a single cycle,
+  // so the registers below may still hold values from before it.
+  logic history;
+
+  always_ff @(posedge clk) history <= rst_n;
+
   generate
     for (genvar u = 0; u < UES; u++) begin : g_ue
       logic eligible_last;
@@ -183,7 +189,7 @@ module ly_sched_dispatch_chk
       end
 
       best_is_lowest :
-      assert property (@(posedge clk) disable iff (!rst_n) eligible_last |-> best_key_q <= key_last);
+      assert property (@(posedge clk) disable iff (!rst_n) history && eligible_last |-> best_key_q <= key_last);
     end
   endgenerate
 

@@ -12,6 +12,12 @@ module ly_sched_view_chk
     input logic [KEY_W-1:0] key_q[UES]
 );
 
+  // Out of reset at the previous edge too. A reset can last a single cycle,
+  // so the registers below may still hold values from before it.
+  logic history;
+
+  always_ff @(posedge clk) history <= rst_n;
+
   generate
     for (genvar u = 0; u < UES; u++) begin : g_ue
       // A register of our own rather than $past, which the two simulators
@@ -24,7 +30,7 @@ module ly_sched_view_chk
       assert property (@(posedge clk) disable iff (!rst_n) eligible_q[u] |-> fresh_q[u]);
       // The key's top bit is the credit seen a cycle earlier
       key_credit :
-      assert property (@(posedge clk) disable iff (!rst_n) key_q[u][KEY_W-1] == !credit_q);
+      assert property (@(posedge clk) disable iff (!rst_n) history |-> key_q[u][KEY_W-1] == !credit_q);
     end
   endgenerate
 
