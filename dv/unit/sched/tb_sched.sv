@@ -104,6 +104,7 @@ module tb_sched;
     longint sb_base;
     bit sb4;
     bit combined;
+    bit flush;
     bit uci;
   } tjob_t;
 
@@ -146,6 +147,7 @@ module tb_sched;
   // through phase 1 (a refill), one of a retransmission from the pool
   int sb4_pct = 0;
   int combined_pct = 50;
+  int flush_pct = 0;
   bit refill_pending[JOBS][C_MAX];
   int refills_seen;
   int sb4_pool_reloads;
@@ -194,6 +196,12 @@ module tb_sched;
   int llr_err_tag = -1;
   int llr_err_cb = -1;
 
+  // First load report of each job, which carries the job's flush flag
+  int reported_at[JOBS];
+  int flush_flagged_llr;
+  int flush_flagged_deadline;
+  int flush_unknown;
+
   // Job driver
   task automatic send(int ue, int c, int harq, int deadline_ahead, int decode, output int tag);
     tjob_t j;
@@ -224,10 +232,12 @@ module tb_sched;
     j.sb4 = (sb4_pct != 0) && ($urandom_range(99) < sb4_pct);
     j.combined = (sb4_pct != 0) && ($urandom_range(99) < combined_pct);
     j.uci = (uci_pct != 0) && ($urandom_range(99) < uci_pct);
+    j.flush = (flush_pct != 0) && ($urandom_range(99) < flush_pct);
     jobs[tag] = j;
     tag_busy[tag] = 1;
     results[tag] = 0;
     first_dispatch_at[tag] = -1;
+    reported_at[tag] = -1;
     accounted[tag] = 0;
     for (int k = 0; k < C_MAX; k++) begin
       got_result[tag][k] = 0;
@@ -548,6 +558,7 @@ module tb_sched;
     end else begin
       if (loaded.valid && loaded.ready) begin
         loaded.valid <= 1'b0;
+        if (reported_at[p2_cb.tag] < 0) reported_at[p2_cb.tag] = cycle_count;
         ctx_loading[p2_ctx] = 0;
         if (loaded.err == ERR_NONE) core_load(p2_cb, int'(p2_ctx));
         else ctx_owner[p2_ctx] = -1;
@@ -605,9 +616,10 @@ module tb_sched;
       end
       if (p2_busy && !loaded.valid && (p2_due <= cycle_count || ((!p2_cb.reload || p2_refill) && ctl.abort_stage[p2_buffer]))) begin
         cb_t cb;
-        // Phase 2 sets the combined flag of a retransmission
+        // Phase 2 sets the combined and flush flags of the job
         cb = p2_cb;
         cb.combined = jobs[p2_cb.tag].combined;
+        cb.flush_warn = jobs[p2_cb.tag].flush;
         loaded.valid <= 1'b1;
         loaded.cb <= cb;
         loaded.buffer <= p2_buffer;
@@ -770,6 +782,26 @@ module tb_sched;
           errors++;
         end
         if (fail.result.error == ERR_DEADLINE) deadline_fails++;
+        // Once a load report of the job has given its flush flag, every later
+        // record of the job carries it. Before that the scheduler can't know it.
+        if (jobs[fail.tag].flush) begin
+          if (reported_at[fail.tag] >= 0 && reported_at[fail.tag] < cycle_count) begin
+            if (!fail.result.flush_warn) begin
+              $display("FAIL: fail record of tag %0d CB %0d, error %s, without the flush flag of its job", fail.tag, fail.cb,
+                       fail.result.error.name());
+              errors++;
+            end else if (fail.result.error == ERR_LLR_READ) begin
+              flush_flagged_llr++;
+            end else if (fail.result.error == ERR_DEADLINE) begin
+              flush_flagged_deadline++;
+            end
+          end else begin
+            flush_unknown++;
+          end
+        end else if (fail.result.flush_warn) begin
+          $display("FAIL: fail record of tag %0d CB %0d carries a flush flag its job does not have", fail.tag, fail.cb);
+          errors++;
+        end
         fail_log.push_back('{int'(fail.tag), int'(fail.cb), fail.result.error});
         if (fail.result.error == ERR_DEADLINE && evicted_pending[fail.tag][fail.cb]) begin
           evicted_pending[fail.tag][fail.cb] = 0;
@@ -2603,6 +2635,36 @@ module tb_sched;
     wait_done("reset");
   endtask
 
+  // Flush flag on fail records. Half of the jobs are flushed retransmissions,
+  // some code blocks fail their LLR reads, and many deadlines pass in the
+  // middle of a job, so records come from every source of the fail port.
+  task automatic test_flush();
+    int tag;
+    do_reset();
+    flush_pct = 50;
+    llr_err_pct = 8;
+    flush_flagged_llr = 0;
+    flush_flagged_deadline = 0;
+    flush_unknown = 0;
+    for (int n = 0; n < 6; n++) begin
+      for (int u = 0; u < 6; u++) begin
+        int ue;
+        ue = (u * 3) % UES;
+        if (open_tags[ue].size() < TAGS_PER_UE) send(ue, 2 + $urandom_range(6), n % 3, 1500 + $urandom_range(6000), 200 + $urandom_range(600), tag);
+      end
+      repeat ($urandom_range(200)) @(posedge clk);
+    end
+    wait_done("flush");
+    $display("flush: %0d LLR_READ and %0d DEADLINE records of flushed jobs with the flag, %0d formed before the job's first report",
+             flush_flagged_llr, flush_flagged_deadline, flush_unknown);
+    if (flush_flagged_llr == 0 || flush_flagged_deadline == 0) begin
+      $display("FAIL: flush: no LLR_READ or no DEADLINE record of a flushed job after its first report, so the case tests too little");
+      errors++;
+    end
+    flush_pct = 0;
+    llr_err_pct = 0;
+  endtask
+
   // Reset of one cycle with jobs of three UEs in flight, a UE out of credit
   // and a UE eligible. The specification sets no least length for rst_n, so
   // no checker may compare state from before the reset with state after it.
@@ -2665,6 +2727,7 @@ module tb_sched;
         "round_robin": test_round_robin();
         "uci_cursor": test_uci_cursor();
         "short_reset": test_short_reset();
+        "flush": test_flush();
         default: $fatal(1, "FAIL: unknown case %s", only_case);
       endcase
       if (errors == 0) $display("PASS: tb_sched case %s (%0d UEs, %0d contexts)", only_case, UES, CTX_ALL);
@@ -2691,6 +2754,7 @@ module tb_sched;
     test_sb4();
     test_reset();
     test_short_reset();
+    test_flush();
     if (errors == 0) $display("PASS: tb_sched (%0d UEs, %0d contexts)", UES, CTX_ALL);
     else begin
       $display("FAIL: tb_sched with %0d errors", errors);
