@@ -2642,19 +2642,22 @@ module tb_sched;
     int tag;
     do_reset();
     flush_pct = 50;
-    llr_err_pct = 8;
+    llr_err_pct = 15;
     flush_flagged_llr = 0;
     flush_flagged_deadline = 0;
     flush_unknown = 0;
-    for (int n = 0; n < 6; n++) begin
-      for (int u = 0; u < 6; u++) begin
-        int ue;
-        ue = (u * 3) % UES;
-        if (open_tags[ue].size() < TAGS_PER_UE) send(ue, 2 + $urandom_range(6), n % 3, 1500 + $urandom_range(6000), 200 + $urandom_range(600), tag);
+    // Rounds until both kinds of record have been checked
+    for (int round = 0; round < 6 && (flush_flagged_llr == 0 || flush_flagged_deadline == 0); round++) begin
+      for (int n = 0; n < 6; n++) begin
+        for (int u = 0; u < 6; u++) begin
+          int ue;
+          ue = (u * 3) % UES;
+          if (open_tags[ue].size() < TAGS_PER_UE) send(ue, 2 + $urandom_range(6), n % 3, 1500 + $urandom_range(8000), 200 + $urandom_range(600), tag);
+        end
+        repeat ($urandom_range(200)) @(posedge clk);
       end
-      repeat ($urandom_range(200)) @(posedge clk);
+      wait_done("flush");
     end
-    wait_done("flush");
     $display("flush: %0d LLR_READ and %0d DEADLINE records of flushed jobs with the flag, %0d formed before the job's first report",
              flush_flagged_llr, flush_flagged_deadline, flush_unknown);
     if (flush_flagged_llr == 0 || flush_flagged_deadline == 0) begin
