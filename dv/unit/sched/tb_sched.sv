@@ -201,6 +201,7 @@ module tb_sched;
   int flush_flagged_llr;
   int flush_flagged_deadline;
   int flush_unknown;
+  int fail_pushed_at[$];
 
   // Job driver
   task automatic send(int ue, int c, int harq, int deadline_ahead, int decode, output int tag);
@@ -774,18 +775,23 @@ module tb_sched;
   always @(posedge clk) begin
     if (!rst_n) begin
       fail.ready <= 1'b0;
+      fail_pushed_at.delete();
     end else begin
+      int pushed_at;
       fail.ready <= ($urandom_range(99) < ready_pct);
+      if (dut.u_fail.fail_push && dut.u_fail.fail_in_ready) fail_pushed_at.push_back(cycle_count);
       if (fail.valid && fail.ready) begin
+        pushed_at = fail_pushed_at.pop_front();
         if (fail.result.pass || fail.result.error == ERR_NONE) begin
           $display("FAIL: fail record without an error for tag %0d CB %0d", fail.tag, fail.cb);
           errors++;
         end
         if (fail.result.error == ERR_DEADLINE) deadline_fails++;
-        // Once a load report of the job has given its flush flag, every later
-        // record of the job carries it. Before that the scheduler can't know it.
+        // Once a load report of the job has given its flush flag, every record
+        // of the job formed from then on carries it. Before that the scheduler
+        // can't know it.
         if (jobs[fail.tag].flush) begin
-          if (reported_at[fail.tag] >= 0 && reported_at[fail.tag] < cycle_count) begin
+          if (reported_at[fail.tag] >= 0 && reported_at[fail.tag] <= pushed_at) begin
             if (!fail.result.flush_warn) begin
               $display("FAIL: fail record of tag %0d CB %0d, error %s, without the flush flag of its job", fail.tag, fail.cb,
                        fail.result.error.name());
