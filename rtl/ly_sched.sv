@@ -462,6 +462,8 @@ module ly_sched
       .pool_rec(pool_rec),
       .pool_expired(pool_expired),
       .evict_go(evict_go),
+      .tag_take_valid(tag_take_valid),
+      .tag_take(tag_take),
       .step_request(step_request),
       .step_ue(step_ue),
       .step_tag(step_tag),

@@ -24,6 +24,8 @@ module ly_sched_fail
     input cb_t pool_rec[RELOADS],
     input logic pool_expired[RELOADS],
     input logic evict_go,
+    input logic tag_take_valid,
+    input logic [TAG_W-1:0] tag_take,
 
     input logic step_request,
     input logic [UE_W-1:0] step_ue,
@@ -48,6 +50,7 @@ module ly_sched_fail
     logic [UE_W-1:0] ue;
     logic [C_W-1:0] cb;
     logic loaded;
+    logic flush;
     err_e err;
   } fail_t;
 
@@ -88,6 +91,26 @@ module ly_sched_fail
         staged_block = '{buf_rec[b].tag, buf_rec[b].ue, buf_rec[b].cb, buf_rec[b].reload};
       end
     end
+  end
+
+  // Flush flag of each job, from its load reports. The loader finds it when
+  // the job's first code block looks up its process, so the records of a job
+  // none of whose blocks has come back from its second load phase go without
+  // the flag. A report in the cycle of the record is taken directly.
+  logic job_known[JOBS];
+  logic job_flush[JOBS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int t = 0; t < JOBS; t++) job_known[t] <= 1'b0;
+    end else begin
+      if (tag_take_valid) job_known[tag_take] <= 1'b0;
+      if (loaded_take) job_known[loaded.cb.tag] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (loaded_take) job_flush[loaded.cb.tag] <= loaded.cb.flush_warn;
   end
 
   always_comb begin
@@ -148,6 +171,8 @@ module ly_sched_fail
       fail_in.loaded = stale_block.reload;
       fail_push   = stale_drop;
     end
+    if (loaded_take && loaded.cb.tag == fail_in.tag) fail_in.flush = loaded.cb.flush_warn;
+    else fail_in.flush = job_known[fail_in.tag] && job_flush[fail_in.tag];
   end
 
   ly_fifo #(
@@ -173,7 +198,7 @@ module ly_sched_fail
   assign fail.result.pass = 1'b0;
   assign fail.result.crc24b_ok = 1'b0;
   assign fail.result.combined = 1'b0;
-  assign fail.result.flush_warn = 1'b0;
+  assign fail.result.flush_warn = fail_out.flush;
   assign fail.result.reloaded = 1'b0;
   assign fail.result.iterations = '0;
   assign fail.result.syndrome = NO_WEIGHT;

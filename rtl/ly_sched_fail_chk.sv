@@ -24,6 +24,7 @@ module ly_sched_fail_chk
     input logic fail_valid,
     input logic fail_ready,
     input err_e fail_error,
+    input logic fail_flush,
     input logic [TAG_W-1:0] fail_tag
 );
 
@@ -59,7 +60,7 @@ module ly_sched_fail_chk
   record_has_error :
   assert property (@(posedge clk) disable iff (!rst_n) fail_valid |-> fail_error != ERR_NONE);
   fail_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) fail_valid && !fail_ready |=> fail_valid && $stable(fail_tag) && $stable(fail_error));
+  assert property (@(posedge clk) disable iff (!rst_n) fail_valid && !fail_ready |=> fail_valid && $stable(fail_tag) && $stable(fail_error) && $stable(fail_flush));
 
 endmodule
 
@@ -86,5 +87,6 @@ bind ly_sched_fail ly_sched_fail_chk u_ly_sched_fail_chk (
     .fail_valid(fail.valid),
     .fail_ready(fail.ready),
     .fail_error(fail.result.error),
+    .fail_flush(fail.result.flush_warn),
     .fail_tag(fail.tag)
 );
