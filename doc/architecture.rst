@@ -874,6 +874,21 @@ records of code blocks that end in an error or at their deadline.
 ly_sched_share holds the credit counters and drives the hold. ly_sched connects
 them by name, and each has its own bound checker.
 
+A fail record has zero iterations, weight 0xFFFF and its pass, CRC24B,
+combined and reload bits clear. Only ly_harq looks up the job's process, so
+ly_sched_fail keeps a per-tag copy of the flush flag from the job's load
+reports and puts it into each record as the record enters the queue. The
+copy is cleared when a new job takes the tag. Records of a job none of whose
+code blocks has come back from its second load phase therefore go without the
+flag. The unloader clears the same bits as the fail records when a code block
+ends with zero iterations, for example when the deadline stop reaches it
+during its reload.
+
+Counter 0x0058 is counted by ly_wr, which forms every status record one a
+cycle, once for each record whose error is DEADLINE. The scheduler's stop
+request is not counted, because the engine takes it only at a layer boundary
+and the code block can end early or at its cap before that.
+
 Two places keep their arithmetic short for timing. ly_sched_build does not
 multiply the code-block index by E and by the soft-buffer stride behind the
 job-table read. A UE's code blocks leave one job after another in code-block
@@ -905,9 +920,7 @@ instead of a lookup of the job unit's per-tag flag by the stored tag. It is
 loaded with the record and follows the job unit's changes of that tag: a new
 job clears it, the deadline scan sets it and a freed tag clears it. A record
 written in the cycle its tag expires therefore starts out expired. The
-scheduler's checker compares every flag with the lookup it replaces. The fail
-queue also counts a deadline record in the cycle after its push, which keeps
-the record's choice out of the counter's adder.
+scheduler's checker compares every flag with the lookup it replaces.
 
 The dispatch commit drives the head, tag and staging-buffer writes of every
 UE, so it is decided on registered state only. In the pick cycle
