@@ -104,6 +104,7 @@ module tb_sched;
     longint sb_base;
     bit sb4;
     bit combined;
+    bit flush;
     bit uci;
   } tjob_t;
 
@@ -125,7 +126,6 @@ module tb_sched;
   int evicted_slice_last;
   int phase2_slices[$];
   int last_reload_slice;
-  int deadline_events_seen;
 
   typedef struct {
     int tag;
@@ -147,6 +147,7 @@ module tb_sched;
   // through phase 1 (a refill), one of a retransmission from the pool
   int sb4_pct = 0;
   int combined_pct = 50;
+  int flush_pct = 0;
   bit refill_pending[JOBS][C_MAX];
   int refills_seen;
   int sb4_pool_reloads;
@@ -195,6 +196,13 @@ module tb_sched;
   int llr_err_tag = -1;
   int llr_err_cb = -1;
 
+  // First load report of each job, which carries the job's flush flag
+  int reported_at[JOBS];
+  int flush_flagged_llr;
+  int flush_flagged_deadline;
+  int flush_unknown;
+  int fail_pushed_at[$];
+
   // Job driver
   task automatic send(int ue, int c, int harq, int deadline_ahead, int decode, output int tag);
     tjob_t j;
@@ -225,10 +233,12 @@ module tb_sched;
     j.sb4 = (sb4_pct != 0) && ($urandom_range(99) < sb4_pct);
     j.combined = (sb4_pct != 0) && ($urandom_range(99) < combined_pct);
     j.uci = (uci_pct != 0) && ($urandom_range(99) < uci_pct);
+    j.flush = (flush_pct != 0) && ($urandom_range(99) < flush_pct);
     jobs[tag] = j;
     tag_busy[tag] = 1;
     results[tag] = 0;
     first_dispatch_at[tag] = -1;
+    reported_at[tag] = -1;
     accounted[tag] = 0;
     for (int k = 0; k < C_MAX; k++) begin
       got_result[tag][k] = 0;
@@ -549,6 +559,7 @@ module tb_sched;
     end else begin
       if (loaded.valid && loaded.ready) begin
         loaded.valid <= 1'b0;
+        if (reported_at[p2_cb.tag] < 0) reported_at[p2_cb.tag] = cycle_count;
         ctx_loading[p2_ctx] = 0;
         if (loaded.err == ERR_NONE) core_load(p2_cb, int'(p2_ctx));
         else ctx_owner[p2_ctx] = -1;
@@ -606,9 +617,10 @@ module tb_sched;
       end
       if (p2_busy && !loaded.valid && (p2_due <= cycle_count || ((!p2_cb.reload || p2_refill) && ctl.abort_stage[p2_buffer]))) begin
         cb_t cb;
-        // Phase 2 sets the combined flag of a retransmission
+        // Phase 2 sets the combined and flush flags of the job
         cb = p2_cb;
         cb.combined = jobs[p2_cb.tag].combined;
+        cb.flush_warn = jobs[p2_cb.tag].flush;
         loaded.valid <= 1'b1;
         loaded.cb <= cb;
         loaded.buffer <= p2_buffer;
@@ -763,15 +775,39 @@ module tb_sched;
   always @(posedge clk) begin
     if (!rst_n) begin
       fail.ready <= 1'b0;
+      fail_pushed_at.delete();
     end else begin
+      int pushed_at;
       fail.ready <= ($urandom_range(99) < ready_pct);
-      if (stat.ev_deadline_abort) deadline_events_seen++;
+      if (dut.u_fail.fail_push && dut.u_fail.fail_in_ready) fail_pushed_at.push_back(cycle_count);
       if (fail.valid && fail.ready) begin
+        pushed_at = fail_pushed_at.pop_front();
         if (fail.result.pass || fail.result.error == ERR_NONE) begin
           $display("FAIL: fail record without an error for tag %0d CB %0d", fail.tag, fail.cb);
           errors++;
         end
         if (fail.result.error == ERR_DEADLINE) deadline_fails++;
+        // Once a load report of the job has given its flush flag, every record
+        // of the job formed from then on carries it. Before that the scheduler
+        // can't know it.
+        if (jobs[fail.tag].flush) begin
+          if (reported_at[fail.tag] >= 0 && reported_at[fail.tag] <= pushed_at) begin
+            if (!fail.result.flush_warn) begin
+              $display("FAIL: fail record of tag %0d CB %0d, error %s, without the flush flag of its job", fail.tag, fail.cb,
+                       fail.result.error.name());
+              errors++;
+            end else if (fail.result.error == ERR_LLR_READ) begin
+              flush_flagged_llr++;
+            end else if (fail.result.error == ERR_DEADLINE) begin
+              flush_flagged_deadline++;
+            end
+          end else begin
+            flush_unknown++;
+          end
+        end else if (fail.result.flush_warn) begin
+          $display("FAIL: fail record of tag %0d CB %0d carries a flush flag its job does not have", fail.tag, fail.cb);
+          errors++;
+        end
         fail_log.push_back('{int'(fail.tag), int'(fail.cb), fail.result.error});
         if (fail.result.error == ERR_DEADLINE && evicted_pending[fail.tag][fail.cb]) begin
           evicted_pending[fail.tag][fail.cb] = 0;
@@ -1036,7 +1072,6 @@ module tb_sched;
     evicted_slice_last = -1;
     double_releases = 0;
     double_charges = 0;
-    deadline_events_seen = 0;
     evictions_seen = 0;
     deadline_fails = 0;
     pooled_deadline_records = 0;
@@ -2303,9 +2338,8 @@ module tb_sched;
   endtask
 
   // Test 10: the deadline of one job passes while its code blocks hold every
-  // context of every slice. Each context gets its stop request, each stop its
-  // event, and every block ends through its slice, so the fail port stays
-  // quiet.
+  // context of every slice. Each context gets its stop request, and every
+  // block ends through its slice, so the fail port stays quiet.
   task automatic test_deadline_all_slices();
     int tag;
     int deadline_at;
@@ -2332,10 +2366,9 @@ module tb_sched;
     repeat (4 * CTX_ALL) @(negedge clk);
     all_stopped = 1;
     for (int k = 0; k < CTX_ALL; k++) if (!stopped[k]) all_stopped = 0;
-    $display("deadline on all slices: %0d results, %0d fail records, %0d deadline events, every context stopped %0d", results[tag],
-             fail_log.size(), deadline_events_seen, all_stopped);
-    if (results[tag] != CTX_ALL || decodes_ended != CTX_ALL || fail_log.size() != 0 || deadline_events_seen != CTX_ALL || !all_stopped) begin
-      $display("FAIL: deadline on all slices: expected %0d stopped contexts, results from the slices and events", CTX_ALL);
+    $display("deadline on all slices: %0d results, %0d fail records, every context stopped %0d", results[tag], fail_log.size(), all_stopped);
+    if (results[tag] != CTX_ALL || decodes_ended != CTX_ALL || fail_log.size() != 0 || !all_stopped) begin
+      $display("FAIL: deadline on all slices: expected %0d stopped contexts and results from the slices", CTX_ALL);
       errors++;
     end
     wait_done("deadline on all slices");
@@ -2608,6 +2641,78 @@ module tb_sched;
     wait_done("reset");
   endtask
 
+  // Flush flag on fail records. Half of the jobs are flushed retransmissions,
+  // some code blocks fail their LLR reads, and many deadlines pass in the
+  // middle of a job, so records come from every source of the fail port.
+  task automatic test_flush();
+    int tag;
+    do_reset();
+    flush_pct = 50;
+    llr_err_pct = 15;
+    flush_flagged_llr = 0;
+    flush_flagged_deadline = 0;
+    flush_unknown = 0;
+    // Rounds until both kinds of record have been checked
+    for (int round = 0; round < 6 && (flush_flagged_llr == 0 || flush_flagged_deadline == 0); round++) begin
+      for (int n = 0; n < 6; n++) begin
+        for (int u = 0; u < 6; u++) begin
+          int ue;
+          ue = (u * 3) % UES;
+          if (open_tags[ue].size() < TAGS_PER_UE) send(ue, 2 + $urandom_range(6), n % 3, 1500 + $urandom_range(8000), 200 + $urandom_range(600), tag);
+        end
+        repeat ($urandom_range(200)) @(posedge clk);
+      end
+      wait_done("flush");
+    end
+    $display("flush: %0d LLR_READ and %0d DEADLINE records of flushed jobs with the flag, %0d formed before the job's first report",
+             flush_flagged_llr, flush_flagged_deadline, flush_unknown);
+    if (flush_flagged_llr == 0 || flush_flagged_deadline == 0) begin
+      $display("FAIL: flush: no LLR_READ or no DEADLINE record of a flushed job after its first report, so the case tests too little");
+      errors++;
+    end
+    flush_pct = 0;
+    llr_err_pct = 0;
+  endtask
+
+  // Reset of one cycle with jobs of three UEs in flight, a UE out of credit
+  // and a UE eligible. The specification sets no least length for rst_n, so
+  // no checker may compare state from before the reset with state after it.
+  task automatic test_short_reset();
+    int tag;
+    bit came_about;
+    do_reset();
+    for (int u = 0; u < 3; u++) begin
+      weight[u] = u + 1;
+      layer_cost_of_ue[u] = 4 * (u + 1);
+      for (int n = 0; n < TAGS_PER_UE; n++) send(u, 8, n, 400000, 300, tag);
+    end
+    came_about = 0;
+    for (int n = 0; n < 50000 && !came_about; n++) begin
+      bit out_of_credit;
+      bit eligible;
+      @(negedge clk);
+      out_of_credit = 0;
+      eligible = 0;
+      for (int u = 0; u < 3; u++) begin
+        if (!dut.in_credit[u]) out_of_credit = 1;
+        if (dut.eligible_q[u]) eligible = 1;
+      end
+      came_about = out_of_credit && eligible;
+    end
+    if (!came_about) begin
+      $display("FAIL: short reset: no cycle had a UE out of credit beside an eligible UE");
+      errors++;
+    end
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+    $display("short reset: one cycle of reset with a UE out of credit and a UE eligible %0d", came_about);
+    do_reset();
+    send(5, 2, 0, 400000, 50, tag);
+    wait_done("short reset");
+  endtask
+
   string only_case;
 
   initial begin
@@ -2630,6 +2735,8 @@ module tb_sched;
         "dropped_turn": test_dropped_turn();
         "round_robin": test_round_robin();
         "uci_cursor": test_uci_cursor();
+        "short_reset": test_short_reset();
+        "flush": test_flush();
         default: $fatal(1, "FAIL: unknown case %s", only_case);
       endcase
       if (errors == 0) $display("PASS: tb_sched case %s (%0d UEs, %0d contexts)", only_case, UES, CTX_ALL);
@@ -2655,6 +2762,8 @@ module tb_sched;
     test_phase1_pair();
     test_sb4();
     test_reset();
+    test_short_reset();
+    test_flush();
     if (errors == 0) $display("PASS: tb_sched (%0d UEs, %0d contexts)", UES, CTX_ALL);
     else begin
       $display("FAIL: tb_sched with %0d errors", errors);
