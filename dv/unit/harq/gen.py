@@ -290,7 +290,8 @@ class Writer:
     def knob(self, latency_min, latency_max, ready_pct, b_extra=0, gap_pct=20):
         self.lines.append("knob %x %x %x %x %x" % (latency_min, latency_max, ready_pct, b_extra, gap_pct))
 
-    def cb(self, cb, staged, write_fail=False, window_fail=False, read_fail=False, measure=0, reset_at=0, overlap=0):
+    def cb(self, cb, staged, write_fail=False, window_fail=False, read_fail=False, measure=0, reset_at=0, overlap=0,
+           stop_reads=False):
         # A job starts only once the earlier job of its process has completed
         process = (cb["ue"], cb["harq"])
         job = self.model.jobs.get(cb["tag"])
@@ -311,7 +312,7 @@ class Writer:
                     job["ue"], job["harq"] = cb["ue"], cb["harq"]
                 if result["err"] != 0 or write_fail:
                     job["clean"] = False
-        self.lines.append("cb " + " ".join("%x" % cb[f] for f in CB_FIELDS) + " %x %x %x " % (measure, reset_at, overlap)
+        self.lines.append("cb " + " ".join("%x" % cb[f] for f in CB_FIELDS) + " %x %x %x " % (measure, reset_at, 2 if stop_reads else overlap)
                           + " ".join("%x" % cb[f] for f in CB_FIELDS_LATE))
         words = {}
         for p, v in staged.items():
@@ -737,6 +738,23 @@ def main():
         written += list(out.cb(cb, random_staged(rng, cb, cb["fill_end"]))["writes"].keys())
         tag += 1
     out.check_memory(sorted(set(written)))
+
+    # A deadline stop while a retransmission still has soft-buffer reads to issue. The next
+    # block, a first transmission on another process, reads no soft buffer, so none of the
+    # stopped block's reads may go out once it arrives.
+    out.start_job(tag)
+    cb = make_cb(rng, params, tag, 5, 7, 0, 1, mid_zc, 1, 0, 1.0, base_ue3 + 0x600000, 0)
+    out.cb(cb, random_staged(rng, cb, cb["ncb"]))
+    tag += 1
+    out.start_job(tag)
+    cb = make_cb(rng, params, tag, 5, 7, 0, 1, mid_zc, 1, 0, 1.0, base_ue3 + 0x600000, 0)
+    cb["abort"] = 4
+    out.cb(cb, random_staged(rng, cb, cb["ncb"]), stop_reads=True)
+    tag += 1
+    out.start_job(tag)
+    cb = make_cb(rng, params, tag, 5, 8, 0, 1, mid_zc, 1, 0, 0.9, base_ue3 + 0x700000, 0)
+    out.cb(cb, random_staged(rng, cb, cb["fill_end"]))
+    tag += 1
     out.finish_job()
 
     lines.append("end")

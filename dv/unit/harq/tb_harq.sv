@@ -351,6 +351,7 @@ module tb_harq;
   end
 
   logic abort_now;
+  longint reads_left_at_stop;
   logic [BUF_W-1:0] abort_buffer;
   logic stray_abort;
   int unsigned stray_turn;
@@ -442,7 +443,8 @@ module tb_harq;
     beats_read = 0;
     beats_written = 0;
     // Deadline stops: 1 some cycles into phase 2, 2 while the block is held back at a full
-    // pairing table, 3 in the cycle the block is taken with the last place free
+    // pairing table, 3 in the cycle the block is taken with the last place free, 4 once the
+    // block's third soft-buffer read burst has gone out
     if (field[21] == 2) begin
       room_closed = 1'b1;
       @(negedge clk);
@@ -516,11 +518,24 @@ module tb_harq;
       return;
     end
 
+    reads_left_at_stop = -1;
     fork
       begin
-        if (field[21] == 1) begin
-          repeat (40) @(posedge clk);
+        if (field[21] == 1 || field[21] == 4) begin
+          int unsigned bursts;
+          if (field[21] == 1) begin
+            repeat (40) @(posedge clk);
+          end else begin
+            bursts = 0;
+            while (bursts < 3) begin
+              @(posedge clk);
+              if (sb_rd.ar_valid && sb_rd.ar_ready) bursts++;
+            end
+          end
           abort_now = 1'b1;
+          // Beats the stopped block still had to read, sampled in the cycle the stop is seen
+          do @(posedge clk); while (!u_dut.stop);
+          reads_left_at_stop = longint'(u_dut.u_rd.left);
         end else if (field[21] == 0 && stray_turn % 2 == 1) begin
           repeat (30) @(posedge clk);
           if (!block_loaded) stray_abort = 1'b1;
@@ -589,8 +604,17 @@ module tb_harq;
     end
     failures += mismatches;
 
+    // A deadline stop that falls while soft-buffer reads are still to be issued
+    if (field[24] == 2) begin
+      $display("deadline stop of tag %0d with %0d soft-buffer beats still to read", cb.tag, reads_left_at_stop);
+      if (reads_left_at_stop <= 0) begin
+        $display("FAIL: the stop left no soft-buffer read to issue, the case does not test it");
+        failures++;
+      end
+    end
+
     // Reads that had to wait for a write of the same beats
-    if (field[24] != 0) begin
+    if (field[24] == 1) begin
       $display("reload of tag %0d: soft-buffer reads held back by an open write in %0d cycles", cb.tag, overlap_waits);
       if (overlap_waits == 0) begin
         $display("FAIL: no read of the reload met an open write, the case does not test the wait");
