@@ -1,4 +1,4 @@
-# ly_harq_rd: every AR lies inside the window given with its block's start.
+# ly_harq_rd: every AR lies inside the window given with its block's start, and none is raised after a stop.
 # The block length is a free beat count, so the proof holds for the extent of either soft-buffer
 # format (ceil(L / 32) beats in the 8-bit format, ceil(L / 64) in the 4-bit one).
 # Unbounded by k-induction at depth 8; the cover task shows a full burst and a window error.

@@ -1,4 +1,5 @@
-// Proof harness: every soft-buffer write burst of ly_harq_wr lies inside the window of its block
+// Proof harness: every soft-buffer write burst of ly_harq_wr lies inside the window of its block, and a
+// stopped block raises none
 module harq_wr_formal
   import ly_pkg::*;
 (
@@ -115,6 +116,21 @@ module harq_wr_formal
     if (b_valid) assume (owed != '0);
   end
 
+  // Stopped from the cycle after a stop until the next start
+  logic stopped;
+  logic aw_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stopped <= 1'b0;
+      aw_held <= 1'b0;
+    end else begin
+      if (start) stopped <= 1'b0;
+      else if (stop) stopped <= 1'b1;
+      aw_held <= wr.aw_valid && !wr.aw_ready;
+    end
+  end
+
   // The property
   logic [BEAT_ADDR_W-1:0] first_beat;
   logic [  BEAT_ADDR_W:0] end_beat;
@@ -129,10 +145,14 @@ module harq_wr_formal
       assert (end_beat <= {1'b0, block_hi});
     end
 
+    // A stopped block raises no burst, other than one offered before the stop
+    if (rst_n && stopped && wr.aw_valid) assert (aw_held);
+
     // Induction invariants on the writer's own state
     if (rst_n) begin
       assert (started || (!dut.aw_pending && dut.left == '0));
       assert (!started || (dut.window_lo_beat == block_lo && dut.window_hi_beat == block_hi));
+      assert (!stopped || dut.left == '0);
       assert (dut.left == '0 || {1'b0, dut.next_beat} + (BEAT_ADDR_W + 1)'(dut.left) == dut.last_beat + 1'b1);
     end
 
