@@ -114,6 +114,12 @@ module ly_harq_rd
         ar_pending <= 1'b1;
         left <= left - NCB_W'(burst_beats);
       end
+
+      // A stopped block drops the bursts it has not issued. Its stop ends as
+      // the next block arrives, and the rest would then go out ahead of that
+      // block's start.
+      if (stop && !start) left <= '0;
+
       if (rd.r_valid && rd.r_err) err_read <= 1'b1;
       reserved <= issue ? reserved_returned + 9'(burst_beats) : reserved_returned;
     end

@@ -173,6 +173,9 @@ module ly_harq_wr
         aw_pending <= 1'b1;
         left <= left - NCB_W'(burst_beats);
       end
+
+      // As on the read side, a stopped block drops the bursts it has not issued
+      if (stop && !start) left <= '0;
     end
   end
 
