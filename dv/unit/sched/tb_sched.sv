@@ -25,6 +25,7 @@ module tb_sched;
   ly_result_if fail ();
   ly_cursor_if start_cursor ();
   ly_cursor_if reload_cursor ();
+  ly_sbdone_if sbdone ();
 
   ly_sched dut (
       .clk(clk),
@@ -105,6 +106,7 @@ module tb_sched;
     bit sb4;
     bit combined;
     bit uci;
+    bit sb_fail;
   } tjob_t;
 
   tjob_t jobs[JOBS];
@@ -151,6 +153,34 @@ module tb_sched;
   int refills_seen;
   int sb4_pool_reloads;
   int decodes_ended;
+
+  // Soft-buffer write reports of first loads, which the load path sends once
+  // every write of the block has its response. With sb_fail_pct set, the
+  // writes of a job fail with that chance in both formats. A block whose writes
+  // failed must not be reloaded from its soft buffer: one of new data comes
+  // back through phase 1, and a combined one is not evicted. Neither is a
+  // combined block whose report is still to come, and a block of new data
+  // leaves the pool only once its report is in.
+  int sb_fail_pct = 0;
+  int report_min = 1;
+  int report_max = 20;
+  bit report_in[JOBS][C_MAX];
+  bit report_failed[JOBS][C_MAX];
+  typedef struct {
+    int at;
+    int tag;
+    int cb;
+    bit failed;
+  } sb_report_t;
+  sb_report_t report_queue[$];
+  int report_last_at;
+  int sb_fail_refills;
+  int sb_fail_held;
+
+  // A resident block that may not be evicted: combined, with its writes failed or unanswered
+  function automatic bit pinned(int tag, int cb);
+    return jobs[tag].combined && (!report_in[tag][cb] || report_failed[tag][cb]);
+  endfunction
 
   // UCI start cursors: every fresh UCI block gets a cursor of its own in phase
   // 1, and each refill must bring exactly that cursor back beside its dispatch.
@@ -223,8 +253,9 @@ module tb_sched;
     j.sb_base = 40'h80_0000_0000 + 40'h100_0000 * ue;
     // Drawn only in the 4-bit cases, so that the other cases keep their random sequence
     j.sb4 = (sb4_pct != 0) && ($urandom_range(99) < sb4_pct);
-    j.combined = (sb4_pct != 0) && ($urandom_range(99) < combined_pct);
+    j.combined = (sb4_pct != 0 || sb_fail_pct != 0) && ($urandom_range(99) < combined_pct);
     j.uci = (uci_pct != 0) && ($urandom_range(99) < uci_pct);
+    j.sb_fail = (sb_fail_pct != 0) && ($urandom_range(99) < sb_fail_pct);
     jobs[tag] = j;
     tag_busy[tag] = 1;
     results[tag] = 0;
@@ -234,6 +265,8 @@ module tb_sched;
       got_result[tag][k] = 0;
       evicted_pending[tag][k] = 0;
       refill_pending[tag][k] = 0;
+      report_in[tag][k] = 0;
+      report_failed[tag][k] = 0;
       dispatched[tag][k] = 0;
       sent_count[tag][k] = 0;
       sent_at[tag][k] = -1;
@@ -379,11 +412,14 @@ module tb_sched;
         if (dispatch.cb.reload) begin
           tjob_t j;
           j = jobs[dispatch.cb.tag];
-          if (!evicted_pending[dispatch.cb.tag][dispatch.cb.cb] || !j.sb4 || j.combined || refill_pending[dispatch.cb.tag][dispatch.cb.cb]) begin
-            $display("FAIL: tag %0d CB %0d dispatched again, evicted %0d, 4-bit %0d, combined %0d", dispatch.cb.tag, dispatch.cb.cb,
-                     evicted_pending[dispatch.cb.tag][dispatch.cb.cb], j.sb4, j.combined);
+          if (!evicted_pending[dispatch.cb.tag][dispatch.cb.cb] || !(j.sb4 || report_failed[dispatch.cb.tag][dispatch.cb.cb]) || j.combined
+              || refill_pending[dispatch.cb.tag][dispatch.cb.cb]) begin
+            $display("FAIL: tag %0d CB %0d dispatched again, evicted %0d, 4-bit %0d, combined %0d, writes failed %0d", dispatch.cb.tag,
+                     dispatch.cb.cb, evicted_pending[dispatch.cb.tag][dispatch.cb.cb], j.sb4, j.combined,
+                     report_failed[dispatch.cb.tag][dispatch.cb.cb]);
             errors++;
           end
+          if (!j.sb4) sb_fail_refills++;
           refill_pending[dispatch.cb.tag][dispatch.cb.cb] = 1;
           refills_seen++;
         end else begin
@@ -548,6 +584,13 @@ module tb_sched;
       end
     end else begin
       if (loaded.valid && loaded.ready) begin
+        // Reports leave in the order of the first loads, at most one a cycle
+        if (!p2_cb.reload) begin
+          int due;
+          due = cycle_count + report_min + $urandom_range(report_max - report_min);
+          report_last_at = (due > report_last_at) ? due : report_last_at + 1;
+          report_queue.push_back('{report_last_at, int'(p2_cb.tag), int'(p2_cb.cb), jobs[p2_cb.tag].sb_fail});
+        end
         loaded.valid <= 1'b0;
         ctx_loading[p2_ctx] = 0;
         if (loaded.err == ERR_NONE) core_load(p2_cb, int'(p2_ctx));
@@ -559,9 +602,15 @@ module tb_sched;
         if (phase2.cb.reload) begin
           tjob_t j;
           j = jobs[phase2.cb.tag];
-          if (refill_pending[phase2.cb.tag][phase2.cb.cb] != (j.sb4 && !j.combined) || phase2.cb.combined != j.combined) begin
-            $display("FAIL: reload of tag %0d CB %0d, 4-bit %0d, combined %0d (record %0d), through phase 1 %0d", phase2.cb.tag, phase2.cb.cb,
-                     j.sb4, j.combined, phase2.cb.combined, refill_pending[phase2.cb.tag][phase2.cb.cb]);
+          if (refill_pending[phase2.cb.tag][phase2.cb.cb] != ((j.sb4 || report_failed[phase2.cb.tag][phase2.cb.cb]) && !j.combined)
+              || phase2.cb.combined != j.combined) begin
+            $display("FAIL: reload of tag %0d CB %0d, 4-bit %0d, combined %0d (record %0d), writes failed %0d, through phase 1 %0d", phase2.cb.tag,
+                     phase2.cb.cb, j.sb4, j.combined, phase2.cb.combined, report_failed[phase2.cb.tag][phase2.cb.cb],
+                     refill_pending[phase2.cb.tag][phase2.cb.cb]);
+            errors++;
+          end
+          if (!refill_pending[phase2.cb.tag][phase2.cb.cb] && !report_in[phase2.cb.tag][phase2.cb.cb]) begin
+            $display("FAIL: tag %0d CB %0d reloaded from its soft buffer before its writes had their responses", phase2.cb.tag, phase2.cb.cb);
             errors++;
           end
           if (j.sb4 && j.combined) sb4_pool_reloads++;
@@ -615,6 +664,29 @@ module tb_sched;
         loaded.ctx <= p2_ctx;
         loaded.err <= ((!p2_cb.reload || p2_refill) && ctl.abort_stage[p2_buffer]) ? ERR_DEADLINE : ERR_NONE;
         p2_due = 1 << 30;
+      end
+    end
+  end
+
+  // Soft-buffer reports, always taken
+  assign sbdone.ready = 1'b1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sbdone.valid <= 1'b0;
+      report_queue.delete();
+      report_last_at = 0;
+    end else begin
+      sbdone.valid <= 1'b0;
+      if (report_queue.size() != 0 && report_queue[0].at <= cycle_count) begin
+        sb_report_t report;
+        report = report_queue.pop_front();
+        sbdone.valid <= 1'b1;
+        sbdone.tag <= TAG_W'(report.tag);
+        sbdone.cb <= C_W'(report.cb);
+        sbdone.err <= report.failed ? ERR_SB_WRITE : ERR_NONE;
+        report_in[report.tag][report.cb] = 1;
+        report_failed[report.tag][report.cb] = report.failed;
       end
     end
   end
@@ -681,6 +753,11 @@ module tb_sched;
             ctl.release_ctx[e] <= GCTX_W'(k);
             ctl.release_evicted[e] <= evicted;
             ctx_owner[k] = -1;
+            if (evicted && pinned(int'(core_cb[k].tag), int'(core_cb[k].cb))) begin
+              $display("FAIL: tag %0d CB %0d evicted, a combined block whose soft-buffer writes %s", core_cb[k].tag, core_cb[k].cb,
+                       report_in[core_cb[k].tag][core_cb[k].cb] ? "failed" : "had no report yet");
+              errors++;
+            end
             if (evicted) begin
               evicted_pending[core_cb[k].tag][core_cb[k].cb] = 1;
               evict_count[core_cb[k].tag][core_cb[k].cb]++;
@@ -818,6 +895,7 @@ module tb_sched;
   // several. A UE out of credit kept from a free context by one in credit is
   // not counted as waiting here.
   int held[UES];
+  int movable[UES];
   bit waiting[UES];
   int wait_start[UES];
   int wait_extra[UES];
@@ -890,18 +968,27 @@ module tb_sched;
       int most;
       int second;
       int most_ue;
-      for (int u = 0; u < UES; u++) held[u] = 0;
-      for (int k = 0; k < CTX_ALL; k++) if (ctx_owner[k] >= 0) held[ctx_owner[k]]++;
+      for (int u = 0; u < UES; u++) begin
+        held[u] = 0;
+        movable[u] = 0;
+      end
+      for (int k = 0; k < CTX_ALL; k++) begin
+        if (ctx_owner[k] >= 0) begin
+          held[ctx_owner[k]]++;
+          if (!(core_busy[k] && pinned(int'(core_cb[k].tag), int'(core_cb[k].cb)))) movable[ctx_owner[k]]++;
+        end
+      end
       most = 0;
       second = 0;
       most_ue = -1;
+      // A block that may not be evicted does not count towards two
       for (int u = 0; u < UES; u++) begin
-        if (held[u] > most) begin
+        if (movable[u] > most) begin
           second = most;
-          most = held[u];
+          most = movable[u];
           most_ue = u;
-        end else if (held[u] > second) begin
-          second = held[u];
+        end else if (movable[u] > second) begin
+          second = movable[u];
         end
       end
       for (int u = 0; u < UES; u++) begin
@@ -1038,6 +1125,8 @@ module tb_sched;
     double_charges = 0;
     deadline_events_seen = 0;
     evictions_seen = 0;
+    sb_fail_refills = 0;
+    sb_fail_held = 0;
     deadline_fails = 0;
     pooled_deadline_records = 0;
     reloads_seen   = 0;
@@ -2447,6 +2536,53 @@ module tb_sched;
     combined_pct = 50;
   endtask
 
+  // Soft-buffer write errors. First every write of UE 1 fails on 8-bit new
+  // data, so each of its evicted blocks must come back through phase 1. Then
+  // UE 1's blocks are combined and their writes fail, so none may be evicted
+  // and UE 2 waits until they end. Last a mix of formats, kinds and failures
+  // over every UE, with reports up to 400 cycles late, so that evictions and
+  // reloads meet reports still to come.
+  task automatic test_sb_write_fail();
+    int tag_a;
+    int tag_b;
+    int refills;
+    sb_fail_pct = 100;
+    combined_pct = 0;
+    test_eviction();
+    $display("writes failed, new data: %0d evictions, %0d 8-bit refills through phase 1", evictions_seen, sb_fail_refills);
+    if (evictions_seen == 0 || sb_fail_refills != evictions_seen) begin
+      $display("FAIL: writes failed, new data: every evicted block must come back through phase 1");
+      errors++;
+    end
+
+    combined_pct = 100;
+    do_reset();
+    send(1, CTX_ALL, 0, 400000, 3000, tag_a);
+    while (contexts_busy() < CTX_ALL && cycle_count < WATCHDOG) @(negedge clk);
+    send(2, 1, 0, 400000, 100, tag_b);
+    wait_done("writes failed, combined", 40000);
+    $display("writes failed, combined: %0d evictions, longest wait %0d cycles", evictions_seen, longest_wait);
+    if (evictions_seen != 0 || longest_wait <= EVICT_WINDOW) begin
+      $display("FAIL: writes failed, combined: no block may be evicted, and UE 2 must wait for one to end");
+      errors++;
+    end
+
+    sb4_pct = 50;
+    combined_pct = 50;
+    sb_fail_pct = 50;
+    report_max = 400;
+    refills = 0;
+    test_streams(UES, 3);
+    refills += sb_fail_refills;
+    test_streams(2, 6);
+    refills += sb_fail_refills;
+    $display("writes failed, mixed: %0d 8-bit refills through phase 1 in the last run, %0d in both", sb_fail_refills, refills);
+    sb4_pct = 0;
+    combined_pct = 50;
+    sb_fail_pct = 0;
+    report_max = 20;
+  endtask
+
   // Test 12: UCI start cursors and the one-block rule. Every job has UCI and
   // 4-bit soft buffers of new data, so each evicted block comes back through
   // phase 1, and the monitors check that each refill carries the start cursor
@@ -2630,6 +2766,7 @@ module tb_sched;
         "dropped_turn": test_dropped_turn();
         "round_robin": test_round_robin();
         "uci_cursor": test_uci_cursor();
+        "sb_write_fail": test_sb_write_fail();
         default: $fatal(1, "FAIL: unknown case %s", only_case);
       endcase
       if (errors == 0) $display("PASS: tb_sched case %s (%0d UEs, %0d contexts)", only_case, UES, CTX_ALL);
