@@ -4,7 +4,8 @@
 // written back, and cut into context columns. In the 4-bit format a beat holds
 // two stream words, expanded to levels on the way in and quantized and packed
 // on the way out. A reloaded block streams from its soft buffer alone, except a
-// 4-bit block of new data, which streams its staged values again. The table
+// block of new data that is 4-bit or lost a soft-buffer write, which streams
+// its staged values again. The table
 // takes the new fill length once the job's last block and every soft-buffer
 // write of the job came back clean, and the writer's end of the job empties
 // the entry when any record of it has an error.
@@ -117,13 +118,14 @@ module ly_harq
   logic [WORDS_W-1:0] beats_write;
   logic [WORDS_W-1:0] issue_word;
 
-  // Format of the block, and a 4-bit reload of new data, which the scheduler
-  // sends through phase 1 again instead of reading its quantized copy
+  // Format of the block, and a reload of new data that the scheduler sends
+  // through phase 1 again, because its soft buffer holds only the quantized
+  // copy or missed a write of the first load
   logic nibbles;
   logic from_llr;
 
   assign nibbles  = (cb.sb_format == SB_FORMAT_4);
-  assign from_llr = cb.reload && nibbles && !cb.combined;
+  assign from_llr = cb.reload && !cb.combined && (nibbles || cb.sb_lost);
 
   // A reload from the pool owns no staging buffer, so the deadline stop of the buffer it names is another block's
   logic stage_abort;
@@ -638,8 +640,8 @@ module ly_harq
       app_positions <= NCB_W'((32'(info_cols) + 32'(layers) - 2) * 32'(cb.zc));
       filler_lo <= NCB_W'(cb.kp) - NCB_W'(2 * 32'(cb.zc));
       filler_hi <= NCB_W'((32'(info_cols) - 2) * 32'(cb.zc));
-      // A reload reads its whole new fill and writes nothing. A 4-bit reload of
-      // new data reads no soft buffer and streams its staged values again.
+      // A reload reads its whole new fill and writes nothing. A reload of new
+      // data through phase 1 reads no soft buffer and streams its staged values again.
       words_read <= from_llr ? '0 : WORDS_W'((32'(cb.reload ? fill_new : fill_old) + WORD - 1) >> WORD_SHIFT);
       words_stage <= (cb.reload && !from_llr) ? '0 : WORDS_W'((32'(fill_new) + WORD - 1) >> WORD_SHIFT);
       words_write <= cb.reload ? '0 : WORDS_W'((32'(fill_new) + WORD - 1) >> WORD_SHIFT);

@@ -269,6 +269,8 @@ package ly_pkg;
     logic combined;
     logic flush_warn;
     logic reloaded;
+    // Set by the scheduler once a soft-buffer write of the first load has failed
+    logic sb_lost;
   } cb_t;
 
   // Decoder parameters saved in a context bank

@@ -143,6 +143,7 @@ module ly_sched_build
     out_cb.combined <= 1'b0;
     out_cb.flush_warn <= 1'b0;
     out_cb.reloaded <= 1'b0;
+    out_cb.sb_lost <= 1'b0;
   end
 
 endmodule

@@ -17,7 +17,7 @@ ERR_DEADLINE = 0x20
 CB_FIELDS = ["tag", "ue", "cb", "last", "reload", "bg2", "zc", "fold", "kp", "filler", "ncb", "c", "fill_end",
              "sb_addr", "sb_offset", "sb_base", "sb_limit", "harq", "ndi", "iter_cap", "err_in", "abort"]
 # Written after the knobs of the block line
-CB_FIELDS_LATE = ["sb_format", "combined_in"]
+CB_FIELDS_LATE = ["sb_format", "combined_in", "sb_lost"]
 
 # 4-bit soft-buffer quantizer of the specification's table
 THRESHOLDS = [1, 4, 7, 10, 15, 21, 29]
@@ -153,8 +153,9 @@ class Model:
         cols = kb + layers
         result = {"layers": layers, "writes": {}, "app": {}, "combined": job["combined"], "flush": job["flush"]}
         err = cb["err_in"]
-        # A 4-bit reload of new data is loaded again from its LLRs and reads no soft buffer
-        from_llr = cb["reload"] and cb["sb_format"] and not cb["combined_in"]
+        # A reload of new data whose soft buffer is 4-bit or missed a write is loaded again from its
+        # LLRs and reads no soft buffer
+        from_llr = cb["reload"] and (cb["sb_format"] or cb["sb_lost"]) and not cb["combined_in"]
         if err == 0:
             # A reload from the pool owns no staging buffer, so a stop of the one it names is not its own
             if cb["abort"] and (not cb["reload"] or from_llr):
@@ -242,7 +243,7 @@ def make_cb(rng, params, tag, ue, harq, ndi, bg2, zc, c, index, fill_fraction, s
         "fold": fold_of(zc, params["lanes"]), "kp": kp, "filler": filler, "ncb": ncb, "c": c, "fill_end": fill_end,
         "sb_addr": sb_base + sb_offset + index * stride, "sb_offset": sb_offset, "sb_base": sb_base,
         "sb_limit": limit if limit is not None else sb_base + 0x100000, "harq": harq, "ndi": ndi, "iter_cap": iter_cap,
-        "err_in": 0, "abort": 0, "sb_format": sb_format, "combined_in": 0,
+        "err_in": 0, "abort": 0, "sb_format": sb_format, "combined_in": 0, "sb_lost": 0,
     }
 
 
@@ -738,6 +739,23 @@ def main():
         written += list(out.cb(cb, random_staged(rng, cb, cb["fill_end"]))["writes"].keys())
         tag += 1
     out.check_memory(sorted(set(written)))
+
+    # Every soft-buffer write of an 8-bit job of new data fails. Its evicted block comes back
+    # through phase 1 with the write loss marked: phase 2 reads none of the stale soft buffer,
+    # writes nothing and gives the context the values of the first load.
+    out.start_job(tag)
+    cb = make_cb(rng, params, tag, 5, 9, 0, 1, mid_zc, 1, 0, 0.8, base_ue3 + 0x800000, 0)
+    lines.append("err_add %x %x 1" % (cb["sb_addr"], cb["sb_addr"] + cb["ncb"]))
+    staged = random_staged(rng, cb, cb["fill_end"])
+    first = out.cb(cb, staged, write_fail=True)
+    out.drain()
+    lines.append("err_clear")
+    reload = dict(cb)
+    reload["reload"] = 1
+    reload["sb_lost"] = 1
+    again = out.cb(reload, staged)
+    assert again["app"] == first["app"] and again["read_beats"] == 0 and not again["writes"] and not again["reloaded"]
+    tag += 1
 
     # A deadline stop while a retransmission still has soft-buffer reads to issue. The next
     # block, a first transmission on another process, reads no soft buffer, so none of the

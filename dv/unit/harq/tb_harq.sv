@@ -371,7 +371,7 @@ module tb_harq;
   end
 
   task automatic run_block(input int fd, input logic [BUF_W-1:0] stage_buffer);
-    longint field[27];
+    longint field[28];
     int unsigned count;
     longint word_index;
     logic [DATA_W-1:0] word;
@@ -394,7 +394,7 @@ module tb_harq;
     int unsigned mismatches;
     bit after_reset;
 
-    for (int i = 0; i < 27; i++) void'($fscanf(fd, "%h", field[i]));
+    for (int i = 0; i < 28; i++) void'($fscanf(fd, "%h", field[i]));
     cb = '0;
     cb.tag = TAG_W'(field[0]);
     cb.ue = UE_W'(field[1]);
@@ -418,6 +418,7 @@ module tb_harq;
     cb.iter_cap = ITER_W'(field[19]);
     cb.sb_format = field[25][0];
     cb.combined = field[26][0];
+    cb.sb_lost = field[27][0];
 
     // Staging contents
     stage_mem[stage_buffer].delete();
