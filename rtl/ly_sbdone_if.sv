@@ -39,6 +39,14 @@ interface ly_sbdone_if;
       input end_harq,
       input end_clean
   );
+  // The scheduler watches the reports taken
+  modport mon(
+      input valid,
+      input ready,
+      input tag,
+      input cb,
+      input err
+  );
   modport dst(
       input valid,
       input tag,

@@ -26,7 +26,8 @@ module ly_sched
     ly_ctl_if.sched ctl,
     ly_result_if.src fail,
     ly_cursor_if.dst start_cursor,
-    ly_cursor_if.src reload_cursor
+    ly_cursor_if.src reload_cursor,
+    ly_sbdone_if.mon sbdone
 );
 
   // Counts of contexts and staging buffers a UE holds, and the dispatch key
@@ -186,10 +187,30 @@ module ly_sched
   assign reload_cursor.buffer = dispatch.buffer;
   assign reload_cursor.cursor = refill_cursor;
 
-  // An evicted 4-bit block of new data is loaded again from its LLRs, because its
-  // soft buffer holds only the quantized copy. It takes a staging buffer, not a context.
+  // An evicted block of new data is loaded again from its LLRs when its soft
+  // buffer can't give the values it was loaded with: in the 4-bit format, which
+  // holds only the quantized copy, and after a failed soft-buffer write. It takes
+  // a staging buffer, not a context.
   always_comb begin
-    for (int r = 0; r < RELOADS; r++) pool_refill[r] = (pool_rec[r].sb_format == SB_FORMAT_4) && !pool_rec[r].combined;
+    for (int r = 0; r < RELOADS; r++) pool_refill[r] = (pool_rec[r].sb_format == SB_FORMAT_4 || pool_rec[r].sb_lost) && !pool_rec[r].combined;
+  end
+
+  // Soft-buffer reports of first loads, registered before they are matched
+  // against every context and pool entry
+  logic report_valid;
+  logic [TAG_W-1:0] report_tag;
+  logic [C_W-1:0] report_cb;
+  logic report_failed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) report_valid <= 1'b0;
+    else report_valid <= sbdone.valid && sbdone.ready;
+  end
+
+  always_ff @(posedge clk) begin
+    report_tag <= sbdone.tag;
+    report_cb <= sbdone.cb;
+    report_failed <= (sbdone.err == ERR_SB_WRITE);
   end
 
   assign commit_fresh = commit && !commit_refill;
@@ -393,6 +414,10 @@ module ly_sched
       .loaded_ctx(loaded_ctx),
       .loaded_err(loaded_err),
       .loaded_combined(loaded.cb.combined),
+      .report_valid(report_valid),
+      .report_tag(report_tag),
+      .report_cb(report_cb),
+      .report_failed(report_failed),
       .pool_flush(pool_flush),
       .flush_index(flush_index),
       .pool_refill(pool_refill),

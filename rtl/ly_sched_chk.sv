@@ -40,6 +40,7 @@ module ly_sched_chk
     input logic [1:0] ctx_state[CTX_ALL],
     input logic [UE_W-1:0] ctx_ue[CTX_ALL],
     input logic ctx_evict[CTX_ALL],
+    input logic ctx_pinned[CTX_ALL],
     input logic pool_valid[CTX_ALL],
     input logic tag_expired[JOBS],
     input cb_t ctx_rec[CTX_ALL],
@@ -205,7 +206,8 @@ module ly_sched_chk
   endgenerate
 
   // A UE holds at most one context of all slices while another UE has waited
-  // longer than the eviction window
+  // longer than the eviction window, unless every other one it holds is
+  // pinned (a combined block whose soft-buffer writes failed or are unreported)
   int wait_age[UES];
   logic long_wait;
   logic multi_holder;
@@ -224,9 +226,16 @@ module ly_sched_chk
     multi_holder = 1'b0;
     for (int u = 0; u < UES; u++) begin
       int held;
+      int movable;
       held = 0;
-      for (int k = 0; k < CTX_ALL; k++) if ((ctx_state[k] == CTX_LOADING || ctx_state[k] == CTX_RESIDENT) && ctx_ue[k] == UE_W'(u)) held++;
-      if (held > 1) multi_holder = 1'b1;
+      movable = 0;
+      for (int k = 0; k < CTX_ALL; k++) begin
+        if ((ctx_state[k] == CTX_LOADING || ctx_state[k] == CTX_RESIDENT) && ctx_ue[k] == UE_W'(u)) begin
+          held++;
+          if (!(ctx_state[k] == CTX_RESIDENT && ctx_pinned[k])) movable++;
+        end
+      end
+      if (held > 1 && movable > 0) multi_holder = 1'b1;
     end
   end
 
@@ -334,6 +343,7 @@ bind ly_sched ly_sched_chk u_ly_sched_chk (
     .ctx_state(ctx_state_bits),
     .ctx_ue(ctx_ue),
     .ctx_evict(ctx_evict),
+    .ctx_pinned(u_ctx.ctx_pinned),
     .pool_valid(pool_valid),
     .tag_expired(tag_expired),
     .ctx_rec(ctx_rec),

@@ -6,7 +6,8 @@
 // behind the waiting rule while a UE waits for a buffer, one staged block
 // takes a free context anyway and its buffer is owed to the waiting UEs.
 // Starts, reservations and evictions are picked in one cycle and committed
-// in the next.
+// in the next. A block is only reloaded from its soft buffer once the load
+// path has reported its first load's writes, and only when they were clean.
 module ly_sched_ctx
   import ly_pkg::*;
   import ly_uci_pkg::uci_cursor_t;
@@ -32,6 +33,10 @@ module ly_sched_ctx
     input logic [GCTX_W-1:0] loaded_ctx,
     input err_e loaded_err,
     input logic loaded_combined,
+    input logic report_valid,
+    input logic [TAG_W-1:0] report_tag,
+    input logic [C_W-1:0] report_cb,
+    input logic report_failed,
     input logic pool_flush,
     input logic [GCTX_W-1:0] flush_index,
     input logic pool_refill[RELOADS],
@@ -191,6 +196,33 @@ module ly_sched_ctx
     end
   end
 
+  // Soft-buffer reports. A first load's report is open from its phase-2 start
+  // until the load path has every write response of it, and a failed write
+  // marks the record. The write responses can come long after the load ends,
+  // so an eviction or a reload may be due before the report.
+  //
+  // A block of new data is evicted as usual. Its pool entry waits for the
+  // report, then reloads from its soft buffer or, after a failed write, goes
+  // through phase 1 again. A combined block is not evicted while its report is
+  // open or after a failed write, because its values exist only in the soft
+  // buffer.
+  logic ctx_report_open[CTX_ALL];
+  logic ctx_pinned[CTX_ALL];
+  logic pool_report_open[RELOADS];
+  logic ctx_report_hit[CTX_ALL];
+  logic pool_report_hit[RELOADS];
+
+  always_comb begin
+    for (int k = 0; k < CTX_ALL; k++) begin
+      ctx_report_hit[k] = report_valid && (ctx_state[k] == CTX_LOADING || ctx_state[k] == CTX_RESIDENT) && ctx_rec[k].tag == report_tag &&
+          ctx_rec[k].cb == report_cb;
+      ctx_pinned[k] = ctx_rec[k].combined && (ctx_report_open[k] || ctx_rec[k].sb_lost);
+    end
+    for (int r = 0; r < RELOADS; r++) begin
+      pool_report_hit[r] = report_valid && pool_valid[r] && pool_rec[r].tag == report_tag && pool_rec[r].cb == report_cb;
+    end
+  end
+
   //--------------------------------------------------------------------------
   // Phase-2 start, reservation and eviction, at most one a cycle
   //--------------------------------------------------------------------------
@@ -323,7 +355,7 @@ module ly_sched_ctx
 
   always_comb begin
     for (int r = 0; r < RELOADS; r++) begin
-      cand_valid[r] = pool_valid[r] && !pool_refill[r] && !pool_expired[r] && rank_allowed[pool_rank[r]];
+      cand_valid[r] = pool_valid[r] && !pool_refill[r] && !pool_report_open[r] && !pool_expired[r] && rank_allowed[pool_rank[r]];
       cand_rank[r] = pool_rank[r];
       cand_ctx[r] = pool_reserved[r] ? pool_reserved_ctx[r] : free_ctx;
       cand_buf[r] = '0;
@@ -478,9 +510,10 @@ module ly_sched_ctx
       (reserve_held == '0);
   assign reserve_go = reserve_wait_q && ctx_state[reserve_ctx] == CTX_FREE && pending_q[reserve_ue];
 
-  // Eviction of the newest resident context of the UE holding the most. It
-  // is picked and committed like a start, and dropped if the context was
-  // released or stopped meanwhile or its UE no longer holds two.
+  // Eviction of the newest resident context of the UE holding the most,
+  // passing over pinned ones. It is picked and committed like a start, and
+  // dropped if the context was released or stopped meanwhile or its UE no
+  // longer holds two.
   logic victim_ctx  [CTX_ALL];
   logic evict_found;
   logic [GCTX_W-1:0] evict_cand;
@@ -491,7 +524,7 @@ module ly_sched_ctx
     evict_pending = 1'b0;
     for (int k = 0; k < CTX_ALL; k++) if (ctx_evict[k]) evict_pending = 1'b1;
     for (int k = 0; k < CTX_ALL; k++) begin
-      victim_ctx[k] = (ctx_state[k] == CTX_RESIDENT) && (ctx_ue[k] == victim_ue_q) && !ctx_abort[k] && !ctx_expired[k];
+      victim_ctx[k] = (ctx_state[k] == CTX_RESIDENT) && (ctx_ue[k] == victim_ue_q) && !ctx_abort[k] && !ctx_expired[k] && !ctx_pinned[k];
     end
     evict_found = 1'b0;
     evict_cand  = '0;
@@ -520,7 +553,8 @@ module ly_sched_ctx
         one_loaded = 1'b1;
       end
     end
-    evict_go = evict_wait_q && ctx_state[evict_ctx] == CTX_RESIDENT && !ctx_abort[evict_ctx] && !ctx_expired[evict_ctx] && two_loaded;
+    evict_go = evict_wait_q && ctx_state[evict_ctx] == CTX_RESIDENT && !ctx_abort[evict_ctx] && !ctx_expired[evict_ctx] && !ctx_pinned[evict_ctx] &&
+        two_loaded;
   end
 
   assign phase2.valid = phase2_valid_q;
@@ -621,11 +655,13 @@ module ly_sched_ctx
         ctx_evict[k] <= 1'b0;
         ctx_abort[k] <= 1'b0;
         ctx_expired[k] <= 1'b0;
+        ctx_report_open[k] <= 1'b0;
         for (int j = 0; j < CTX_ALL; j++) ctx_newer[k][j] <= 1'b0;
       end
       for (int r = 0; r < RELOADS; r++) begin
         pool_valid[r] <= 1'b0;
         pool_expired[r] <= 1'b0;
+        pool_report_open[r] <= 1'b0;
       end
     end else begin
       for (int k = 0; k < CTX_ALL; k++) ctx_expired[k] <= expired_next(ctx_expired[k], ctx_rec[k].tag);
@@ -637,6 +673,8 @@ module ly_sched_ctx
         ctx_ue[assign_ctx] <= assign_rec.ue;
         ctx_rec[assign_ctx] <= assign_rec;
         ctx_expired[assign_ctx] <= expired_next(1'b0, assign_rec.tag);
+        // A reload from the pool left it after its report
+        ctx_report_open[assign_ctx] <= !assign_rec.reload;
         for (int j = 0; j < CTX_ALL; j++) begin
           ctx_newer[assign_ctx][j] <= (GCTX_W'(j) != assign_ctx);
           ctx_newer[j][assign_ctx] <= 1'b0;
@@ -651,6 +689,20 @@ module ly_sched_ctx
       // End of phase 2. The combined flag comes from phase 2 and decides how an eviction reloads.
       if (loaded_take) ctx_state[loaded_ctx] <= (loaded_err == ERR_NONE) ? CTX_RESIDENT : CTX_FREE;
       if (loaded_take) ctx_rec[loaded_ctx].combined <= loaded_combined;
+
+      // Soft-buffer reports
+      for (int k = 0; k < CTX_ALL; k++) begin
+        if (ctx_report_hit[k]) begin
+          ctx_report_open[k] <= 1'b0;
+          if (report_failed) ctx_rec[k].sb_lost <= 1'b1;
+        end
+      end
+      for (int r = 0; r < RELOADS; r++) begin
+        if (pool_report_hit[r]) begin
+          pool_report_open[r] <= 1'b0;
+          if (report_failed) pool_rec[r].sb_lost <= 1'b1;
+        end
+      end
 
       // Reservations of UEs that no longer have anything to load
       for (int k = 0; k < CTX_ALL; k++) begin
@@ -677,6 +729,8 @@ module ly_sched_ctx
             pool_valid[pool_slot[e]] <= 1'b1;
             pool_rec[pool_slot[e]]   <= ctx_rec[release_ctx[e]];
             pool_expired[pool_slot[e]] <= expired_next(ctx_expired[release_ctx[e]], ctx_rec[release_ctx[e]].tag);
+            pool_report_open[pool_slot[e]] <= ctx_report_open[release_ctx[e]] && !ctx_report_hit[release_ctx[e]];
+            if (ctx_report_hit[release_ctx[e]] && report_failed) pool_rec[pool_slot[e]].sb_lost <= 1'b1;
           end
         end
       end

@@ -33,6 +33,8 @@ module ly_sched_ctx_chk
     input logic [UE_W-1:0] reserve_ue,
     input logic evict_go,
     input logic [GCTX_W-1:0] evict_ctx,
+    input logic evict_pinned,
+    input logic assign_report_open,
     input logic phase2_valid,
     input logic phase2_ready
 );
@@ -86,9 +88,17 @@ module ly_sched_ctx_chk
   assign_after_handoff :
   assert property (@(posedge clk) disable iff (!rst_n) assign_go |-> !phase2_valid);
 
-  // An evicted 4-bit block of new data never loads its quantized copy: it comes back through a staging buffer
+  // An evicted block of new data whose soft buffer can't give its values (the 4-bit copy, or a failed
+  // write) comes back through a staging buffer, and no block leaves the pool before its report
   refill_not_from_pool :
-  assert property (@(posedge clk) disable iff (!rst_n) assign_go && assign_from_pool |-> !(assign_rec.sb_format == SB_FORMAT_4 && !assign_rec.combined));
+  assert property (@(posedge clk) disable iff (!rst_n) assign_go && assign_from_pool |->
+      !((assign_rec.sb_format == SB_FORMAT_4 || assign_rec.sb_lost) && !assign_rec.combined));
+  pool_start_after_report :
+  assert property (@(posedge clk) disable iff (!rst_n) assign_go && assign_from_pool |-> !assign_report_open);
+
+  // A combined block with a failed or unreported write is never evicted
+  evict_not_pinned :
+  assert property (@(posedge clk) disable iff (!rst_n) evict_go |-> !evict_pinned);
 
   // A free context is taken on the slice with fewer contexts in use, and on
   // a tie on the slice not picked last
@@ -155,6 +165,8 @@ bind ly_sched_ctx ly_sched_ctx_chk #(
     .reserve_ue(reserve_ue),
     .evict_go(evict_go),
     .evict_ctx(evict_ctx),
+    .evict_pinned(ctx_pinned[evict_ctx]),
+    .assign_report_open(pool_report_open[assign_pool]),
     .phase2_valid(phase2.valid),
     .phase2_ready(phase2.ready)
 );

@@ -191,7 +191,8 @@ module ly_top
       .ctl(ctl.sched),
       .fail(fail_result.src),
       .start_cursor(start_cursor.dst),
-      .reload_cursor(reload_cursor.src)
+      .reload_cursor(reload_cursor.src),
+      .sbdone(sbdone.mon)
   );
 
   // Load phase 1

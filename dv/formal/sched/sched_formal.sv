@@ -58,6 +58,7 @@ module sched_formal
   ly_result_if fail ();
   ly_cursor_if start_cursor ();
   ly_cursor_if reload_cursor ();
+  ly_sbdone_if sbdone ();
 
   logic rst_n;
 
@@ -77,11 +78,19 @@ module sched_formal
       .ctl(ctl),
       .fail(fail),
       .start_cursor(start_cursor),
-      .reload_cursor(reload_cursor)
+      .reload_cursor(reload_cursor),
+      .sbdone(sbdone)
   );
 
   // No start cursors
   assign start_cursor.valid  = 1'b0;
+
+  // Every soft-buffer report of a first load is clean and comes with the end of its second phase
+  assign sbdone.valid = loaded.valid && loaded.ready && !loaded.cb.reload;
+  assign sbdone.ready = 1'b1;
+  assign sbdone.tag = loaded.cb.tag;
+  assign sbdone.cb = loaded.cb.cb;
+  assign sbdone.err = ERR_NONE;
   assign start_cursor.buffer = '0;
   assign start_cursor.cursor = '0;
 

@@ -41,7 +41,8 @@ module tb_sched;
       .ctl(ctl),
       .fail(fail),
       .start_cursor(start_cursor),
-      .reload_cursor(reload_cursor)
+      .reload_cursor(reload_cursor),
+      .sbdone(sbdone)
   );
 
   // Circulants of one refill at weight 1. The share windows below are counted
@@ -2539,9 +2540,10 @@ module tb_sched;
   // Soft-buffer write errors. First every write of UE 1 fails on 8-bit new
   // data, so each of its evicted blocks must come back through phase 1. Then
   // UE 1's blocks are combined and their writes fail, so none may be evicted
-  // and UE 2 waits until they end. Last a mix of formats, kinds and failures
-  // over every UE, with reports up to 400 cycles late, so that evictions and
-  // reloads meet reports still to come.
+  // and UE 2 waits until they end. The first part then runs again with every
+  // report 300 to 400 cycles late, with failed and with clean writes, so that
+  // the evicted block waits in the pool for its report. Last a mix of formats,
+  // kinds and failures over every UE, with reports up to 400 cycles late.
   task automatic test_sb_write_fail();
     int tag_a;
     int tag_b;
@@ -2567,10 +2569,25 @@ module tb_sched;
       errors++;
     end
 
+    // Reports 300 to 400 cycles after the load, so that the evicted block of
+    // new data waits in the pool for its report, with failed and clean writes
+    combined_pct = 0;
+    report_min = 300;
+    report_max = 400;
+    test_eviction();
+    $display("late reports, writes failed: %0d evictions, %0d 8-bit refills through phase 1", evictions_seen, sb_fail_refills);
+    if (evictions_seen == 0 || sb_fail_refills != evictions_seen) begin
+      $display("FAIL: late reports, writes failed: every evicted block must come back through phase 1");
+      errors++;
+    end
+    sb_fail_pct = 0;
+    test_eviction();
+    $display("late reports, writes clean: %0d evictions, %0d reloads", evictions_seen, reloads_seen);
+
     sb4_pct = 50;
     combined_pct = 50;
     sb_fail_pct = 50;
-    report_max = 400;
+    report_min = 1;
     refills = 0;
     test_streams(UES, 3);
     refills += sb_fail_refills;
@@ -2580,6 +2597,7 @@ module tb_sched;
     sb4_pct = 0;
     combined_pct = 50;
     sb_fail_pct = 0;
+    report_min = 1;
     report_max = 20;
   endtask
 
