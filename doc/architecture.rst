@@ -178,7 +178,8 @@ Phase 2 streams the staging buffer at 32 positions a cycle. The combined
 values are written through to the soft buffer during the load rather than
 after decoding, so every failed code block already has its soft buffer in
 memory and no copy of the channel LLRs outlives the load. The same soft buffer
-is the source when an evicted code block is loaded again.
+is the source when an evicted code block is loaded again, unless a write to it
+failed (see ly_sched below).
 
 4-bit soft buffers
 ~~~~~~~~~~~~~~~~~~
@@ -215,7 +216,9 @@ evicted block of a new-data job (combined flag 0) is loaded again from its LLRs
 through phase 1. ly_harq recognizes such a reload by the format and the flag,
 reads no soft buffer, streams the staged values and writes nothing. A block of
 a 4-bit retransmission has no other copy, so it reloads from its soft buffer,
-and ly_harq sets the reload flag in its record. A reload from the pool owns no
+and ly_harq sets the reload flag in its record. An 8-bit block of new data
+whose first load lost a soft-buffer write comes back through phase 1 in the
+same way, with sb_lost set in its record by the scheduler. A reload from the pool owns no
 staging buffer, so ly_harq ignores the deadline stop of the buffer it names.
 
 HARQ table and job ends
@@ -465,7 +468,7 @@ Each code block's start cursor travels with it, in its staging-buffer record,
 its context record and, after an eviction, its reload-pool entry. ly_uci
 reports the cursor to ly_sched with the staging buffer when it takes a fresh
 block, well before the block's first load phase can end, and ly_sched hands it
-back beside the dispatch of a reload. A 4-bit
+back beside the dispatch of a reload. A
 new-data block that is reloaded from its LLRs walks again from that cursor.
 The reload walks only to its last UL-SCH RE, asks the fetch only for the beats
 that hold its own UL-SCH LLRs (a run of UCI-only beats is passed over on
@@ -841,6 +844,29 @@ dispatch. Only phase 2 knows whether a job combined, so ly_sched_ctx copies the
 combined flag into the context's record at the end of each second load phase.
 An evicted block of a 4-bit retransmission reloads from the pool as in the
 8-bit format.
+
+A failed soft-buffer write leaves a buffer that can't give the code block its
+values again. The write responses of a block come back well after its load
+ends, so an eviction or a reload can be due before we know. ly_sched therefore
+watches the reports that ly_harq sends to ly_wr, and ly_sched_ctx keeps each
+first load's report open in its context and pool entry until the report
+arrives. A failed write sets sb_lost in the record.
+
+* A block of new data is evicted as usual. Its pool entry takes no context
+  before the report, and after a failed write it becomes a refill through
+  phase 1, since its LLRs give the same values again.
+* A combined block has no copy but its soft buffer, so it is pinned: it is
+  not evicted while its report is open or after a failed write. The eviction
+  takes the newest context of the same UE that isn't pinned. When every other
+  context of that UE is pinned, a waiting UE waits until a pinned block ends
+  or its report comes.
+
+For example, UE 0 holds every context with 8-bit blocks of new data whose
+writes all returned SLVERR, and UE 1 posts a job. The newest block of UE 0 is
+evicted, waits in the pool for its report, and then goes through both load
+phases again from its LLRs, so it decodes as it would have without eviction
+and its record carries SB_WRITE. Had the blocks been combined, none would be
+evicted and UE 1 would wait for the first of them to end.
 
 The waiting rule can also jam every staging buffer. If each holds a staged
 block of a UE that already has a context, none of these blocks may take a free
