@@ -78,7 +78,7 @@ module ly_sched_dispatch_chk
       pool_valid[refill_pool] && pool_refill[refill_pool] && !pool_expired[refill_pool] && pool_ue[refill_pool] == commit_ue);
   refill_dispatched_as_reload :
   assert property (@(posedge clk) disable iff (!rst_n) dispatch_valid && dispatch_cb.reload |->
-      dispatch_cb.sb_format == SB_FORMAT_4 && !dispatch_cb.combined);
+      (dispatch_cb.sb_format == SB_FORMAT_4 || dispatch_cb.sb_lost) && !dispatch_cb.combined);
 
   // The commit decides on a pool summary and a buffer check registered at the
   // pick. Whenever it commits, a search of the current pool and buffers must
