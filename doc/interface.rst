@@ -1232,11 +1232,15 @@ error, its record carries its own error. An evicted code block is loaded again
 later and decodes from the start. In the 8-bit format it is reloaded from its
 soft buffer, and in the 4-bit format a code block of a job that was new data is
 loaded again from its LLRs, with the job's ``L_old`` of 0. Both give the
-results the code block would have had without eviction. A code block of a 4-bit
-retransmission is reloaded from its soft buffer, so it decodes from the levels
-of its stored nibbles (as the initial APP values above, with each combined
-value replaced by the level it was stored as). Its status record carries the
-reload flag, and only such a record does.
+results the code block would have had without eviction. A code block of new
+data whose soft-buffer writes ended with an error is loaded again from its LLRs
+in either format, once every write response of it has returned. A combined code
+block is not evicted while a soft-buffer write response of it is outstanding or
+after one returned an error, because its soft buffer is then its only copy. A
+code block of a 4-bit retransmission is reloaded from its soft buffer, so it
+decodes from the levels of its stored nibbles (as the initial APP values above,
+with each combined value replaced by the level it was stored as). Its status
+record carries the reload flag, and only such a record does.
 
 CRCs
 ~~~~
@@ -1540,8 +1544,12 @@ has lasted 400 cycles while another UE holds more than one context also causes
 an eviction, even when a context is free, because a UE behind stuck staging
 buffers or out of credit cannot use it. The eviction takes place within 1,000
 cycles of the start of the wait, plus the rest of a second load phase when the
-context being evicted is still loading. Outside that window, a UE holds at most
-one context while another UE waits, counting the contexts of every slice.
+context being evicted is still loading, and plus the time until its last
+soft-buffer write response when it holds a combined code block. Outside that
+window, a UE holds at most one context while another UE waits, counting the
+contexts of every slice. The exception is a combined code block whose
+soft-buffer write returned an error, which keeps its context until it is
+unloaded.
 
 A UE that holds a context takes another only while no UE without a context has
 a code block ready for dispatch, staged or in the reload pool. For example, a
