@@ -285,6 +285,54 @@ class JobTest(unittest.TestCase):
             self.assertEqual(record.pack()[1], bytes([0xFF] * block.RECORD_BYTES))
         self.assertFalse(self.model.ues[UE].harq[7].valid)
 
+    def test_no_iteration_since_load_clears_flags(self):
+        d = descriptor(bg2=0, zc=8, kp=168, filler=8, c=3, c_first=0, e_rest=216, tbcrc24=1, ncb=528, harq=9)
+        tb, llrs = transmit_job(self.rng, d, sigma=1.0)
+        post(self.model, d, llrs)
+        self.model.run(cycle=100)
+
+        # Clean LLRs, so the CRC24B of the channel's own decisions holds before any iteration
+        again = dataclasses.replace(d, rv=2, llr_addr=LLR_BASE + 0x1000, status_addr=STATUS + 0x40, sw_tag=2)
+        _, llrs2 = transmit_job(self.rng, again, sigma=1.0, tb=tb)
+        post(self.model, again, llrs2)
+        events = {("deadline", UE, 1, 0): 0, ("deadline", UE, 1, 1): 1, ("deadline", UE, 1, 2): "waiting"}
+        done = self.model.run(cycle=200, events=events)
+        records = [record_fields(self.model.memory.read(STATUS + 0x40 + 8 * i, 8)) for i in range(3)]
+        self.assertEqual(self.model.memory.read(STATUS + 0x40, 1), bytes(1))
+        self.assertEqual((records[0]["iterations"], records[0]["weight"], records[0]["error"]),
+                         (0, 0xFFFF, block.ERR_DEADLINE))
+        self.assertEqual((records[1]["iterations"], records[1]["combined"]), (1, 1))
+        self.assertEqual(records[2]["combined"], 0)
+        self.assertEqual(done[0].error, block.ERR_DEADLINE)
+        self.assertEqual(self.model.read_reg(0x58)[0], 3)
+
+        # The flush flag stays on a record with no iteration
+        post(self.model, dataclasses.replace(d, status_addr=STATUS + 0x80, sw_tag=3), llrs)
+        self.model.run(cycle=250)
+        reshaped = dataclasses.replace(again, ncb=520, status_addr=STATUS + 0xC0, sw_tag=4)
+        post(self.model, reshaped, llrs2)
+        self.model.run(cycle=300, events={("deadline", UE, 3, 0): 0, ("deadline", UE, 3, 1): "loading",
+                                          ("deadline", UE, 3, 2): "waiting"})
+        flags = self.model.memory.read(STATUS + 0xC0, 24)[0::8]
+        self.assertEqual(flags, bytes([0x08] * 3))
+
+    def test_reload_stopped_before_iteration(self):
+        model = block.Block("small")
+        configure(model)
+        model.write_reg(ue_reg(0x04), 1 << 16)
+        d = descriptor(harq=3, iter_cap=4)
+        tb, llrs = transmit_job(self.rng, d, sigma=30.0)
+        post(model, d, llrs)
+        model.run(cycle=100)
+        again = dataclasses.replace(d, rv=2, llr_addr=LLR_BASE + 0x1000, status_addr=STATUS + 0x40, sw_tag=2)
+        _, llrs2 = transmit_job(self.rng, again, sigma=30.0, tb=tb)
+        post(model, again, llrs2)
+        model.run(cycle=200, events={("deadline", UE, 1, 0): 0, ("reload", UE, 1, 0): True})
+        record = record_fields(model.memory.read(STATUS + 0x40, 8))
+        self.assertEqual(model.memory.read(STATUS + 0x40, 1), bytes(1))
+        self.assertEqual((record["iterations"], record["weight"], record["error"]), (0, 0xFFFF, block.ERR_DEADLINE))
+        self.assertEqual(model.reload_variants, [])
+
     def test_deadline_in_read_only_pass(self):
         d = descriptor(iter_cap=3, harq=6)
         _, llrs = transmit_job(self.rng, d, sigma=40.0)

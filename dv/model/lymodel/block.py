@@ -718,9 +718,9 @@ class Block:
             abort_after = stop if isinstance(stop, int) else None
             out_address = d.out_addr + index * payload_bytes
             reload = reloadable and events.get(("reload",) + key, False)
+            record.reloaded = reload
             data = self._decode_block(record, shape, load.requantize(buffer) if reload else buffer, l_new, layers, d,
                                       abort_after)
-            record.reloaded = reload
             if record.error != ERR_NONE:
                 entry_valid = False
 
@@ -731,7 +731,7 @@ class Block:
                 self.expected.unknown(out_address, payload_bytes)
 
             # The other outcome, taken when the code block is evicted and reloaded
-            if reloadable and not reload:
+            if reloadable and not reload and record.iterations:
                 other = Record(index, combined=combined, flushed=flushed, reloaded=True)
                 other_data = self._decode_block(other, shape, load.requantize(buffer), l_new, layers, d, abort_after,
                                                 count=False)
@@ -822,6 +822,10 @@ class Block:
             record.error = ERR_DEADLINE
             self.counters["deadline_aborts"] += count
         record.passed = verdict.passed and record.error == ERR_NONE
+
+        # Stopped with no iteration since its last load (also during a reload): only the flush flag is kept
+        if not outcome.iterations:
+            record.crc24b_ok = record.combined = record.reloaded = False
         return np.packbits(verdict.payload).tobytes()
 
     def _verdict(self, number, sequence, slot, d, records, result_error):
