@@ -1682,6 +1682,23 @@ module tb_top;
     if (got != want) fail($sformatf("program line %0d: %0d fields, %0d expected", line_no, got, want));
   endfunction
 
+  // Counter 0x0058 against the DEADLINE records among N records at A. Both
+  // kinds of record must be present, so that the stops straddle the end of
+  // the decode.
+  task automatic stop_count(longint address, int records, int counter, int line_no);
+    int stopped;
+    logic [31:0] value;
+    stopped = 0;
+    for (int i = 0; i < records; i++) begin
+      if (!u_mem.byte_written(address + 8 * i + 4)) fail($sformatf("program line %0d: status record %0d never written", line_no, i));
+      else if (u_mem.peek_byte(address + 8 * i + 4) == 8'h20) stopped++;
+    end
+    reg_read(counter, value);
+    $display("records with DEADLINE: %0d of %0d, counter 0x%04h: %0d", stopped, records, counter, value);
+    if (value != 32'(stopped)) fail($sformatf("program line %0d: counter 0x%04h reads %0d, %0d records carry DEADLINE", line_no, counter, value, stopped));
+    if (stopped == 0 || stopped == records) fail($sformatf("program line %0d: the stops did not straddle the end of the decode", line_no));
+  endtask
+
   task automatic run_program();
     int            fd;
     string         text;
@@ -1838,6 +1855,49 @@ module tb_top;
           need($sscanf(text, "%s %d", command, a), 2, line_no);
           $display("read beats of ID %0d in [0x%010h, 0x%010h): %0d", beat_id, beat_lo, beat_hi, beats_seen);
           if (beats_seen != a) fail($sformatf("program line %0d: %0d read beats, expected %0d", line_no, beats_seen, a));
+        end
+        "beatpart": begin
+          // Step S of L reached when part of the N beats of the range was read since beats
+          string label;
+          meet_t item;
+          need($sscanf(text, "%s %s %d %d", command, label, a, b), 4, line_no);
+          item.offset = a;
+          item.after  = beats_seen > 0 && beats_seen < b;
+          meets[label].push_back(item);
+          $display("%0d: %s step %0d: %0d read beats of %0d", cycle, label, a, beats_seen, b);
+        end
+        "zerorec": begin
+          // Step S of L reached when the record at A has zero iterations after N soft-buffer beats were written
+          string label;
+          meet_t item;
+          longint flags_want, written;
+          logic [7:0] flags, iterations;
+          logic [15:0] weight;
+          need($sscanf(text, "%s %s %d %h %h %d", command, label, a, b, flags_want, written), 6, line_no);
+          flags = u_mem.peek_byte(b);
+          iterations = u_mem.peek_byte(b + 1);
+          weight = {u_mem.peek_byte(b + 3), u_mem.peek_byte(b + 2)};
+          $display("%0d: %s step %0d: flags %02h, %0d iterations, weight %04h, %0d soft-buffer beats written", cycle, label, a, flags, iterations,
+                   weight, sb_write_beats);
+          if (iterations == 0 && (flags != 8'(flags_want) || weight != 16'hFFFF))
+            fail($sformatf("program line %0d: record with no iteration has flags %02h and weight %04h, expected %02h and ffff", line_no, flags, weight,
+                           flags_want));
+          item.offset = a;
+          item.after  = iterations == 0 && sb_write_beats == written;
+          meets[label].push_back(item);
+        end
+        "some": begin
+          string label;
+          int hits;
+          need($sscanf(text, "%s %s", command, label), 2, line_no);
+          hits = 0;
+          if (meets.exists(label)) foreach (meets[label][i]) hits += meets[label][i].after;
+          $display("%s: %0d steps reached", label, hits);
+          if (hits == 0) fail($sformatf("program line %0d: no step of %s reached", line_no, label));
+        end
+        "stopcount": begin
+          need($sscanf(text, "%s %h %d %h", command, a, b, c), 4, line_no);
+          stop_count(a, int'(b), int'(c), line_no);
         end
         "bellat": begin
           longint after, prod_addr, prod;
