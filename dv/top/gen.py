@@ -3032,6 +3032,242 @@ def deadline_at_dispatch(case):
     case.finish()
 
 
+# Stops, records and counters
+
+STOP_PHASE_STEP = 8
+STOP_AFTER = 160
+STOP_W_STALL = 90
+FLUSH_DEADLINE = 900
+
+
+def sb_beats(descriptor, ue, index=0):
+    """First and end address of a code block's soft buffer, and its beats for the process's stored length."""
+    entry = ue.harq[descriptor.harq]
+    first = ue.snapshot()["sb_base"] + descriptor.sb_offset + index * descriptor.stride
+    return first, first + descriptor.stride, -(-load.extent(entry.length, entry.form) // LINE)
+
+
+def harq_stop_resume(case):
+    """Retransmissions stopped while their first block reads the soft buffer, each followed by new data on
+    another process.
+
+    The block issues its soft-buffer reads within a few cycles, and the stop follows the deadline at the scan of
+    the job's tag, so the doorbells move along the scan in steps of a few cycles with the deadline fixed just
+    before the reads. Slow write data keeps the block in its load whatever the step. Some step must read part of
+    the soft buffer before the stop, and nothing of it may be read after the stop, by the stopped block or by the
+    next job's first block.
+    """
+    case.watchdog = 3_000_000
+    case.start()
+    quiet_memory(case)
+    ue = case.add_ue(1)
+    period = block.TAGS_PER_UE * case.ue_count
+    prod = ue_reg(ue.number, 0x14)
+    shape = dict(qm=4, layers=2, e=2640, ncb=4224, snr=10)
+    stopped = None
+    for step, phase in enumerate(range(0, period, STOP_PHASE_STEP)):
+        harq = step % block.HARQ_PROCESSES
+        tb = case.new_tb(1, 64, 1320, c=3)
+        if stopped is not None:
+            case.cmd(f"beats {ID_SB_READ} {stopped[0]:x} {stopped[1]:x}")
+        case.post(ue, tb, harq=harq, **shape)
+        case.doorbell(ue)
+        case.sync()
+        if stopped is not None:
+            case.cmd("beatcheck 0")
+
+        sequence = case.model.ues[ue.number].fetched
+        retx = case.post(ue, tb, rv=2, harq=harq, deadline=1000, **shape)
+        first, end, beats = sb_beats(retx, case.model.ues[ue.number])
+        address = ue.base + DESC_OFFSET + block.DESC_BYTES * ((ue.slot - 1) % ue.ring)
+        case.cmd(f"stall 0 0 0 {STOP_W_STALL} 0")
+        case.cmd(f"beats {ID_SB_READ} {first:x} {end:x}")
+        case.cmd(f"bellat {period} {phase} {address + 20:x} {STOP_AFTER} {prod:04x} {ue.slot:08x}")
+        case.model.write_reg(prod, ue.slot)
+        events = {("deadline", ue.number, sequence, cb): "loading" for cb in range(3)}
+        case.sync(events={**events, ("open", ue.number, sequence): []})
+        case.cmd(f"beatpart stopped {step} {beats}")
+        case.cmd("stall 0 0 0 0 0")
+        stopped = (first, first + 3 * retx.stride)
+
+    case.cmd(f"beats {ID_SB_READ} {stopped[0]:x} {stopped[1]:x}")
+    case.post(ue, case.new_tb(1, 64, 1320, c=3), harq=(harq + 1) % block.HARQ_PROCESSES, **shape)
+    case.doorbell(ue)
+    case.sync()
+    case.cmd("beatcheck 0")
+    case.cmd("some stopped")
+    case.finish()
+
+
+def flush_fail_records(case):
+    """The flush flag on records formed without a decode: an LLR read error and deadlines before the load.
+
+    Each job is another Ncb under the NDI of a valid buffer, so every one of its records carries the flush flag.
+    """
+    case.watchdog = 600_000
+    case.start()
+    ue = case.add_ue(5)
+    tb = case.new_tb(1, 64, 1376, c=3)
+    g = 3 * 1376 * 2
+    case.post(ue, tb, qm=2, g=g, harq=4, ndi=0, snr=8)
+    case.doorbell(ue)
+    case.sync()
+    descriptor = case.post(ue, tb, qm=2, rv=2, g=g, ncb=4096, harq=4, ndi=0, snr=8)
+    case.cmd(f"errr {llr_line(descriptor, 1)} 1")
+    case.doorbell(ue)
+    case.sync(events={("llr_read", ue.number, 1, 1): True})
+    case.cmd("errclr")
+    case.write(block.REG_IRQ_STATUS, 0x10)
+
+    case.post(ue, tb, qm=2, g=g, harq=4, ndi=1, snr=8)
+    case.doorbell(ue)
+    case.sync()
+    case.cmd("latid 0 5 20")
+    case.cmd(f"latid {ID_LLR} 3000 3000")
+    case.post(ue, tb, qm=2, rv=2, g=g, ncb=4096, harq=4, ndi=1, snr=8, deadline=FLUSH_DEADLINE, bound=True)
+    case.doorbell(ue)
+    events = {("deadline", ue.number, 3, cb): "loading" for cb in range(3)}
+    case.sync(events={**events, ("open", ue.number, 3): []})
+    case.cmd("latid 0 -1 -1")
+    case.cmd(f"latid {ID_LLR} -1 -1")
+    for sequence in (1, 3):
+        if not all(record.flushed for record in case.model.records[(ue.number, sequence)]):
+            raise RuntimeError(f"job {sequence} does not flush")
+    case.finish()
+
+
+RESIDENT_STEPS = 32
+RESIDENT_PHASE_STEP = 8
+# First deadline after the doorbell and its step, which cover the end of the write-back with the stop's lag
+RESIDENT_AFTER = {"large": (180, 4), "small": (280, 1), "large_one": (180, 4)}
+
+
+def record_stop_resident(case):
+    """Combined retransmissions whose block is stopped around the end of its soft-buffer write-back.
+
+    The block starts its first layer within a few cycles of its write-back, so the deadline moves a cycle or a
+    few a step over the end of the write-back, and the doorbells move along the scan. A step may stop the block
+    while it loads, before its first layer or while it decodes, so flags, iterations and weight of its record are
+    left to a rule: a record with zero iterations carries no flag and weight 0xFFFF. Some step must give such a
+    record after every soft-buffer beat of the block was written.
+    """
+    case.watchdog = 3_000_000
+    case.start()
+    quiet_memory(case)
+    ue = case.add_ue(2)
+    period = block.TAGS_PER_UE * case.ue_count
+    prod = ue_reg(ue.number, 0x14)
+    after, stride = RESIDENT_AFTER[case.build]
+    for step in range(RESIDENT_STEPS):
+        phase = step * RESIDENT_PHASE_STEP % period
+        harq = step % block.HARQ_PROCESSES
+        tb = case.new_tb(1, 48, 1000)
+        case.post(ue, tb, qm=2, g=2000, harq=harq, snr=8)
+        case.doorbell(ue)
+        case.sync()
+
+        sequence = case.model.ues[ue.number].fetched
+        stored = case.model.ues[ue.number].harq[harq].length
+        retx = case.post(ue, tb, qm=2, rv=2, g=2000, harq=harq, snr=8, deadline=1000)
+        first, end, _ = sb_beats(retx, case.model.ues[ue.number])
+        shape = load.CodeShape(1, 48, 1000, retx.ncb)
+        written = -(-max(stored, load.fill_end(shape, load.k0(1, 2, retx.ncb, 48), retx.e_first)) // LINE)
+        address = ue.base + DESC_OFFSET + block.DESC_BYTES * ((ue.slot - 1) % ue.ring)
+        case.cmd(f"sbcount {first:x} {end:x}")
+        case.cmd(f"bellat {period} {phase} {address + 20:x} {after + step * stride} {prod:04x} {ue.slot:08x}")
+        case.model.write_reg(prod, ue.slot)
+        case.sync(events={("deadline", ue.number, sequence, 0): 0, ("open", ue.number, sequence): []})
+        case.cmd(f"zerorec resident {step} {retx.status_addr:x} 0 {written}")
+
+        # What the rule checks, and the soft buffer of a load that may have stopped
+        case.model.expected.unknown(first, end - first)
+        data, mask = case.model.records[(ue.number, sequence)][0].pack()
+        case.model.expected.put(retx.status_addr, data, bytes(4) + mask[4:])
+        epoch, number, stale, bits, entry, entry_mask = case.completions[-1]
+        entry_mask = entry_mask[:12] + bytes(4) + entry_mask[16:]
+        case.completions[-1] = (epoch, number, stale, bits, entry, entry_mask)
+        index = (case.model.ues[ue.number].regs["cpl_idx"] - 1) % ue.cpl
+        case.model.expected.put(ue.base + CPL_OFFSET + 32 * index, entry, entry_mask)
+    case.cmd("some resident")
+    case.finish()
+
+
+DEADLINE_STEPS = 14
+DEADLINE_STEP = 20
+DEADLINE_FIRST = 3360
+
+
+def deadline_count(case):
+    """One noise block at a time, whose deadline sweeps over the last cycles of its decode.
+
+    Whether a block is stopped or ends at its cap depends on timing, so iterations, weight and error of each
+    record are left open, and counter 0x0058 must equal the number of DEADLINE records.
+    """
+    case.watchdog = 1_000_000
+    case.start()
+    quiet_memory(case)
+    ue = case.add_ue(6)
+    records = ue.res
+    ue.res += 8 * DEADLINE_STEPS + 64
+    for step in range(DEADLINE_STEPS):
+        descriptor = case.post(ue, case.new_tb(1, 32, 680), qm=2, g=66 * 32, llr_mode="noise", iter_cap=6,
+                               harq=step, status=records + 8 * step,
+                               deadline=DEADLINE_FIRST + DEADLINE_STEP * step)
+        case.doorbell(ue)
+        case.sync(events={("open", ue.number, step): []})
+        case.model.expected.unknown(descriptor.out_addr, descriptor.payload_bits // 8)
+        record = case.model.records[(ue.number, step)][0]
+        data, mask = record.pack()
+        case.model.expected.put(records + 8 * step, data, mask[:1] + bytes(4) + mask[5:])
+
+        # Error code and iterations of the completion
+        epoch, number, stale, bits, entry, entry_mask = case.completions[-1]
+        entry_mask = bytearray(entry_mask)
+        entry_mask[5] = 0
+        entry_mask[12:16] = bytes(4)
+        case.completions[-1] = (epoch, number, stale, bits, entry, bytes(entry_mask))
+        case.model.expected.put(ue.base + CPL_OFFSET + 32 * step, entry, bytes(entry_mask))
+    case.model.masked_counters.add("deadline_aborts")
+    case.cmd(f"stopcount {records:x} {DEADLINE_STEPS} 0058")
+    case.finish()
+
+
+def sb_write_evict(case):
+    """Every soft-buffer write of an 8-bit UE fails while its blocks are evicted and reloaded. The records must
+    carry SB_WRITE with the results of a decode without eviction."""
+    case.watchdog = 4_000_000
+    case.start()
+    hog = case.add_ue(0)
+    late = [case.add_ue(1), case.add_ue(2)]
+    zc, kp = (64, 1376) if case.build != "small" else (32, 680)
+    count = case.contexts + 3
+    case.cmd(f"errw {hog.sb_base:010x} {hog.sb_limit:010x} 0")
+    case.post(hog, case.new_tb(1, zc, kp, c=count), qm=2, g=count * kp * 2, snr=1.0, iter_cap=16)
+    case.doorbell(hog)
+    for ue in late:
+        evict_late(case, ue, idle=2000)
+    case.sync(events={("sb_write", hog.number, 0, cb): True for cb in range(count)})
+    case.cmd("errclr")
+    case.cmd(f"atleast {0x5C:04x} 1")
+    case.finish()
+
+
+def reset_one_cycle(case):
+    """A reset of one cycle while jobs of three UEs decode, an access in the first cycle after it, and new jobs."""
+    case.watchdog = 1_500_000
+    case.start()
+    numbers = (3, 7, 10)
+    ues = [case.add_ue(number) for number in numbers]
+    reset_jobs(case, ues, (0, 1), noisy=True)
+    case.sync(wait=False)
+    case.reset_in("resident", int(case.rng.integers(1, 4)), int(case.rng.integers(0, 3000)), cycles=1)
+    case.write(block.REG_CTRL, 1)
+    ues = [case.add_ue(number) for number in numbers]
+    reset_jobs(case, ues, (0, 1))
+    case.sync()
+    case.finish()
+
+
 # UCI on the PUSCH
 
 # NL * Qm -> (Qm, layers)
@@ -3909,6 +4145,12 @@ CASES = {
     "weight_change": weight_change,
     "ring_size_min": ring_size_min,
     "deadline_at_dispatch": deadline_at_dispatch,
+    "harq_stop_resume": harq_stop_resume,
+    "record_stop_resident": record_stop_resident,
+    "flush_fail_records": flush_fail_records,
+    "deadline_count": deadline_count,
+    "sb_write_evict": sb_write_evict,
+    "reset_one_cycle": reset_one_cycle,
     "uci_harq_ack": uci_harq_ack,
     "uci_small_ack": uci_small_ack,
     "uci_csi1": uci_csi1,
