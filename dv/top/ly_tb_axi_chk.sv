@@ -179,11 +179,12 @@ module ly_tb_axi_chk (
   write_known :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid && m_axi_bready |-> writes_open > 0);
 
-  // Responses are always taken
+  // Responses are always taken. The sampled rst_n is in the antecedent because a reset of one cycle
+  // rises in the time step of its only edge, which leaves that edge's attempt enabled.
   r_ready_high :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> m_axi_rready);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && $past(rst_n) |-> m_axi_rready);
   b_ready_high :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> m_axi_bready);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && $past(rst_n) |-> m_axi_bready);
 
   // No unknown bits on controls, on a burst's address or on strobed data
   controls_known :
