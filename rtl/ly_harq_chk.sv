@@ -93,6 +93,13 @@ module ly_harq_chk
     input logic overlap
 );
 
+  // Low in the cycle after an edge that saw rst_n low. A reset can last a
+  // single cycle, and a property that spans its edge must not see the state
+  // from before it.
+  logic settled;
+
+  always_ff @(posedge clk) settled <= rst_n;
+
   localparam int unsigned PAGE_BYTES = 4096;
   localparam int unsigned OPEN_W = $clog2(OPEN_MAX);
   localparam int unsigned RETURN_BEATS = QUOTA_RD_SB * BURST_MAX;
@@ -133,23 +140,23 @@ module ly_harq_chk
 
   // Handshakes hold until taken
   phase2_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) (phase2_valid && !phase2_ready) |=> (phase2_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) (phase2_valid && !phase2_ready) |=> (phase2_valid && $stable(
       {phase2_cb, phase2_buffer, phase2_ctx, phase2_err}
   )));
   loaded_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) (loaded_valid && !loaded_ready) |=> (loaded_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) (loaded_valid && !loaded_ready) |=> (loaded_valid && $stable(
       {loaded_cb, loaded_buffer, loaded_ctx, loaded_err}
   )));
   sbdone_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) (sbdone_valid && !sbdone_ready) |=> (sbdone_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) (sbdone_valid && !sbdone_ready) |=> (sbdone_valid && $stable(
       {sbdone_tag, sbdone_cb, sbdone_err}
   )));
   ar_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) (ar_valid && !ar_ready) |=> (ar_valid && $stable({ar_addr, ar_len})));
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) (ar_valid && !ar_ready) |=> (ar_valid && $stable({ar_addr, ar_len})));
   aw_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) (aw_valid && !aw_ready) |=> (aw_valid && $stable({aw_addr, aw_len})));
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) (aw_valid && !aw_ready) |=> (aw_valid && $stable({aw_addr, aw_len})));
   w_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) (w_valid && !w_ready) |=> (w_valid && $stable({w_data, w_strb, w_last})));
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) (w_valid && !w_ready) |=> (w_valid && $stable({w_data, w_strb, w_last})));
   sbdone_error_code :
   assert property (@(posedge clk) disable iff (!rst_n) sbdone_valid |-> (sbdone_err == ERR_NONE || sbdone_err == ERR_SB_WRITE));
 

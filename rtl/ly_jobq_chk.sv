@@ -61,6 +61,13 @@ module ly_jobq_chk
     input logic s1_uci
 );
 
+  // Low in the cycle after an edge that saw rst_n low. A reset can last a
+  // single cycle, and a property that spans its edge must not see the state
+  // from before it.
+  logic settled;
+
+  always_ff @(posedge clk) settled <= rst_n;
+
   // Beats still to come and owner of every tag, tracked here
   int beats_due;
   logic [UE_W-1:0] owner[JOBS];
@@ -76,7 +83,7 @@ module ly_jobq_chk
 
   // Read port
   ar_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_valid && !ar_ready |=> ar_valid && $stable(ar_addr));
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) ar_valid && !ar_ready |=> ar_valid && $stable(ar_addr));
   ar_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) ar_valid |-> ar_addr[5:0] == 6'd0);
   no_unasked_beat :
@@ -182,9 +189,9 @@ module ly_jobq_chk
 
   // Job outputs
   wr_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid && !wr_ready |=> wr_valid && $stable(wr_job) && $stable(wr_err));
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) wr_valid && !wr_ready |=> wr_valid && $stable(wr_job) && $stable(wr_err));
   sched_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) sched_valid && !sched_ready |=> sched_valid && $stable(sched_job));
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) sched_valid && !sched_ready |=> sched_valid && $stable(sched_job));
   sched_accepted_only :
   assert property (@(posedge clk) disable iff (!rst_n) sched_valid |-> sched_err == ERR_NONE);
   idle_after_reset :

@@ -49,6 +49,13 @@ module ly_llrin_chk
     input logic rbuf_out_overflow
 );
 
+  // Low in the cycle after an edge that saw rst_n low. A reset can last a
+  // single cycle, and a property that spans its edge must not see the state
+  // from before it.
+  logic settled;
+
+  always_ff @(posedge clk) settled <= rst_n;
+
   localparam int unsigned COUNT_W = $clog2(LLRS_PER_CYCLE + 1);
   localparam int unsigned OFFSET_W = $clog2(BEAT_BYTES);
   localparam int unsigned ENTRIES = STAGE_BUFFERS;
@@ -362,7 +369,7 @@ module ly_llrin_chk
   assert property (@(posedge clk) disable iff (!rst_n) walk_req_valid |-> walk_req_cb == request_cb && walk_req_buffer == open_buffer &&
                    (!request_reload || walk_req_cursor == request_cursor));
   walk_request_held :
-  assert property (@(posedge clk) disable iff (!rst_n) walk_req_valid && !walk_req_ready |=> walk_req_valid || stage_abort[open_buffer]);
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) walk_req_valid && !walk_req_ready |=> walk_req_valid || stage_abort[open_buffer]);
 
   // Reads of a UCI block are its commands, each taken under the credit and
   // quota rules and sent as one AR inside its 4 KB page
@@ -414,7 +421,7 @@ module ly_llrin_chk
 
   // Read requests
   ar_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_valid && !ar_ready |=> ar_valid && $stable(ar_addr) && $stable(ar_len));
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) ar_valid && !ar_ready |=> ar_valid && $stable(ar_addr) && $stable(ar_len));
   ar_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) ar_valid |-> ar_addr[4:0] == '0);
   ar_in_page :
@@ -438,7 +445,7 @@ module ly_llrin_chk
 
   // LLR stream
   llr_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) llr_valid && !llr_ready |=> llr_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) llr_valid && !llr_ready |=> llr_valid && $stable(
       llr_llr
   ) && $stable(
       llr_count

@@ -87,6 +87,13 @@ module ly_mem_chk
     input logic m_axi_rlast
 );
 
+  // Low in the cycle after an edge that saw rst_n low. A reset can last a
+  // single cycle, and a property that spans its edge must not see the state
+  // from before it.
+  logic settled;
+
+  always_ff @(posedge clk) settled <= rst_n;
+
   localparam int unsigned PAGE_BYTES = 4096;
   localparam int unsigned W_WAIT_MAX = 4;
   localparam int unsigned COUNT_W = 8;
@@ -113,39 +120,39 @@ module ly_mem_chk
 
   // Manager handshakes hold until taken
   ar_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) (m_axi_arvalid && !m_axi_arready) |=> (m_axi_arvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) (m_axi_arvalid && !m_axi_arready) |=> (m_axi_arvalid && $stable(
       {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst}
   )));
   aw_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) (m_axi_awvalid && !m_axi_awready) |=> (m_axi_awvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) (m_axi_awvalid && !m_axi_awready) |=> (m_axi_awvalid && $stable(
       {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst}
   )));
   w_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) (m_axi_wvalid && !m_axi_wready) |=> (m_axi_wvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) (m_axi_wvalid && !m_axi_wready) |=> (m_axi_wvalid && $stable(
       {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
   )));
 
   // Requesters hold their requests until granted
   desc_ar_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) (desc_ar_valid && !desc_ar_ready) |=> (desc_ar_valid && $stable({desc_ar_addr, desc_ar_len})));
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) (desc_ar_valid && !desc_ar_ready) |=> (desc_ar_valid && $stable({desc_ar_addr, desc_ar_len})));
   llr_ar_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) (llr_ar_valid && !llr_ar_ready) |=> (llr_ar_valid && $stable({llr_ar_addr, llr_ar_len})));
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) (llr_ar_valid && !llr_ar_ready) |=> (llr_ar_valid && $stable({llr_ar_addr, llr_ar_len})));
   sb_ar_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) (sb_ar_valid && !sb_ar_ready) |=> (sb_ar_valid && $stable({sb_ar_addr, sb_ar_len})));
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) (sb_ar_valid && !sb_ar_ready) |=> (sb_ar_valid && $stable({sb_ar_addr, sb_ar_len})));
   sb_aw_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) (sb_aw_valid && !sb_aw_ready) |=> (sb_aw_valid && $stable({sb_aw_addr, sb_aw_len})));
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) (sb_aw_valid && !sb_aw_ready) |=> (sb_aw_valid && $stable({sb_aw_addr, sb_aw_len})));
   res_aw_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) (res_aw_valid && !res_aw_ready) |=> (res_aw_valid && $stable({res_aw_addr, res_aw_len})));
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) (res_aw_valid && !res_aw_ready) |=> (res_aw_valid && $stable({res_aw_addr, res_aw_len})));
   uci_aw_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) (uci_aw_valid && !uci_aw_ready) |=> (uci_aw_valid && $stable({uci_aw_addr, uci_aw_len})));
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) (uci_aw_valid && !uci_aw_ready) |=> (uci_aw_valid && $stable({uci_aw_addr, uci_aw_len})));
   sb_w_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) (sb_w_valid && !sb_w_ready) |=> (sb_w_valid && $stable({sb_w_data, sb_w_strb, sb_w_last})));
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) (sb_w_valid && !sb_w_ready) |=> (sb_w_valid && $stable({sb_w_data, sb_w_strb, sb_w_last})));
   res_w_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) (res_w_valid && !res_w_ready) |=> (res_w_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) (res_w_valid && !res_w_ready) |=> (res_w_valid && $stable(
       {res_w_data, res_w_strb, res_w_last}
   )));
   uci_w_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) (uci_w_valid && !uci_w_ready) |=> (uci_w_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) (uci_w_valid && !uci_w_ready) |=> (uci_w_valid && $stable(
       {uci_w_data, uci_w_strb, uci_w_last}
   )));
 

@@ -43,6 +43,13 @@ module ly_ratercv_chk
     input logic [7:0][5:0] share
 );
 
+  // Low in the cycle after an edge that saw rst_n low. A reset can last a
+  // single cycle, and a property that spans its edge must not see the state
+  // from before it.
+  logic settled;
+
+  always_ff @(posedge clk) settled <= rst_n;
+
   localparam int unsigned COUNT_W = $clog2(LLRS_PER_CYCLE + 1);
   localparam int unsigned SLOTS = 4;
   localparam int unsigned SLOT_W = 2;
@@ -205,7 +212,7 @@ module ly_ratercv_chk
 
   // Staged report
   staged_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) staged_valid && !staged_ready |=> staged_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) staged_valid && !staged_ready |=> staged_valid && $stable(
       staged_cb
   ) && $stable(
       staged_buffer

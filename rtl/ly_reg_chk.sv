@@ -23,6 +23,13 @@ module ly_reg_chk
     input logic [1:0] s_axil_rresp
 );
 
+  // Low in the cycle after an edge that saw rst_n low. A reset can last a
+  // single cycle, and a property that spans its edge must not see the state
+  // from before it.
+  logic settled;
+
+  always_ff @(posedge clk) settled <= rst_n;
+
   // Requests accepted and not yet answered
   logic [1:0] aw_open;
   logic [1:0] w_open;
@@ -57,9 +64,9 @@ module ly_reg_chk
 
   // Responses hold until taken
   b_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp));
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) rst_n && s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp));
   r_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) rst_n && s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
       s_axil_rdata
   ) && $stable(
       s_axil_rresp
@@ -67,15 +74,15 @@ module ly_reg_chk
 
   // Requests hold until taken (the manager's side of the handshake)
   aw_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(s_axil_awaddr));
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) rst_n && s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(s_axil_awaddr));
   w_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) rst_n && s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(
       s_axil_wdata
   ) && $stable(
       s_axil_wstrb
   ));
   ar_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(s_axil_araddr));
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) rst_n && s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(s_axil_araddr));
 
   // A response only answers a request, one write and one read at a time
   b_after_request :

@@ -49,6 +49,13 @@ module ly_result_mux_chk
     input logic [23:0] out_pcrc_crc
 );
 
+  // Low in the cycle after an edge that saw rst_n low. A reset can last a
+  // single cycle, and a property that spans its edge must not see the state
+  // from before it.
+  logic settled;
+
+  always_ff @(posedge clk) settled <= rst_n;
+
   localparam int unsigned COUNT_W = $clog2(SLICES + 1);
   localparam int unsigned SELECT_W = (SLICES > 1) ? $clog2(SLICES) : 1;
 
@@ -97,13 +104,13 @@ module ly_result_mux_chk
 
   // An offered item stays until taken
   res_held :
-  assert property (@(posedge clk) disable iff (!rst_n) out_res_valid && !out_res_ready |=> out_res_valid && $stable(out_res_tag)
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) out_res_valid && !out_res_ready |=> out_res_valid && $stable(out_res_tag)
       && $stable(out_res_cb) && $stable(out_res_result));
   hd_held :
-  assert property (@(posedge clk) disable iff (!rst_n) out_hd_valid && !out_hd_ready |=> out_hd_valid && $stable(out_hd_tag)
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) out_hd_valid && !out_hd_ready |=> out_hd_valid && $stable(out_hd_tag)
       && $stable(out_hd_cb) && $stable(out_hd_data) && $stable(out_hd_last));
   pcrc_held :
-  assert property (@(posedge clk) disable iff (!rst_n) out_pcrc_valid && !out_pcrc_ready |=> out_pcrc_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) out_pcrc_valid && !out_pcrc_ready |=> out_pcrc_valid && $stable(
       out_pcrc_tag
   ) && $stable(
       out_pcrc_cb

@@ -61,6 +61,13 @@ module ly_sched_chk
     input logic [$clog2(5)-1:0] fail_level
 );
 
+  // Low in the cycle after an edge that saw rst_n low. A reset can last a
+  // single cycle, and a property that spans its edge must not see the state
+  // from before it.
+  logic settled;
+
+  always_ff @(posedge clk) settled <= rst_n;
+
   localparam logic [2:0] BUF_FREE = 3'd0;
   localparam logic [2:0] BUF_PHASE1 = 3'd2;
   localparam logic [2:0] BUF_STAGED = 3'd3;
@@ -72,11 +79,11 @@ module ly_sched_chk
 
   // Handshakes
   dispatch_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) dispatch_valid && !dispatch_ready |=> dispatch_valid && $stable(dispatch_cb));
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) dispatch_valid && !dispatch_ready |=> dispatch_valid && $stable(dispatch_cb));
   phase2_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) phase2_valid && !phase2_ready |=> phase2_valid && $stable(phase2_cb) && $stable(phase2_ctx));
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) phase2_valid && !phase2_ready |=> phase2_valid && $stable(phase2_cb) && $stable(phase2_ctx));
   fail_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) fail_valid && !fail_ready |=> fail_valid && $stable(fail_tag) && $stable(fail_cb));
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) fail_valid && !fail_ready |=> fail_valid && $stable(fail_tag) && $stable(fail_cb));
   fail_queue_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) fail_level <= 3'd4);
   idle_after_reset :

@@ -39,6 +39,13 @@ module ly_sched_ctx_chk
     input logic phase2_ready
 );
 
+  // Low in the cycle after an edge that saw rst_n low. A reset can last a
+  // single cycle, and a property that spans its edge must not see the state
+  // from before it.
+  logic settled;
+
+  always_ff @(posedge clk) settled <= rst_n;
+
   localparam logic [1:0] CTX_FREE = 2'd0;
   localparam logic [1:0] CTX_LOADING = 2'd2;
   localparam logic [1:0] CTX_RESIDENT = 2'd3;
@@ -82,7 +89,7 @@ module ly_sched_ctx_chk
   commit_after_pick :
   assert property (@(posedge clk) disable iff (!rst_n) (assign_go |-> start_wait) and (reserve_go |-> reserve_wait) and (evict_go |-> evict_wait));
   pick_waits_one_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) start_pick || reserve_pick || evict_pick |=> !start_pick && !reserve_pick && !evict_pick);
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) start_pick || reserve_pick || evict_pick |=> !start_pick && !reserve_pick && !evict_pick);
   one_winner :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cand_win));
   assign_after_handoff :

@@ -35,13 +35,20 @@ module ly_sched_dispatch_chk
     input cb_t dispatch_cb
 );
 
+  // Low in the cycle after an edge that saw rst_n low. A reset can last a
+  // single cycle, and a property that spans its edge must not see the state
+  // from before it.
+  logic settled;
+
+  always_ff @(posedge clk) settled <= rst_n;
+
   // One code block between pick and handoff at a time
   single_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({commit_q, read_q, build_busy[0], build_busy[1], build_busy[2], dispatch_valid}));
   build_after_read :
   assert property (@(posedge clk) disable iff (!rst_n) build_valid |-> $past(read_q, 3));
   dispatch_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) dispatch_valid && !dispatch_ready |=> dispatch_valid && $stable(dispatch_cb));
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) dispatch_valid && !dispatch_ready |=> dispatch_valid && $stable(dispatch_cb));
 
   // The pick takes an eligible UE with the lowest key present, and the commit
   // checks it again. A refill commits the UE's evicted 4-bit block of new data instead of its next one.

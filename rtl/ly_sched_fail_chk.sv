@@ -28,6 +28,13 @@ module ly_sched_fail_chk
     input logic [TAG_W-1:0] fail_tag
 );
 
+  // Low in the cycle after an edge that saw rst_n low. A reset can last a
+  // single cycle, and a property that spans its edge must not see the state
+  // from before it.
+  logic settled;
+
+  always_ff @(posedge clk) settled <= rst_n;
+
   localparam logic [2:0] BUF_STAGED = 3'd3;
 
   logic staged_expired;
@@ -60,7 +67,7 @@ module ly_sched_fail_chk
   record_has_error :
   assert property (@(posedge clk) disable iff (!rst_n) fail_valid |-> fail_error != ERR_NONE);
   fail_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) fail_valid && !fail_ready |=> fail_valid && $stable(fail_tag) && $stable(fail_error) && $stable(fail_flush));
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) fail_valid && !fail_ready |=> fail_valid && $stable(fail_tag) && $stable(fail_error) && $stable(fail_flush));
 
 endmodule
 

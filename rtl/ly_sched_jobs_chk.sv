@@ -24,6 +24,13 @@ module ly_sched_jobs_chk
     input logic tag_expired[JOBS]
 );
 
+  // Low in the cycle after an edge that saw rst_n low. A reset can last a
+  // single cycle, and a property that spans its edge must not see the state
+  // from before it.
+  logic settled;
+
+  always_ff @(posedge clk) settled <= rst_n;
+
   idle_after_reset :
   assert property (@(posedge clk) $rose(rst_n) |-> !job_ready);
 
@@ -40,7 +47,7 @@ module ly_sched_jobs_chk
     logic scan_last;
     always_ff @(posedge clk) scan_last <= head_scan[u];
     ready_kept :
-    assert property (@(posedge clk) disable iff (!rst_n) head_ready[u] && !head_act[u] |=>
+    assert property (@(posedge clk) disable iff (!rst_n || !settled) head_ready[u] && !head_act[u] |=>
         head_ready[u] == !(scan_last && head_expire_q));
   end
   step_expired_head :

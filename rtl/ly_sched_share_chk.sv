@@ -23,6 +23,13 @@ module ly_sched_share_chk
     input logic ctx_expired[CTX_ALL]
 );
 
+  // Low in the cycle after an edge that saw rst_n low. A reset can last a
+  // single cycle, and a property that spans its edge must not see the state
+  // from before it.
+  logic settled;
+
+  always_ff @(posedge clk) settled <= rst_n;
+
   localparam logic [1:0] CTX_RESIDENT = 2'd3;
 
   function automatic int quantum_of(input logic [WEIGHT_W-1:0] w);
@@ -63,9 +70,9 @@ module ly_sched_share_chk
   refill_only_when_spent :
   assert property (@(posedge clk) disable iff (!rst_n) refill_q |-> $past(any_backlogged && !any_in_credit));
   refill_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) any_backlogged && !any_in_credit && !refill_q |=> refill_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) any_backlogged && !any_in_credit && !refill_q |=> refill_q);
   refill_spaced :
-  assert property (@(posedge clk) disable iff (!rst_n) refill_q |=> !refill_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) refill_q |=> !refill_q);
 
   // Counters
   generate
@@ -117,12 +124,12 @@ module ly_sched_share_chk
       assert property (@(posedge clk) disable iff (!rst_n) weight_steady |->
         int'($signed(credit_u)) <= quantum_of(weight_u) && int'($signed(credit_u)) >= -2 * quantum_of(weight_u));
       idle_without_credit :
-      assert property (@(posedge clk) disable iff (!rst_n) !backlogged_q[u] |=> $signed(credit_u) <= 0);
+      assert property (@(posedge clk) disable iff (!rst_n || !settled) !backlogged_q[u] |=> $signed(credit_u) <= 0);
       unchanged_without_cause :
-      assert property (@(posedge clk) disable iff (!rst_n) !refill_q && !charged && backlogged_q[u] && weight_steady |=> credit_u == credit_last);
+      assert property (@(posedge clk) disable iff (!rst_n || !settled) !refill_q && !charged && backlogged_q[u] && weight_steady |=> credit_u == credit_last);
       // Charges of both slices in one cycle land together
       charge_takes_cost :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !settled)
         charged && !refill_q && backlogged_q[u] && weight_steady
           && int'($signed(credit_u)) - charge_sum >= -2 * quantum_of(weight_u)
         |=> int'($signed(credit_u)) == int'($signed(credit_last)) - cost_last);
@@ -151,7 +158,7 @@ module ly_sched_share_chk
       hold_never_stopping :
       assert property (@(posedge clk) disable iff (!rst_n) hold[k] |-> !stopping_last);
       hold_when_due :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !settled)
         ctx_state_bits[k] == CTX_RESIDENT && !in_credit[ctx_ue[k]] && !ctx_abort[k] && !ctx_evict[k] && !ctx_expired[k] |=> hold[k]);
     end
   endgenerate

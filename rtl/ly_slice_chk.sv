@@ -20,6 +20,13 @@ module ly_slice_chk
     input logic [LANES-1:0][APP_W-1:0] bank_data
 );
 
+  // Low in the cycle after an edge that saw rst_n low. A reset can last a
+  // single cycle, and a property that spans its edge must not see the state
+  // from before it.
+  logic settled;
+
+  always_ff @(posedge clk) settled <= rst_n;
+
   logic ours;
   logic [CTX_W-1:0] local_bank;
 
@@ -39,14 +46,14 @@ module ly_slice_chk
 
   // Every column and marker for our banks arrives one cycle later, and no other
   column_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) load_we && ours |=> bank_we && bank == $past(local_bank)
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) load_we && ours |=> bank_we && bank == $past(local_bank)
       && bank_addr == $past(load_addr) && bank_data == $past(load_data));
   marker_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) load_done && ours |=> bank_done && bank == $past(local_bank));
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) load_done && ours |=> bank_done && bank == $past(local_bank));
   others_dropped :
-  assert property (@(posedge clk) disable iff (!rst_n) !(load_we && ours) |=> !bank_we);
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) !(load_we && ours) |=> !bank_we);
   other_markers_dropped :
-  assert property (@(posedge clk) disable iff (!rst_n) !(load_done && ours) |=> !bank_done);
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) !(load_done && ours) |=> !bank_done);
 
 endmodule
 

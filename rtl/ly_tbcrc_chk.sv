@@ -18,6 +18,13 @@ module ly_tbcrc_chk
     input logic [TAG_W-1:0] verdict_tag
 );
 
+  // Low in the cycle after an edge that saw rst_n low. A reset can last a
+  // single cycle, and a property that spans its edge must not see the state
+  // from before it.
+  logic settled;
+
+  always_ff @(posedge clk) settled <= rst_n;
+
   localparam int unsigned PAYLOAD_MAX = BG1_INFO_COLS * ZC_MAX;
   localparam int unsigned COUNT_W = C_W + 1;
 
@@ -75,7 +82,7 @@ module ly_tbcrc_chk
 
   // Handshake
   pcrc_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) pcrc_valid && !pcrc_ready |=> pcrc_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) pcrc_valid && !pcrc_ready |=> pcrc_valid && $stable(
       {pcrc_tag, pcrc_cb, pcrc_c, pcrc_payload_bits, pcrc_tbcrc24, pcrc_crc}
   ));
   quiet_in_reset :

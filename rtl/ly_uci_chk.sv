@@ -49,23 +49,30 @@ module ly_uci_chk
     input logic [RANK_W-1:0] ulsch_count
 );
 
+  // Low in the cycle after an edge that saw rst_n low. A reset can last a
+  // single cycle, and a property that spans its edge must not see the state
+  // from before it.
+  logic settled;
+
+  always_ff @(posedge clk) settled <= rst_n;
+
   localparam int unsigned GRID_W = 32;
 
   // Handshakes, and none taken in reset
   no_request_in_reset :
   assert property (@(posedge clk) !rst_n |-> !req_ready);
   req_held :
-  assert property (@(posedge clk) disable iff (!rst_n) req_valid && !req_ready |=> req_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) req_valid && !req_ready |=> req_valid && $stable(
       {req_record, req_qbytes, req_first, req_origin, req_cursor, req_ulsch, req_last}
   ));
   // A stop withdraws the walk's beat on purpose
   beat_held :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid && !beat_ready && !stop |=> beat_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) beat_valid && !beat_ready && !stop |=> beat_valid && $stable(
       {beat_index, beat_class, beat_cb_end, beat_cb_end_byte, beat_walk_end, beat_grid_end}
   ));
   // The end of a walk, a stop and the load of the next drop the queued plans on purpose
   plan_held :
-  assert property (@(posedge clk) disable iff (!rst_n) plan_valid && !plan_ready && !load && !walk_over && !stop |=> plan_valid && $stable(plan));
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) plan_valid && !plan_ready && !load && !walk_over && !stop |=> plan_valid && $stable(plan));
   qbytes_legal :
   assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> (req_qbytes >= QBYTES_W'(1)) && (req_qbytes <= QBYTES_W'(BEAT_BYTES)));
 

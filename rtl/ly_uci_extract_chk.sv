@@ -29,17 +29,24 @@ module ly_uci_extract_chk
     input logic [COUNT_W-1:0] fill
 );
 
+  // Low in the cycle after an edge that saw rst_n low. A reset can last a
+  // single cycle, and a property that spans its edge must not see the state
+  // from before it.
+  logic settled;
+
+  always_ff @(posedge clk) settled <= rst_n;
+
   // Handshakes
   in_held :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid && !in_ready |=> in_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) in_valid && !in_ready |=> in_valid && $stable(
       {in_llr, in_class, in_error, in_last, in_burst_end, in_credit}
   ));
   out_held :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) out_valid && !out_ready |=> out_valid && $stable(
       {out_llr, out_count, out_first, out_last, out_err}
   ));
   uci_held :
-  assert property (@(posedge clk) disable iff (!rst_n) uci_valid && !uci_ready |=> uci_valid && $stable(uci));
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) uci_valid && !uci_ready |=> uci_valid && $stable(uci));
 
   // LLR beats: full until the block's last, and nothing past the count
   full_beats :

@@ -44,6 +44,13 @@ module ly_uci_out_chk
     input logic [TAG_W-1:0] clear_tag
 );
 
+  // Low in the cycle after an edge that saw rst_n low. A reset can last a
+  // single cycle, and a property that spans its edge must not see the state
+  // from before it.
+  logic settled;
+
+  always_ff @(posedge clk) settled <= rst_n;
+
   // Bounds and tag of the current block, kept from its load
   logic [TAG_W-1:0] block_tag;
   logic [OUT_CLASSES-1:0][ADDR_W-1:0] block_limit;
@@ -97,13 +104,13 @@ module ly_uci_out_chk
 
   // Handshakes
   blk_held :
-  assert property (@(posedge clk) disable iff (!rst_n) blk_valid && !blk_ready |=> blk_valid && $stable(blk));
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) blk_valid && !blk_ready |=> blk_valid && $stable(blk));
   in_held :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid && !in_ready |=> in_valid && $stable(in_beat));
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) in_valid && !in_ready |=> in_valid && $stable(in_beat));
   aw_held :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_valid && !aw_ready |=> aw_valid && $stable({aw_addr, aw_len}));
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) aw_valid && !aw_ready |=> aw_valid && $stable({aw_addr, aw_len}));
   w_held :
-  assert property (@(posedge clk) disable iff (!rst_n) w_valid && !w_ready |=> w_valid && $stable({w_strb, w_data, w_last}));
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) w_valid && !w_ready |=> w_valid && $stable({w_strb, w_data, w_last}));
   no_beat_without_block :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> block_open);
 

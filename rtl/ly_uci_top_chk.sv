@@ -83,6 +83,13 @@ module ly_uci_top_chk
     input logic wq_in_ready
 );
 
+  // Low in the cycle after an edge that saw rst_n low. A reset can last a
+  // single cycle, and a property that spans its edge must not see the state
+  // from before it.
+  logic settled;
+
+  always_ff @(posedge clk) settled <= rst_n;
+
   localparam int unsigned SEQS = 1 << SEQ_W;
   localparam int unsigned GRID_W = 32;
   localparam int unsigned AREA_ADDR_W = ly_pkg::ADDR_W;
@@ -117,7 +124,7 @@ module ly_uci_top_chk
   command_inside_page :
   assert property (@(posedge clk) disable iff (!rst_n) fetch_valid |-> (8'(7'(page_beat[fetch_seq] + fetch_beat[6:0])) + 8'(fetch_beats) <= 8'd128));
   command_held :
-  assert property (@(posedge clk) disable iff (!rst_n) fetch_valid && !fetch_ready |=> seq_aborted_now[$past(
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) fetch_valid && !fetch_ready |=> seq_aborted_now[$past(
       fetch_seq
   )] || (fetch_valid && $stable(
       {fetch_beat, fetch_beats, fetch_last, fetch_seq}

@@ -92,6 +92,13 @@ module ly_wr_chk
     input logic uci_incomplete
 );
 
+  // Low in the cycle after an edge that saw rst_n low. A reset can last a
+  // single cycle, and a property that spans its edge must not see the state
+  // from before it.
+  logic settled;
+
+  always_ff @(posedge clk) settled <= rst_n;
+
   // Shadow of the result windows and of the completion order
   logic [ADDR_W-1:0] shadow_base[JOBS];
   logic [ADDR_W-1:0] shadow_limit[JOBS];
@@ -223,9 +230,9 @@ module ly_wr_chk
 
   // Handshakes hold until taken
   aw_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && aw_valid && !aw_ready |=> aw_valid && $stable(aw_addr) && $stable(aw_len));
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) rst_n && aw_valid && !aw_ready |=> aw_valid && $stable(aw_addr) && $stable(aw_len));
   w_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && w_valid && !w_ready |=> w_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) rst_n && w_valid && !w_ready |=> w_valid && $stable(
       w_data
   ) && $stable(
       w_strb
@@ -233,13 +240,13 @@ module ly_wr_chk
       w_last
   ));
   dec_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && dec_valid && !dec_ready |=> dec_valid && $stable(dec_tag) && $stable(dec_cb));
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) rst_n && dec_valid && !dec_ready |=> dec_valid && $stable(dec_tag) && $stable(dec_cb));
   fail_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && fail_valid && !fail_ready |=> fail_valid && $stable(fail_tag) && $stable(fail_cb));
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) rst_n && fail_valid && !fail_ready |=> fail_valid && $stable(fail_tag) && $stable(fail_cb));
   sb_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && sb_valid && !sb_ready |=> sb_valid && $stable(sb_tag) && $stable(sb_cb));
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) rst_n && sb_valid && !sb_ready |=> sb_valid && $stable(sb_tag) && $stable(sb_cb));
   hd_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && hd_valid && !hd_ready |=> hd_valid && $stable(hd_tag) && $stable(hd_cb));
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) rst_n && hd_valid && !hd_ready |=> hd_valid && $stable(hd_tag) && $stable(hd_cb));
 
   // Decoded data comes as whole beats but the last, one CB at a time
   logic hd_inside;
