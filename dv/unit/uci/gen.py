@@ -56,6 +56,31 @@ def check_fit(record):
         raise ValueError(f"record does not fit: {record}")
 
 
+def spills(record):
+    """True when some hop-0 count places REs past hop 0."""
+    end = record.hops()[0][1]
+    return any(plan.symbol >= end and any(m for m, d in plan.counts.values()) for plan in uci.place_counts(record)[0])
+
+
+def spill_counts(rng, record):
+    """Counts of both hops drawn past what each hop holds on its own, kept when they fit the grid and
+    some hop-0 count passes the hop boundary."""
+    for _ in range(2000):
+        counts = []
+        for hop in range(2):
+            from_l1, total = capacities(record, hop)
+            reserved = int(rng.integers(0, int(from_l1 * 1.6) + 2)) if from_l1 else 0
+            csi1 = int(rng.integers(0, int(total * 0.9) + 2))
+            csi2 = int(rng.integers(0, int(total * 0.7) + 2))
+            ack = int(rng.integers(0, reserved + 1)) if record.small_ack else 0
+            counts.append((reserved, ack, csi1, csi2))
+        trial = make_record(record.symbols, [l for l in range(record.symbols) if record.is_dmrs(l)],
+                            record.data_res[:record.symbols], True, record.small_ack, counts)
+        if uci.fits(trial) and uci.ulsch_res(trial) >= 1 and spills(trial):
+            return trial
+    return None
+
+
 def block_sizes(record, q, rng, blocks, forced=()):
     """UL-SCH REs of each code block. Cuts are UL-SCH ordinals after which a
     block ends: forced ones first, then random ones up to the block count."""
@@ -90,6 +115,23 @@ def special_cuts(record, q, rng):
         if group:
             picks.append(int(rng.choice(group)))
     return picks
+
+
+def symbol_plans(record):
+    """(hop of the symbol, symbol, (m, d) of every class's hop-0 and hop-1 count) of each symbol with data REs."""
+    by_symbol = {}
+    for hop_plans in uci.place_counts(record):
+        for plan in hop_plans:
+            by_symbol.setdefault(plan.symbol, {})[plan.hop] = plan.counts
+    hop_of = {l: hop for hop, (start, end) in enumerate(record.hops()) for l in range(start, end)}
+    plans = []
+    for l in range(record.symbols):
+        if record.data_res[l] == 0:
+            continue
+        counts = by_symbol.get(l, {})
+        pairs = [counts[hop][name] if hop in counts else (0, 0) for name in uci.CLASSES for hop in range(2)]
+        plans.append((hop_of[l], l, pairs))
+    return plans
 
 
 class Writer:
@@ -146,13 +188,9 @@ class Writer:
             following = entries[span.end // q]
             lines.append(f"C {block} {span.end // q} {span.cursor.hop} {int(following.label not in uci.BLOCK_LABELS)}")
 
-        # Plans of the symbols with data REs
-        for hop_plans in uci.place_counts(record):
-            for plan in hop_plans:
-                if record.data_res[plan.symbol] == 0:
-                    continue
-                pairs = " ".join(f"{plan.counts[name][0]} {plan.counts[name][1]}" for name in uci.CLASSES)
-                lines.append(f"L {plan.hop} {plan.symbol} {pairs}")
+        # Plans of the symbols with data REs, (m, d) of each class's hop-0 and hop-1 count
+        for hop, symbol, pairs in symbol_plans(record):
+            lines.append(f"L {hop} {symbol} " + " ".join(f"{m} {d}" for m, d in pairs))
 
         path = self.out / f"case_{self.count:03d}.txt"
         path.write_text("\n".join(lines) + "\n")
@@ -292,6 +330,43 @@ def main():
     for step in (16, 17):
         record = make_record(1, [], [4 * step], False, False, [(0, 0, 4, 0)])
         writer.case(record, 1, 18, [1] * uci.ulsch_res(record))
+
+    # Counts that pass the hop boundary: the worked example of the interface
+    # text, spills of class R, CSI part 1, CSI part 2 and HARQ-ACK over the
+    # reserved set, counts of both hops in one symbol and odd N. Every case is
+    # cut into blocks at UL-SCH REs inside the shared symbols and reloaded.
+    spills = [
+        (4, [0, 2], [12, 4, 12, 12], False, [(0, 0, 5, 0), (0, 0, 5, 0)]),
+        (4, [0, 2], [12, 4, 12, 12], False, [(6, 0, 2, 1), (3, 0, 2, 0)]),
+        (4, [0, 2], [12, 4, 12, 12], False, [(0, 0, 2, 5), (0, 0, 1, 3)]),
+        (4, [0, 2], [12, 4, 12, 12], True, [(6, 5, 1, 3), (4, 3, 2, 2)]),
+        (4, [0, 2], [12, 4, 12, 12], True, [(7, 7, 2, 9), (5, 5, 2, 3)]),
+        (2, [], [3, 10], False, [(0, 0, 7, 0), (0, 0, 2, 0)]),
+        (2, [], [3, 10], True, [(0, 0, 1, 8), (0, 0, 2, 1)]),
+        (5, [0, 2], [8, 3, 10, 6, 9], False, [(5, 0, 3, 2), (3, 0, 2, 2)]),
+        (5, [0, 3], [9, 2, 14, 0, 11], True, [(4, 3, 2, 6), (3, 2, 1, 2)]),
+        (7, [0, 4], [10, 3, 2, 1, 20, 9, 14], False, [(8, 0, 5, 3), (6, 0, 4, 2)]),
+        (7, [1, 4], [6, 1, 2, 2, 30, 9, 14], True, [(3, 2, 9, 7), (6, 6, 5, 4)]),
+        (6, [0, 3], [12, 2, 2, 12, 5, 20], True, [(10, 9, 0, 2), (3, 3, 1, 2)]),
+    ]
+    for symbols, dmrs, data_res, small_ack, counts in spills:
+        record = make_record(symbols, dmrs, data_res, True, small_ack, counts)
+        for q in (2, 1, 6):
+            total = uci.ulsch_res(record)
+            sizes = block_sizes(record, q, rng, min(total, 4), special_cuts(record, q, rng))
+            writer.case(record, q, int(rng.integers(0, BEAT)), sizes, list(range(1, len(sizes))), ready=float(rng.choice([1.0, 0.6])))
+
+    # Random hopping records whose counts pass the hop boundary
+    for _ in range(16):
+        q = int(rng.choice([1, 2, 4, 6, 18]))
+        symbols = int(rng.integers(2, 15))
+        dmrs, data_res = random_layout(rng, symbols, double=bool(rng.random() < 0.3), data_range=(1, 60))
+        record = make_record(symbols, dmrs, data_res, True, bool(rng.random() < 0.5), [(0, 0, 0, 0)] * 2)
+        record = spill_counts(rng, record)
+        if record is None:
+            continue
+        sizes = block_sizes(record, q, rng, int(rng.integers(1, 7)), special_cuts(record, q, rng))
+        writer.case(record, q, int(rng.integers(0, BEAT)), sizes, list(range(1, len(sizes))), ready=float(rng.uniform(0.4, 1.0)))
 
     print(f"{writer.count} cases")
 

@@ -98,8 +98,8 @@ module tb_uci;
   uci_cursor_t saved_cursor[BLOCKS_MAX];
   logic [BLOCKS_MAX-1:0] cursor_saved;
   beat_t expected[$];
-  int plan_count[SYMBOLS_MAX][CLASSES];
-  int plan_step[SYMBOLS_MAX][CLASSES];
+  int plan_count[SYMBOLS_MAX][CLASSES][HOPS];
+  int plan_step[SYMBOLS_MAX][CLASSES][HOPS];
   logic [SYMBOLS_MAX-1:0] plan_listed;
   logic [SYMBOLS_MAX-1:0] plan_seen;
 
@@ -144,7 +144,7 @@ module tb_uci;
     int h;
     int symbol;
     int hop;
-    int pairs[2*CLASSES];
+    int pairs[2*CLASSES*HOPS];
     logic [CLASS_DIGITS_W-1:0] digits;
     beat_t item;
     found = 0;
@@ -193,12 +193,14 @@ module tb_uci;
         cursor_hop[a] = c;
         cursor_on_uci[a] = d;
       end else if (tag == "L") begin
-        code =
-            $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d", hop, symbol, pairs[0], pairs[1], pairs[2], pairs[3], pairs[4], pairs[5], pairs[6], pairs[7]);
-        if (code != 10 || symbol >= SYMBOLS_MAX) fail($sformatf("%s: bad plan line", path));
+        code = $fscanf(fd, "%d %d", hop, symbol);
+        for (int k = 0; k < 2 * CLASSES * HOPS; k++) code += $fscanf(fd, "%d", pairs[k]);
+        if (code != 2 + 2 * CLASSES * HOPS || symbol >= SYMBOLS_MAX) fail($sformatf("%s: bad plan line", path));
         for (int k = 0; k < CLASSES; k++) begin
-          plan_count[symbol][k] = pairs[2*k];
-          plan_step[symbol][k]  = pairs[2*k+1];
+          for (int h = 0; h < HOPS; h++) begin
+            plan_count[symbol][k][h] = pairs[2*(HOPS*k+h)];
+            plan_step[symbol][k][h]  = pairs[2*(HOPS*k+h)+1];
+          end
         end
         plan_listed[symbol] = 1'b1;
       end else begin
@@ -300,17 +302,20 @@ module tb_uci;
       entry = u_walk.u_plan.entry;
       if (!plan_listed[entry.symbol]) fail($sformatf("plan for symbol %0d, which has no data REs", entry.symbol));
       for (int k = 0; k < CLASSES; k++) begin
-        if (int'(entry.classes[k].count) != plan_count[entry.symbol][k]
-            || (plan_count[entry.symbol][k] != 0 && int'(entry.classes[k].step) != plan_step[entry.symbol][k]))
-          fail($sformatf(
-               "symbol %0d class %0d: m %0d d %0d, expected m %0d d %0d",
-               entry.symbol,
-               k,
-               entry.classes[k].count,
-               entry.classes[k].step,
-               plan_count[entry.symbol][k],
-               plan_step[entry.symbol][k]
-               ));
+        for (int h = 0; h < HOPS; h++) begin
+          if (int'(entry.classes[k][h].count) != plan_count[entry.symbol][k][h]
+              || (plan_count[entry.symbol][k][h] != 0 && int'(entry.classes[k][h].step) != plan_step[entry.symbol][k][h]))
+            fail($sformatf(
+                 "symbol %0d class %0d hop-%0d count: m %0d d %0d, expected m %0d d %0d",
+                 entry.symbol,
+                 k,
+                 h,
+                 entry.classes[k][h].count,
+                 entry.classes[k][h].step,
+                 plan_count[entry.symbol][k][h],
+                 plan_step[entry.symbol][k][h]
+                 ));
+        end
       end
       plan_seen[entry.symbol] = 1'b1;
       total_plans++;
