@@ -325,18 +325,24 @@ never reaches the walker.
 Planner
 ~~~~~~~
 
-For the symbol ahead of the walker, the planner works out each class's count
-``m`` and step ``d`` in placement order: class R, CSI part 1, CSI part 2 and
-HARQ-ACK inside the reserved set. A class's count is the smaller of its
-remaining REs ``r`` and its available REs ``a``, so the next class's ``a`` is
-known without waiting for a quotient. ``a`` is ``M_l`` for class R (from
-``l1`` on), ``M_l`` less class R's count for CSI part 1, ``M_l`` less CSI part
-1 and, with bit 5 clear, less HARQ-ACK for CSI part 2, and class R's count for
-HARQ-ACK inside the reserved set. The step ``floor(a / r)`` comes from four
-shift-subtract dividers, one per class, in about 12 cycles. The planner works
-on the next symbol while the walker walks the current one, so the 12 cycles
-hide under any symbol of 12 beats or more. A shorter symbol stalls the walk by
-the difference, at most about 150 cycles a job.
+For the symbol ahead of the walker, the planner works out the REs ``m`` and
+step ``d`` of every count in placement order: class R, CSI part 1, CSI part 2
+and HARQ-ACK inside the reserved set, each with its hop-0 count and then its
+hop-1 count. A count takes part from its start symbol (``l1`` or ``lcsi`` of its
+hop) to the grid's end, so a hop-0 count that hop 0 cannot hold goes on into
+hop 1. A class's total in the symbol is the smaller of the sum of its live
+remaining counts and its available REs ``a``, so the next class's ``a`` is known
+without waiting for a quotient or for the split between the two counts. ``a``
+is ``M_l`` for class R (from ``l1`` of hop 0 on), ``M_l`` less class R's total
+for CSI part 1, ``M_l`` less CSI part 1 and, with bit 5 clear, less HARQ-ACK for
+CSI part 2, and class R's total for HARQ-ACK inside the reserved set. The hop-0
+count takes the smaller of its remaining REs ``r`` and ``a``, and the hop-1
+count takes the rest of the total over the ``a`` REs that the hop-0 count left.
+Each step ``floor(a / r)`` comes from one of eight shift-subtract dividers, one
+per count, in about 12 cycles. The planner works on the next symbol while the
+walker walks the current one, so the 12 cycles hide under any symbol of 12
+beats or more. A shorter symbol stalls the walk by the difference, at most
+about 150 cycles a job.
 
 The planner also turns each step into what the walker compares against: the
 index of the class's last member in the symbol, ``(m - 1) * d`` (shift and add
@@ -355,16 +361,21 @@ REs straddle beats when ``Q`` does not divide 32, which is at ``Q`` of 3, 6,
 12, 18 and 24. A straddling RE is classified in both beats, and each beat's
 entry records the byte phase of its first RE.
 
-Within a symbol, each class's members are an arithmetic progression in its own
-index space, the REs that the earlier classes left. The walker is therefore a
-pipeline of four stages, one per class in placement order. Each stage counts,
+Within a symbol, each count's members are an arithmetic progression in its own
+index space. For a hop-0 count that space is the REs that the earlier classes
+left, and for a hop-1 count it is what the class's hop-0 count left in turn.
+The walker is therefore a pipeline of eight stages, one per count in placement
+order. For example, with CSI part 1 counts of 5 and 5 over ``M = 12, 4, 12,
+12`` (DMRS in symbols 0 and 2), the hop-0 count takes all 4 REs of symbol 1 and
+RE 0 of symbol 3, and the hop-1 count ranks the 11 REs left in symbol 3 and
+takes REs 1, 3, 5, 7 and 9. Each stage counts,
 with a 16-wide prefix sum, the REs of the beat that lie in its index space and
 adds the count carried from earlier beats of the symbol (a 12-bit add). It
 marks an RE as its own when the RE's index lies between the class's next member
 and its last one and the offset from the next member is set in the multiples
 mask. The next member then moves on by the table entry of the beat's end
-offset. UL-SCH is what the stages leave. With bit 5 set, an RE marked by the
-last stage is a reserved RE whose CSI part 2 or UL-SCH is punctured by
+offset. UL-SCH is what the stages leave. With bit 5 set, an RE marked by either
+HARQ-ACK stage is a reserved RE whose CSI part 2 or UL-SCH is punctured by
 HARQ-ACK.
 
 The walker counts the UL-SCH REs of the current code block. At the block's
@@ -445,8 +456,8 @@ Cursor
 ~~~~~~
 
 The cursor is the walker's state at a block's last UL-SCH RE: hop, symbol, RE
-index and grid offset, and each class's remaining REs and place in the symbol,
-about 200 bits. The write offsets of the three UCI classes are kept per UE in
+index and grid offset, and each count's remaining REs and place in the symbol,
+about 360 bits. The write offsets of the three UCI classes are kept per UE in
 a RAM of their own, written when the UCI writer closes a block's streams. The walker saves it in the UE's entry of the cursor RAM as it
 passes that RE, ahead of the returned data, together with the job tag and the
 index of the next code block. The UE's next fresh code block of the job takes

@@ -36,13 +36,13 @@ module ly_uci_chk
     input logic plan_valid,
     input logic plan_ready,
     input uci_plan_t plan,
-    input logic hop_done,
-    input logic [CLASSES-1:0][COUNT_W-1:0] hop_leftover,
+    input logic grid_done,
+    input logic [CLASSES-1:0][HOPS-1:0][COUNT_W-1:0] leftover,
     input logic cut_take,
     // verilator lint_off UNUSEDSIGNAL
     input uci_chunk_t cut_chunk,
     // verilator lint_on UNUSEDSIGNAL
-    input logic [CLASSES-1:0][CHUNK_RES-1:0] cut_marks,
+    input count_marks_t cut_marks,
     input logic [RANK_W-1:0] kept_res,
     input logic block_end,
     input logic [COUNT_W-1:0] ulsch_left,
@@ -69,9 +69,9 @@ module ly_uci_chk
   qbytes_legal :
   assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> (req_qbytes >= QBYTES_W'(1)) && (req_qbytes <= QBYTES_W'(BEAT_BYTES)));
 
-  // Every class fits its hop, as validation guarantees
-  class_fits_hop :
-  assert property (@(posedge clk) disable iff (!rst_n) hop_done |-> (hop_leftover == '0));
+  // Every count fits the grid, as validation guarantees
+  counts_fit_grid :
+  assert property (@(posedge clk) disable iff (!rst_n) grid_done |-> (leftover == '0));
 
   // UL-SCH REs of the block: the last block uses them up at the grid's end,
   // and no other block reaches the grid's end
@@ -80,7 +80,7 @@ module ly_uci_chk
   block_ends_inside_grid :
   assert property (@(posedge clk) disable iff (!rst_n) cut_take && cut_chunk.grid_last && !last_block |-> block_end);
 
-  // Marked REs of each class and hop over a walk that runs from the grid's
+  // Marked REs of each class's count of each hop over a walk that runs from the grid's
   // start to its end through cursors handed on unchanged
   logic chained;
   uci_cursor_t saved_cursor;
@@ -95,7 +95,7 @@ module ly_uci_chk
   always_comb begin
     marked_next = marked;
     for (int c = 0; c < CLASSES; c++) begin
-      marked_next[cut_chunk.plan.hop][c] = marked[cut_chunk.plan.hop][c] + COUNT_W'(count_res(cut_marks[c] & res_below(kept_res)));
+      for (int h = 0; h < HOPS; h++) marked_next[h][c] = marked[h][c] + COUNT_W'(count_res(cut_marks[c][h] & res_below(kept_res)));
     end
     for (int h = 0; h < HOPS; h++) begin
       expected[h][CLASS_R] = record.reserved[h];
@@ -272,8 +272,8 @@ bind ly_uci_walk ly_uci_chk u_ly_uci_chk (
     .plan_valid(plan_valid),
     .plan_ready(plan_ready),
     .plan(plan),
-    .hop_done(u_plan.hop_done),
-    .hop_leftover(u_plan.hop_leftover),
+    .grid_done(u_plan.grid_done),
+    .leftover(u_plan.leftover),
     .cut_take(cut_take),
     .cut_chunk(cut_chunk),
     .cut_marks(cut_marks),

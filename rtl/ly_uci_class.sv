@@ -1,12 +1,15 @@
-// One class stage of the UCI walker. The class's REs in a symbol are every
-// step-th RE of its own index space, the REs that the earlier classes left, so
-// we rank the chunk's REs in that space and mark those whose index is below
-// the plan's span and a multiple of the step. The index is kept modulo a period
-// of at least 16, which a chunk of 16 REs crosses at most once.
+// One count stage of the UCI walker. A count's REs in a symbol are every
+// step-th RE of its own index space, so we rank the chunk's REs in that space
+// and mark those whose index is below the plan's span and a multiple of the
+// step. The hop-0 count's space holds the REs that the earlier classes left,
+// and the hop-1 count's space holds what the hop-0 count of the same class
+// left in turn. The index is kept modulo a period of at least 16, which a chunk
+// of 16 REs crosses at most once.
 module ly_uci_class
   import ly_uci_pkg::*;
 #(
-    parameter int unsigned CLASS = CLASS_R
+    parameter int unsigned CLASS = CLASS_R,
+    parameter int unsigned HOP   = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,16 +20,16 @@ module ly_uci_class
     input logic [RE_W-1:0] load_phase,
     input logic in_valid,
     input uci_chunk_t in_chunk,
-    input logic [CLASSES-1:0][CHUNK_RES-1:0] in_marks,
-    input logic [CLASSES-1:0][CHUNK_RES-1:0] in_space,
-    input logic [CLASSES-1:0][RE_W-1:0] in_index,
-    input logic [CLASSES-1:0][RE_W-1:0] in_phase,
+    input count_marks_t in_marks,
+    input count_marks_t in_space,
+    input count_index_t in_index,
+    input count_index_t in_phase,
     output logic out_valid,
     output uci_chunk_t out_chunk,
-    output logic [CLASSES-1:0][CHUNK_RES-1:0] out_marks,
-    output logic [CLASSES-1:0][CHUNK_RES-1:0] out_space,
-    output logic [CLASSES-1:0][RE_W-1:0] out_index,
-    output logic [CLASSES-1:0][RE_W-1:0] out_phase
+    output count_marks_t out_marks,
+    output count_marks_t out_space,
+    output count_index_t out_index,
+    output count_index_t out_phase
 );
 
   localparam int unsigned NEXT_CLASS = (CLASS + 1 < CLASSES) ? CLASS + 1 : CLASS;
@@ -39,6 +42,8 @@ module ly_uci_class
   logic [CHUNK_RES-1:0] space;
   logic [CHUNK_RES-1:0] next_space;
   logic [CHUNK_RES-1:0] marks;
+  logic [CHUNK_RES-1:0] class_marks;
+  logic [CHUNK_RES-1:0] r_marks;
   logic [CHUNK_RES-1:0][RANK_W-1:0] rank;
   logic [RANK_W-1:0] taken;
   logic symbol_first;
@@ -51,21 +56,28 @@ module ly_uci_class
   logic [RE_W-1:0] phase_sum;
   logic [RE_W-1:0] phase_next;
 
-  assign plan = in_chunk.plan.classes[CLASS];
+  assign plan = in_chunk.plan.classes[CLASS][HOP];
   assign present = res_below(in_chunk.res);
 
-  // Index space of the class. Each stage works out the next class's space
-  // from its own marks, which keeps the HARQ-ACK form off the next stage's
-  // ranking path.
-  assign space = (CLASS == CLASS_R) ? present : in_space[CLASS];
+  // Index space of the count. The hop-0 stage hands its leftovers to the
+  // hop-1 stage, and the hop-1 stage works out the next class's space from
+  // both marks, which keeps the HARQ-ACK form off the next stage's ranking
+  // path.
+  assign space = ((CLASS == CLASS_R) && (HOP == 0)) ? present : in_space[CLASS][HOP];
+  assign class_marks = (HOP == 0) ? marks : (marks | in_marks[CLASS][0]);
+  assign r_marks = (CLASS == CLASS_R) ? class_marks : (in_marks[CLASS_R][0] | in_marks[CLASS_R][1]);
 
   always_comb begin
-    case (CLASS)
-      CLASS_R: next_space = present & ~marks;
-      CLASS_CSI1: next_space = present & ~marks & ~(ack_small ? '0 : in_marks[CLASS_R]);
-      CLASS_CSI2: next_space = in_marks[CLASS_R];
-      default: next_space = space;
-    endcase
+    if (HOP == 0) begin
+      next_space = space & ~marks;
+    end else begin
+      case (CLASS)
+        CLASS_R: next_space = present & ~class_marks;
+        CLASS_CSI1: next_space = present & ~class_marks & ~(ack_small ? '0 : r_marks);
+        CLASS_CSI2: next_space = r_marks;
+        default: next_space = '0;
+      endcase
+    end
   end
 
   // Rank of each RE in the space
@@ -118,19 +130,20 @@ module ly_uci_class
     else if (advance) out_valid <= in_valid;
   end
 
-  // Chunk and the class's marks, and its position for the cursor
+  // Chunk and the count's marks, and its position for the cursor
   always_ff @(posedge clk) begin
     if (advance) begin
       out_chunk <= in_chunk;
       out_marks <= in_marks;
-      out_marks[CLASS] <= marks;
+      out_marks[CLASS][HOP] <= marks;
       out_space <= in_space;
-      out_space[CLASS] <= space;
-      out_space[NEXT_CLASS] <= next_space;
+      out_space[CLASS][HOP] <= space;
+      if (HOP == 0) out_space[CLASS][1] <= next_space;
+      else if (CLASS + 1 < CLASSES) out_space[NEXT_CLASS][0] <= next_space;
       out_index <= in_index;
-      out_index[CLASS] <= index_base;
+      out_index[CLASS][HOP] <= index_base;
       out_phase <= in_phase;
-      out_phase[CLASS] <= phase_base;
+      out_phase[CLASS][HOP] <= phase_base;
     end
   end
 

@@ -58,9 +58,11 @@ package ly_uci_pkg;
     logic [SYMBOL_W-1:0] symbols;
   } uci_record_t;
 
-  // One class in one symbol. The class takes the REs of its index space whose
-  // index is below span and a multiple of step. The walker tests that against
-  // the index modulo period, with pattern marking the multiples of a short step.
+  // One count of one class in one symbol. Each class places the count of
+  // either hop, and the second count takes its REs from what the first left.
+  // A count takes the REs of its index space whose index is below span and a
+  // multiple of step. The walker tests that against the index modulo period,
+  // with pattern marking the multiples of a short step.
   typedef struct packed {
     logic [COUNT_W-1:0] remaining;
     logic [RE_W-1:0] count;
@@ -72,23 +74,23 @@ package ly_uci_pkg;
   } class_plan_t;
 
   typedef struct packed {
-    class_plan_t [CLASSES-1:0] classes;
+    class_plan_t [CLASSES-1:0][HOPS-1:0] classes;
     logic [RE_W-1:0] data_res;
     logic [SYMBOL_W-1:0] symbol;
     logic hop;
     logic last;
   } uci_plan_t;
 
-  // Walker state between REs. remaining is each class's count at the start of
-  // the symbol, so the symbol's plan can be made again. index counts the REs
-  // of each class's index space already passed in the symbol, and phase is
-  // index modulo the class's period there. beat and offset give the next RE's
-  // first byte, counted from the beat that holds the grid's first byte, which
-  // sits at origin.
+  // Walker state between REs. remaining is each count still to place at the
+  // start of the symbol, so the symbol's plan can be made again. index counts
+  // the REs of each count's index space already passed in the symbol, and
+  // phase is index modulo the count's period there. beat and offset give the
+  // next RE's first byte, counted from the beat that holds the grid's first
+  // byte, which sits at origin.
   typedef struct packed {
-    logic [CLASSES-1:0][COUNT_W-1:0] remaining;
-    logic [CLASSES-1:0][RE_W-1:0] index;
-    logic [CLASSES-1:0][RE_W-1:0] phase;
+    logic [CLASSES-1:0][HOPS-1:0][COUNT_W-1:0] remaining;
+    logic [CLASSES-1:0][HOPS-1:0][RE_W-1:0] index;
+    logic [CLASSES-1:0][HOPS-1:0][RE_W-1:0] phase;
     logic [BEAT_W-1:0] beat;
     logic [BYTE_W-1:0] offset;
     logic [BYTE_W-1:0] origin;
@@ -96,6 +98,10 @@ package ly_uci_pkg;
     logic [SYMBOL_W-1:0] symbol;
     logic hop;
   } uci_cursor_t;
+
+  // Marks, index spaces and positions of every count on a chunk
+  typedef logic [CLASSES-1:0][HOPS-1:0][CHUNK_RES-1:0] count_marks_t;
+  typedef logic [CLASSES-1:0][HOPS-1:0][RE_W-1:0] count_index_t;
 
   // REs of one symbol that start in one beat, on their way through the walker
   typedef struct packed {
@@ -185,10 +191,12 @@ package ly_uci_pkg;
     /* verilator lint_on UNUSEDSIGNAL */
     uci_cursor_t cursor;
     cursor = '0;
-    cursor.remaining[CLASS_R] = record.reserved[0];
-    cursor.remaining[CLASS_CSI1] = record.csi1[0];
-    cursor.remaining[CLASS_CSI2] = record.csi2[0];
-    cursor.remaining[CLASS_ACK] = record.ack[0];
+    for (int h = 0; h < HOPS; h++) begin
+      cursor.remaining[CLASS_R][h] = record.reserved[h];
+      cursor.remaining[CLASS_CSI1][h] = record.csi1[h];
+      cursor.remaining[CLASS_CSI2][h] = record.csi2[h];
+      cursor.remaining[CLASS_ACK][h] = record.ack_small ? record.ack[h] : '0;
+    end
     cursor.offset = origin;
     cursor.origin = origin;
     return cursor;

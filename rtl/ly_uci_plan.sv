@@ -1,10 +1,14 @@
 // Symbol planner of the UCI walker. From the record and each class's REs still
 // to place, we work out every symbol's count m and step d of the four classes
 // in the standard's order (NR Multiplexing and channel coding, section 6.2.7).
-// The counts are a chain of minimums that takes two cycles, then four
-// shift-subtract dividers give the steps two quotient bits a cycle, so a symbol
-// takes ten cycles. Plans wait in a two-entry queue, which a stop empties and a
-// start empties before planning again from the symbol and counts it is given.
+// Each class places its hop-0 count from its start symbol in hop 0 and its
+// hop-1 count from its start symbol in hop 1, and neither stops at the hop's
+// end, so in one symbol the hop-1 count takes its REs from those the hop-0
+// count left. The class totals are a chain of minimums over two cycles, then
+// eight shift-subtract dividers give the steps two quotient bits a cycle, so a
+// symbol takes ten cycles. Plans wait in a two-entry queue, which a stop
+// empties and a start empties before planning again from the symbol and
+// counts it is given.
 module ly_uci_plan
   import ly_uci_pkg::*;
 (
@@ -18,7 +22,7 @@ module ly_uci_plan
     /* verilator lint_on UNUSEDSIGNAL */
     input logic start_hop,
     input logic [SYMBOL_W-1:0] start_symbol,
-    input logic [CLASSES-1:0][COUNT_W-1:0] start_remaining,
+    input logic [CLASSES-1:0][HOPS-1:0][COUNT_W-1:0] start_remaining,
     output logic plan_valid,
     input logic plan_ready,
     output uci_plan_t plan
@@ -42,10 +46,10 @@ module ly_uci_plan
 
   plan_state_e state;
 
-  // Walk position and counts still to place in the hop
+  // Walk position and the counts still to place
   logic hop;
   logic [SYMBOL_W-1:0] symbol;
-  logic [CLASSES-1:0][COUNT_W-1:0] remaining;
+  logic [CLASSES-1:0][HOPS-1:0][COUNT_W-1:0] remaining;
 
   // Hop bounds, l(1) and l(CSI) of each hop
   logic [SYMBOL_W-1:0] hop_split;
@@ -61,44 +65,51 @@ module ly_uci_plan
   logic [HOPS-1:0] bound_has_csi;
   logic [SYMBOLS_MAX-1:0] bound_data;
 
-  // Symbol being planned
-  logic [RE_W-1:0] data_res;
-  logic csi_open;
-  logic [CLASSES-1:0][RE_W-1:0] avail;
-  logic [CLASSES-1:0][RE_W-1:0] count;
+  // Symbol being planned. A count that has not reached its start symbol yet
+  // is live as zero.
   logic [RE_W-1:0] symbol_res;
   logic symbol_capable;
-  logic symbol_after_l1;
-  logic symbol_after_csi;
+  logic [HOPS-1:0] symbol_after_l1;
+  logic [HOPS-1:0] symbol_after_csi;
+  logic [CLASSES-1:0][HOPS-1:0][COUNT_W-1:0] symbol_live;
+  logic [CLASSES-1:0][COUNT_W:0] symbol_sum;
+  logic [RE_W-1:0] data_res;
+  logic csi_open;
+  logic [CLASSES-1:0][HOPS-1:0][COUNT_W-1:0] live;
+  logic [CLASSES-1:0][COUNT_W:0] live_sum;
+  logic [CLASSES-1:0][RE_W-1:0] avail;
+  logic [CLASSES-1:0][RE_W-1:0] total;
   logic [RE_W-1:0] avail_r;
   logic [RE_W-1:0] avail_csi1;
   logic [RE_W-1:0] avail_csi2;
   logic [RE_W-1:0] avail_ack;
-  logic [RE_W-1:0] count_csi1;
+  logic [RE_W-1:0] total_csi1;
+  logic [CLASSES-1:0][RE_W-1:0] class_avail;
+  logic [CLASSES-1:0][RE_W-1:0] second_avail;
+  logic [CLASSES-1:0][HOPS-1:0][RE_W-1:0] count;
+  logic [CLASSES-1:0][HOPS-1:0][RE_W-1:0] count_avail;
 
-  // Dividers
+  // Dividers, one for each count
   logic [DIVIDE_COUNT_W-1:0] divide_cycle;
-  logic [CLASSES-1:0][RE_W-1:0] numerator;
-  logic [CLASSES-1:0][RE_W-1:0] divisor;
-  logic [CLASSES-1:0][RE_W:0] partial;
-  logic [CLASSES-1:0][RE_W-1:0] quotient;
-  logic [CLASSES-1:0][RE_W-1:0] numerator_next;
-  logic [CLASSES-1:0][RE_W:0] partial_next;
-  logic [CLASSES-1:0][RE_W-1:0] quotient_next;
-  logic [CLASSES-1:0][RE_W-1:0] step;
-  logic [CLASSES-1:0][RE_W-1:0] span;
+  logic [CLASSES-1:0][HOPS-1:0][RE_W-1:0] numerator;
+  logic [CLASSES-1:0][HOPS-1:0][RE_W-1:0] divisor;
+  logic [CLASSES-1:0][HOPS-1:0][RE_W:0] partial;
+  logic [CLASSES-1:0][HOPS-1:0][RE_W-1:0] quotient;
+  logic [CLASSES-1:0][HOPS-1:0][RE_W-1:0] numerator_next;
+  logic [CLASSES-1:0][HOPS-1:0][RE_W:0] partial_next;
+  logic [CLASSES-1:0][HOPS-1:0][RE_W-1:0] quotient_next;
+  logic [CLASSES-1:0][HOPS-1:0][RE_W-1:0] step;
+  logic [CLASSES-1:0][HOPS-1:0][RE_W-1:0] span;
 
   // Next symbol
   logic [SYMBOL_W-1:0] symbol_next;
   logic hop_turns;
-  logic [CLASSES-1:0][COUNT_W-1:0] second_hop;
-  logic leave_hop;
   logic plan_done;
 
-  // Only the checker reads what a hop leaves unplaced
+  // Only the checker reads what the grid leaves unplaced
   /* verilator lint_off UNUSEDSIGNAL */
-  logic hop_done;
-  logic [CLASSES-1:0][COUNT_W-1:0] hop_leftover;
+  logic grid_done;
+  logic [CLASSES-1:0][HOPS-1:0][COUNT_W-1:0] leftover;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Queue
@@ -110,8 +121,8 @@ module ly_uci_plan
   logic push;
   logic pop;
 
-  function automatic logic [RE_W-1:0] smaller(input logic [COUNT_W-1:0] left, input logic [RE_W-1:0] room);
-    return (left < COUNT_W'(room)) ? left[RE_W-1:0] : room;
+  function automatic logic [RE_W-1:0] smaller(input logic [COUNT_W:0] left, input logic [RE_W-1:0] room);
+    return (left < (COUNT_W + 1)'(room)) ? left[RE_W-1:0] : room;
   endfunction
 
   // A step below SHORT_STEP repeats within the first multiple of it that
@@ -174,35 +185,59 @@ module ly_uci_plan
     end
   end
 
-  // Symbol fields
+  // Counts live in the symbol and their sums
   assign symbol_res = data_res_of(record, symbol);
   assign symbol_capable = !dmrs_of(record, symbol);
-  assign symbol_after_l1 = has_l1[hop] && (symbol >= first_l1[hop]);
-  assign symbol_after_csi = has_csi[hop] && (symbol >= first_csi[hop]);
-  assign avail_r = (symbol_capable && symbol_after_l1) ? symbol_res : '0;
 
-  // Counts after class R
-  assign avail_csi1 = csi_open ? data_res - count[CLASS_R] : '0;
-  assign count_csi1 = smaller(remaining[CLASS_CSI1], avail_csi1);
-  assign avail_csi2 = csi_open ? data_res - (record.ack_small ? '0 : count[CLASS_R]) - count_csi1 : '0;
-  assign avail_ack = record.ack_small ? count[CLASS_R] : '0;
+  always_comb begin
+    for (int h = 0; h < HOPS; h++) begin
+      symbol_after_l1[h] = has_l1[h] && (symbol >= first_l1[h]);
+      symbol_after_csi[h] = has_csi[h] && (symbol >= first_csi[h]);
+      symbol_live[CLASS_R][h] = symbol_after_l1[h] ? remaining[CLASS_R][h] : '0;
+      symbol_live[CLASS_CSI1][h] = symbol_after_csi[h] ? remaining[CLASS_CSI1][h] : '0;
+      symbol_live[CLASS_CSI2][h] = symbol_after_csi[h] ? remaining[CLASS_CSI2][h] : '0;
+      symbol_live[CLASS_ACK][h] = (record.ack_small && symbol_after_l1[h]) ? remaining[CLASS_ACK][h] : '0;
+    end
+    for (int c = 0; c < CLASSES; c++) symbol_sum[c] = {1'b0, symbol_live[c][0]} + {1'b0, symbol_live[c][1]};
+  end
+
+  assign avail_r = (symbol_capable && (symbol_after_l1 != '0)) ? symbol_res : '0;
+
+  // Class totals after class R
+  assign avail_csi1 = csi_open ? data_res - total[CLASS_R] : '0;
+  assign total_csi1 = smaller(live_sum[CLASS_CSI1], avail_csi1);
+  assign avail_csi2 = csi_open ? data_res - (record.ack_small ? '0 : total[CLASS_R]) - total_csi1 : '0;
+  assign avail_ack = record.ack_small ? total[CLASS_R] : '0;
+
+  // The hop-1 count's REs are those the hop-0 count left
+  always_comb begin
+    class_avail[CLASS_R] = avail[CLASS_R];
+    class_avail[CLASS_CSI1] = avail_csi1;
+    class_avail[CLASS_CSI2] = avail_csi2;
+    class_avail[CLASS_ACK] = avail_ack;
+    for (int c = 0; c < CLASSES; c++) begin
+      second_avail[c] = (live[c][0] >= COUNT_W'(class_avail[c])) ? '0 : class_avail[c] - live[c][0][RE_W-1:0];
+    end
+  end
 
   // Two quotient bits a cycle
   always_comb begin
     logic [RE_W:0] trial;
     for (int c = 0; c < CLASSES; c++) begin
-      partial_next[c]   = partial[c];
-      numerator_next[c] = numerator[c];
-      quotient_next[c]  = quotient[c];
-      for (int b = 0; b < DIVIDE_BITS; b++) begin
-        trial = {partial_next[c][RE_W-1:0], numerator_next[c][RE_W-1]};
-        numerator_next[c] = numerator_next[c] << 1;
-        if (trial >= {1'b0, divisor[c]}) begin
-          partial_next[c]  = trial - {1'b0, divisor[c]};
-          quotient_next[c] = {quotient_next[c][RE_W-2:0], 1'b1};
-        end else begin
-          partial_next[c]  = trial;
-          quotient_next[c] = {quotient_next[c][RE_W-2:0], 1'b0};
+      for (int h = 0; h < HOPS; h++) begin
+        partial_next[c][h]   = partial[c][h];
+        numerator_next[c][h] = numerator[c][h];
+        quotient_next[c][h]  = quotient[c][h];
+        for (int b = 0; b < DIVIDE_BITS; b++) begin
+          trial = {partial_next[c][h][RE_W-1:0], numerator_next[c][h][RE_W-1]};
+          numerator_next[c][h] = numerator_next[c][h] << 1;
+          if (trial >= {1'b0, divisor[c][h]}) begin
+            partial_next[c][h]  = trial - {1'b0, divisor[c][h]};
+            quotient_next[c][h] = {quotient_next[c][h][RE_W-2:0], 1'b1};
+          end else begin
+            partial_next[c][h]  = trial;
+            quotient_next[c][h] = {quotient_next[c][h][RE_W-2:0], 1'b0};
+          end
         end
       end
     end
@@ -211,34 +246,30 @@ module ly_uci_plan
   // Next symbol
   assign symbol_next = symbol + 1'b1;
   assign hop_turns   = record.hopping && !hop && (symbol_next == hop_split);
-  assign leave_hop   = hop_turns || (symbol_next >= record.symbols);
+  assign plan_done   = (symbol_next >= record.symbols);
 
-  always_comb begin
-    second_hop[CLASS_R] = record.reserved[1];
-    second_hop[CLASS_CSI1] = record.csi1[1];
-    second_hop[CLASS_CSI2] = record.csi2[1];
-    second_hop[CLASS_ACK] = record.ack[1];
-  end
-  assign plan_done = (symbol_next >= record.symbols);
-
-  // A hop is left with a class count not placed only on a record that
+  // A count is left unplaced at the grid's end only on a record that
   // validation should have rejected
-  assign hop_done  = leave_hop && (((state == PLAN_PUSH) && push) || ((state == PLAN_SYMBOL) && (symbol < record.symbols) && (symbol_res == '0)));
+  assign grid_done   = plan_done && (((state == PLAN_PUSH) && push) || ((state == PLAN_SYMBOL) && (symbol < record.symbols) && (symbol_res == '0)));
   always_comb begin
-    for (int c = 0; c < CLASSES; c++) hop_leftover[c] = remaining[c] - ((state == PLAN_PUSH) ? COUNT_W'(count[c]) : '0);
+    for (int c = 0; c < CLASSES; c++) begin
+      for (int h = 0; h < HOPS; h++) leftover[c][h] = remaining[c][h] - ((state == PLAN_PUSH) ? COUNT_W'(count[c][h]) : '0);
+    end
   end
 
   // Entry
   always_comb begin
     entry = '0;
     for (int c = 0; c < CLASSES; c++) begin
-      entry.classes[c].remaining = remaining[c];
-      entry.classes[c].count = count[c];
-      entry.classes[c].step = step[c];
-      entry.classes[c].span = span[c];
-      entry.classes[c].period = period_of(step[c]);
-      entry.classes[c].pattern = pattern_of(step[c]);
-      entry.classes[c].short_step = (step[c] < RE_W'(SHORT_STEP));
+      for (int h = 0; h < HOPS; h++) begin
+        entry.classes[c][h].remaining = remaining[c][h];
+        entry.classes[c][h].count = count[c][h];
+        entry.classes[c][h].step = step[c][h];
+        entry.classes[c][h].span = span[c][h];
+        entry.classes[c][h].period = period_of(step[c][h]);
+        entry.classes[c][h].pattern = pattern_of(step[c][h]);
+        entry.classes[c][h].short_step = (step[c][h] < RE_W'(SHORT_STEP));
+      end
     end
     entry.data_res = data_res;
     entry.symbol = symbol;
@@ -272,10 +303,7 @@ module ly_uci_plan
           end else if (symbol_res == '0) begin
             // A symbol without data REs gives no plan, but it can end a hop
             symbol <= symbol_next;
-            if (hop_turns) begin
-              hop <= 1'b1;
-              remaining <= second_hop;
-            end
+            if (hop_turns) hop <= 1'b1;
           end else begin
             state <= PLAN_TAKE;
           end
@@ -295,11 +323,9 @@ module ly_uci_plan
           if (push) begin
             symbol <= symbol_next;
             state  <= plan_done ? PLAN_IDLE : PLAN_SYMBOL;
-            if (hop_turns) begin
-              hop <= 1'b1;
-              remaining <= second_hop;
-            end else begin
-              for (int c = 0; c < CLASSES; c++) remaining[c] <= remaining[c] - COUNT_W'(count[c]);
+            if (hop_turns) hop <= 1'b1;
+            for (int c = 0; c < CLASSES; c++) begin
+              for (int h = 0; h < HOPS; h++) remaining[c][h] <= remaining[c][h] - COUNT_W'(count[c][h]);
             end
           end
         end
@@ -323,42 +349,56 @@ module ly_uci_plan
     end
     if (state == PLAN_SYMBOL) begin
       data_res <= symbol_res;
-      csi_open <= symbol_capable && symbol_after_csi;
+      csi_open <= symbol_capable && (symbol_after_csi != '0);
+      live <= symbol_live;
+      live_sum <= symbol_sum;
       avail[CLASS_R] <= avail_r;
-      count[CLASS_R] <= smaller(remaining[CLASS_R], avail_r);
+      total[CLASS_R] <= smaller(symbol_sum[CLASS_R], avail_r);
     end
     if (state == PLAN_TAKE) begin
       avail[CLASS_CSI1] <= avail_csi1;
       avail[CLASS_CSI2] <= avail_csi2;
       avail[CLASS_ACK]  <= avail_ack;
-      count[CLASS_CSI1] <= count_csi1;
-      count[CLASS_CSI2] <= smaller(remaining[CLASS_CSI2], avail_csi2);
-      count[CLASS_ACK]  <= smaller(remaining[CLASS_ACK], avail_ack);
+      total[CLASS_CSI1] <= total_csi1;
+      total[CLASS_CSI2] <= smaller(live_sum[CLASS_CSI2], avail_csi2);
+      total[CLASS_ACK]  <= smaller(live_sum[CLASS_ACK], avail_ack);
       for (int c = 0; c < CLASSES; c++) begin
-        partial[c]  <= '0;
-        quotient[c] <= '0;
+        for (int h = 0; h < HOPS; h++) begin
+          partial[c][h]  <= '0;
+          quotient[c][h] <= '0;
+          divisor[c][h]  <= live[c][h][RE_W-1:0];
+        end
+        numerator[c][0]   <= class_avail[c];
+        numerator[c][1]   <= second_avail[c];
+        count_avail[c][0] <= class_avail[c];
+        count_avail[c][1] <= second_avail[c];
       end
-      numerator[CLASS_R] <= avail[CLASS_R];
-      numerator[CLASS_CSI1] <= avail_csi1;
-      numerator[CLASS_CSI2] <= avail_csi2;
-      numerator[CLASS_ACK] <= avail_ack;
-      for (int c = 0; c < CLASSES; c++) divisor[c] <= remaining[c][RE_W-1:0];
     end
     if (state == PLAN_DIVIDE) begin
       partial   <= partial_next;
       numerator <= numerator_next;
       quotient  <= quotient_next;
     end
-    // A class with fewer REs left than the symbol offers takes every step-th
-    // one, up to step * count = available - remainder
+    // Counts of each hop, off the chain of totals. The hop-1 count has what
+    // the class total leaves after the hop-0 count.
+    if ((state == PLAN_DIVIDE) && (divide_cycle == '0)) begin
+      for (int c = 0; c < CLASSES; c++) begin
+        count[c][0] <= smaller({1'b0, live[c][0]}, avail[c]);
+        count[c][1] <= total[c] - smaller({1'b0, live[c][0]}, avail[c]);
+      end
+    end
+    // A count with fewer REs left than the symbol offers it takes every
+    // step-th one, up to step * count = available - remainder
     if (state == PLAN_FINISH) begin
       for (int c = 0; c < CLASSES; c++) begin
-        if ((count[c] != '0) && (COUNT_W'(count[c]) == remaining[c]) && (count[c] < avail[c])) begin
-          step[c] <= quotient[c];
-          span[c] <= avail[c] - partial[c][RE_W-1:0];
-        end else begin
-          step[c] <= RE_W'(1);
-          span[c] <= count[c];
+        for (int h = 0; h < HOPS; h++) begin
+          if ((count[c][h] != '0) && (COUNT_W'(count[c][h]) == live[c][h]) && (count[c][h] < count_avail[c][h])) begin
+            step[c][h] <= quotient[c][h];
+            span[c][h] <= count_avail[c][h] - partial[c][h][RE_W-1:0];
+          end else begin
+            step[c][h] <= RE_W'(1);
+            span[c][h] <= count[c][h];
+          end
         end
       end
     end

@@ -36,7 +36,7 @@ module ly_uci_top_chk
     // verilator lint_off UNUSEDSIGNAL
     input uci_chunk_t cut_chunk,
     // verilator lint_on UNUSEDSIGNAL
-    input logic [CLASSES-1:0][CHUNK_RES-1:0] cut_marks,
+    input count_marks_t cut_marks,
     input logic [RANK_W-1:0] kept_res,
 
     // Fetch
@@ -199,7 +199,7 @@ module ly_uci_top_chk
         (blk.start[c] >= ((c == 0) ? blk.area_base : blk.limit[c-1])) && (blk.start[c] <= blk.limit[c]));
   end
 
-  // Class REs of each hop over a job's first loads, kept per UE while its
+  // Class REs of each hop's count over a job's first loads, kept per UE while its
   // chain of walks holds from the grid's start to its end
   logic [UES-1:0] chained;
   logic [HOPS-1:0][CLASSES-1:0][COUNT_W-1:0] marked[UES];
@@ -216,7 +216,7 @@ module ly_uci_top_chk
   always_comb begin
     marked_next = marked[walk_ue];
     for (int c = 0; c < CLASSES; c++) begin
-      marked_next[cut_chunk.plan.hop][c] = marked_next[cut_chunk.plan.hop][c] + COUNT_W'(count_res(cut_marks[c] & res_below(kept_res)));
+      for (int h = 0; h < HOPS; h++) marked_next[h][c] = marked_next[h][c] + COUNT_W'(count_res(cut_marks[c][h] & res_below(kept_res)));
     end
   end
 

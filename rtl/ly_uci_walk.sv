@@ -5,9 +5,9 @@
 // last beat does. The front cuts the grid into chunks of at most 16 REs of one
 // symbol that start in one beat, so a beat takes one cycle for NL*Qm of 2 or
 // more and two at NL*Qm = 1, plus a cycle for every further symbol it holds.
-// Four class stages mark R, CSI part 1, CSI part 2 and HARQ-ACK in the
-// standard's order, the cut stage counts UL-SCH REs, and the beat stage spreads
-// the RE classes over bytes.
+// Eight count stages mark the hop-0 and hop-1 counts of R, CSI part 1, CSI
+// part 2 and HARQ-ACK in the standard's order, the cut stage counts UL-SCH
+// REs, and the beat stage spreads the RE classes over bytes.
 module ly_uci_walk
   import ly_uci_pkg::*;
 (
@@ -36,6 +36,8 @@ module ly_uci_walk
     output logic cursor_valid,
     output uci_cursor_t cursor
 );
+
+  localparam int unsigned STAGES = CLASSES * HOPS;
 
   typedef enum logic [1:0] {
     WALK_IDLE,
@@ -78,18 +80,19 @@ module ly_uci_walk
   logic skip;
   uci_chunk_t chunk;
 
-  // Class stages, R first
+  // Count stages, R first
   logic advance;
-  logic [CLASSES:0] stage_valid;
-  uci_chunk_t stage_chunk[CLASSES+1];
-  logic [CLASSES:0][CLASSES-1:0][CHUNK_RES-1:0] stage_marks;
-  logic [CLASSES:0][CLASSES-1:0][CHUNK_RES-1:0] stage_space;
-  logic [CLASSES:0][CLASSES-1:0][RE_W-1:0] stage_index;
-  logic [CLASSES:0][CLASSES-1:0][RE_W-1:0] stage_phase;
+  logic [STAGES:0] stage_valid;
+  uci_chunk_t stage_chunk[STAGES+1];
+  count_marks_t [STAGES:0] stage_marks;
+  count_marks_t [STAGES:0] stage_space;
+  count_index_t [STAGES:0] stage_index;
+  count_index_t [STAGES:0] stage_phase;
 
   // Cut stage
   uci_chunk_t cut_chunk;
-  logic [CLASSES-1:0][CHUNK_RES-1:0] cut_marks;
+  count_marks_t cut_marks;
+  logic [CLASSES-1:0][CHUNK_RES-1:0] class_marks;
   byte_class_e [CHUNK_RES-1:0] re_class;
   logic [CHUNK_RES-1:0] present;
   logic [CHUNK_RES-1:0] ulsch;
@@ -109,9 +112,9 @@ module ly_uci_walk
   uci_chunk_t end_chunk;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [RANK_W-1:0] end_res;
-  logic [CLASSES-1:0][CHUNK_RES-1:0] end_space;
-  logic [CLASSES-1:0][RE_W-1:0] end_index;
-  logic [CLASSES-1:0][RE_W-1:0] end_phase;
+  count_marks_t end_space;
+  count_index_t end_index;
+  count_index_t end_phase;
   uci_cursor_t end_cursor;
 
   // Beat stage
@@ -243,50 +246,57 @@ module ly_uci_walk
     if (advance) stage_chunk[0] <= chunk;
   end
 
-  // Class stages
+  // Count stages
   assign stage_marks[0] = '0;
   assign stage_space[0] = '0;
   assign stage_index[0] = '0;
   assign stage_phase[0] = '0;
 
   for (genvar c = 0; c < CLASSES; c++) begin : g_class
-    ly_uci_class #(
-        .CLASS(c)
-    ) u_class (
-        .clk(clk),
-        .rst_n(rst_n),
-        .advance(advance),
-        .ack_small(record.ack_small),
-        .load(flush),
-        .load_index(start_cursor.index[c]),
-        .load_phase(start_cursor.phase[c]),
-        .in_valid(stage_valid[c]),
-        .in_chunk(stage_chunk[c]),
-        .in_marks(stage_marks[c]),
-        .in_space(stage_space[c]),
-        .in_index(stage_index[c]),
-        .in_phase(stage_phase[c]),
-        .out_valid(stage_valid[c+1]),
-        .out_chunk(stage_chunk[c+1]),
-        .out_marks(stage_marks[c+1]),
-        .out_space(stage_space[c+1]),
-        .out_index(stage_index[c+1]),
-        .out_phase(stage_phase[c+1])
-    );
+    for (genvar h = 0; h < HOPS; h++) begin : g_hop
+      ly_uci_class #(
+          .CLASS(c),
+          .HOP  (h)
+      ) u_class (
+          .clk(clk),
+          .rst_n(rst_n),
+          .advance(advance),
+          .ack_small(record.ack_small),
+          .load(flush),
+          .load_index(start_cursor.index[c][h]),
+          .load_phase(start_cursor.phase[c][h]),
+          .in_valid(stage_valid[c*HOPS+h]),
+          .in_chunk(stage_chunk[c*HOPS+h]),
+          .in_marks(stage_marks[c*HOPS+h]),
+          .in_space(stage_space[c*HOPS+h]),
+          .in_index(stage_index[c*HOPS+h]),
+          .in_phase(stage_phase[c*HOPS+h]),
+          .out_valid(stage_valid[c*HOPS+h+1]),
+          .out_chunk(stage_chunk[c*HOPS+h+1]),
+          .out_marks(stage_marks[c*HOPS+h+1]),
+          .out_space(stage_space[c*HOPS+h+1]),
+          .out_index(stage_index[c*HOPS+h+1]),
+          .out_phase(stage_phase[c*HOPS+h+1])
+      );
+    end
   end
 
   // Class of each RE
-  assign cut_chunk = stage_chunk[CLASSES];
-  assign cut_marks = stage_marks[CLASSES];
+  assign cut_chunk = stage_chunk[STAGES];
+  assign cut_marks = stage_marks[STAGES];
   assign present   = res_below(cut_chunk.res);
+
+  always_comb begin
+    for (int c = 0; c < CLASSES; c++) class_marks[c] = cut_marks[c][0] | cut_marks[c][1];
+  end
 
   always_comb begin
     for (int j = 0; j < CHUNK_RES; j++) begin
       if (!present[j]) re_class[j] = BYTE_NONE;
-      else if (record.ack_small && cut_marks[CLASS_ACK][j]) re_class[j] = cut_marks[CLASS_CSI2][j] ? BYTE_CSI2_PUNCT : BYTE_ULSCH_PUNCT;
-      else if (!record.ack_small && cut_marks[CLASS_R][j]) re_class[j] = BYTE_ACK;
-      else if (cut_marks[CLASS_CSI1][j]) re_class[j] = BYTE_CSI1;
-      else if (cut_marks[CLASS_CSI2][j]) re_class[j] = BYTE_CSI2;
+      else if (record.ack_small && class_marks[CLASS_ACK][j]) re_class[j] = class_marks[CLASS_CSI2][j] ? BYTE_CSI2_PUNCT : BYTE_ULSCH_PUNCT;
+      else if (!record.ack_small && class_marks[CLASS_R][j]) re_class[j] = BYTE_ACK;
+      else if (class_marks[CLASS_CSI1][j]) re_class[j] = BYTE_CSI1;
+      else if (class_marks[CLASS_CSI2][j]) re_class[j] = BYTE_CSI2;
       else re_class[j] = BYTE_ULSCH;
       ulsch[j] = (re_class[j] == BYTE_ULSCH) || (re_class[j] == BYTE_ULSCH_PUNCT);
     end
@@ -306,7 +316,7 @@ module ly_uci_walk
     end
   end
 
-  assign cut_valid = stage_valid[CLASSES] && !finished;
+  assign cut_valid = stage_valid[STAGES] && !finished;
   assign cut_take = advance && cut_valid;
   assign cut = cut_take && block_end && !last_block;
   assign kept_res = (block_end && !last_block) ? RANK_W'(end_re) + 1'b1 : cut_chunk.res;
@@ -341,9 +351,9 @@ module ly_uci_walk
     if (cut) begin
       end_chunk <= cut_chunk;
       end_res   <= kept_res;
-      end_space <= stage_space[CLASSES];
-      end_index <= stage_index[CLASSES];
-      end_phase <= stage_phase[CLASSES];
+      end_space <= stage_space[STAGES];
+      end_index <= stage_index[STAGES];
+      end_phase <= stage_phase[STAGES];
     end
   end
 
@@ -359,11 +369,13 @@ module ly_uci_walk
     end_cursor.beat = end_chunk.beat + BEAT_W'(next[START_W-1:BYTE_W]);
     end_cursor.offset = next[BYTE_W-1:0];
     for (int c = 0; c < CLASSES; c++) begin
-      passed = count_res(end_space[c] & res_below(end_res));
-      phase_sum = end_phase[c] + RE_W'(passed);
-      end_cursor.remaining[c] = end_chunk.plan.classes[c].remaining;
-      end_cursor.index[c] = end_index[c] + RE_W'(passed);
-      end_cursor.phase[c] = (phase_sum >= end_chunk.plan.classes[c].period) ? phase_sum - end_chunk.plan.classes[c].period : phase_sum;
+      for (int h = 0; h < HOPS; h++) begin
+        passed = count_res(end_space[c][h] & res_below(end_res));
+        phase_sum = end_phase[c][h] + RE_W'(passed);
+        end_cursor.remaining[c][h] = end_chunk.plan.classes[c][h].remaining;
+        end_cursor.index[c][h] = end_index[c][h] + RE_W'(passed);
+        end_cursor.phase[c][h] = (phase_sum >= end_chunk.plan.classes[c][h].period) ? phase_sum - end_chunk.plan.classes[c][h].period : phase_sum;
+      end
     end
   end
 
