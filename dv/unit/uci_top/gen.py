@@ -536,6 +536,28 @@ def main():
         interleaved(section)
         out.section(section)
 
+    # Counts that pass the hop boundary: the worked example of the interface
+    # text, where the output order is also the grid order, then spills of class
+    # R, CSI part 2 and HARQ-ACK over the reserved set and odd N, where a class's
+    # hop-1 REs come ahead of some of its hop-0 REs in the grid
+    def spill_job(q, ue, symbols, dmrs, data_res, small_ack, counts, blocks):
+        record = uci.UciRecord(symbols, True, small_ack, sum(1 << l for l in dmrs), data_res + [0] * (uci.SYMBOLS_MAX - symbols),
+                               [counts[0][0], counts[1][0]], [counts[0][1], counts[1][1]], [counts[0][2], counts[1][2]],
+                               [counts[0][3], counts[1][3]], 0)
+        assert uci.fits(record)
+        job = uci_job(q, shape(), ue, test=lambda job: True)
+        tag, llr_addr, out_addr = job.tag, job.llr_addr, job.out_addr
+        return UciJob(rng, tag, ue, q, record, blocks, llr_addr, out_addr)
+
+    section = begin("spill", alone=True)
+    section.jobs = [spill_job(2, 0, 4, [0, 2], [12, 4, 12, 12], False, [(0, 0, 5, 0), (0, 0, 5, 0)], 1),
+                    spill_job(6, 1, 4, [0, 2], [12, 4, 12, 12], False, [(6, 0, 2, 1), (3, 0, 2, 0)], 2),
+                    spill_job(2, 2, 4, [0, 2], [12, 4, 12, 12], True, [(7, 7, 2, 9), (5, 5, 2, 3)], 2),
+                    spill_job(4, 3, 5, [0, 2], [8, 3, 10, 6, 9], False, [(5, 0, 3, 2), (3, 0, 2, 2)], 2),
+                    spill_job(2, 4, 7, [1, 4], [6, 1, 2, 2, 30, 9, 14], True, [(3, 2, 9, 7), (6, 6, 5, 4)], 3)]
+    interleaved(section)
+    out.section(section)
+
     (out_dir / "uci_top_cases.txt").write_text("\n".join(out.lines) + "\n")
 
 
