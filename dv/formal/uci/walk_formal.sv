@@ -100,10 +100,24 @@ module walk_formal
 
   assign req_valid = rst_n && !sent;
 
-  // Hop bounds and sums of the record, from the validation rules
+  // UCI-capable REs of symbols first to last - 1
+  function automatic logic [SUM_W-1:0] capable_of(input uci_record_t grid, input logic [SYMBOL_W-1:0] first, input logic [SYMBOL_W-1:0] last);
+    logic [SUM_W-1:0] sum;
+    sum = '0;
+    for (int l = 0; l < SYMBOLS; l++) begin
+      if ((SYMBOL_W'(l) >= first) && (SYMBOL_W'(l) < last) && (SYMBOL_W'(l) < grid.symbols) && !grid.dmrs[l]) sum = sum + SUM_W'(grid.data_res[l]);
+    end
+    return sum;
+  endfunction
+
+  function automatic logic [SUM_W-1:0] above(input logic [SUM_W-1:0] value, input logic [SUM_W-1:0] floor_value);
+    return (value > floor_value) ? value - floor_value : '0;
+  endfunction
+
+  // Hop bounds of the record, with N standing in for a missing l1
   logic [SYMBOL_W-1:0] split;
-  logic [HOPS-1:0][SUM_W-1:0] capable;
-  logic [HOPS-1:0][SUM_W-1:0] capable_l1;
+  logic [HOPS-1:0][SYMBOL_W-1:0] l1;
+  logic [HOPS-1:0] has_csi;
   logic [SUM_W-1:0] grid_res;
 
   always_comb begin
@@ -120,18 +134,39 @@ module walk_formal
     for (int h = 0; h < HOPS; h++) begin
       hop_begin = (h == 0) ? '0 : split;
       hop_end = (h == 0) ? split : record.symbols;
-      capable[h] = '0;
-      capable_l1[h] = '0;
+      l1[h] = record.symbols;
+      has_csi[h] = 1'b0;
       dmrs_seen = 1'b0;
       l1_seen = 1'b0;
       for (int l = 0; l < SYMBOLS; l++) begin
         in_hop = (SYMBOL_W'(l) >= hop_begin) && (SYMBOL_W'(l) < hop_end);
-        if (in_hop && !record.dmrs[l] && dmrs_seen) l1_seen = 1'b1;
-        if (in_hop && !record.dmrs[l]) capable[h] = capable[h] + SUM_W'(record.data_res[l]);
-        if (in_hop && !record.dmrs[l] && l1_seen) capable_l1[h] = capable_l1[h] + SUM_W'(record.data_res[l]);
+        if (in_hop && !record.dmrs[l]) has_csi[h] = 1'b1;
+        if (in_hop && !record.dmrs[l] && dmrs_seen && !l1_seen) begin
+          l1[h] = SYMBOL_W'(l);
+          l1_seen = 1'b1;
+        end
         if (in_hop && record.dmrs[l]) dmrs_seen = 1'b1;
       end
     end
+  end
+
+  // Fit conditions of UCI_FIT, counts placed past their hop's end
+  logic [SUM_W-1:0] r_in0;
+  logic [SUM_W-1:0] r_in1;
+  logic [SUM_W-1:0] csi1_spill;
+  logic [SUM_W-1:0] csi1_in0;
+  logic [SUM_W-1:0] csi1_in1;
+  logic [SUM_W-1:0] other_in0;
+  logic [SUM_W-1:0] other_in1;
+
+  always_comb begin
+    r_in0 = (record.reserved[0] < capable_of(record, l1[0], split)) ? record.reserved[0] : capable_of(record, l1[0], split);
+    r_in1 = record.reserved[0] + record.reserved[1] - r_in0;
+    csi1_spill = above(record.csi1[0], capable_of(record, '0, split) - r_in0);
+    csi1_in1 = record.csi1[1] + csi1_spill;
+    csi1_in0 = record.csi1[0] + record.csi1[1] - csi1_in1;
+    other_in0 = csi1_in0 + (record.ack_small ? '0 : r_in0);
+    other_in1 = csi1_in1 + (record.ack_small ? '0 : r_in1);
   end
 
   // Totals of both hops
@@ -153,9 +188,10 @@ module walk_formal
       assume (!record.hopping || record.symbols >= SYMBOL_W'(2));
       for (int l = 0; l < SYMBOLS; l++) assume (record.data_res[l] <= RE_W'(RES));
 
-      // Data REs in one symbol only. With both symbols the proof takes about
-      // 1,000 s on a loaded machine, past the formal runner's limit.
-      assume (!(record.data_res[0] != '0 && record.data_res[1] != '0));
+      // Up to 4 data REs in one symbol, or 2 in each of both. With 4 in both
+      // the proof takes past the formal runner's limit.
+      assume (!(record.data_res[0] > RE_W'(2) && record.data_res[1] != '0));
+      assume (!(record.data_res[1] > RE_W'(2) && record.data_res[0] != '0));
       for (int l = SYMBOLS; l < SYMBOLS_MAX; l++) assume (record.data_res[l] == '0);
       assume (qbytes == QBYTES_W'(1) || qbytes == QBYTES_W'(2) || qbytes == QBYTES_W'(3) || qbytes == QBYTES_W'(6));
       assume (origin == '0 || origin == BYTE_W'(30));
@@ -164,16 +200,15 @@ module walk_formal
         assume (record.csi1[1] == '0 && record.csi2[1] == '0);
       end
       if (!record.ack_small) assume (record.ack[0] == '0 && record.ack[1] == '0);
-      for (int h = 0; h < HOPS; h++) begin
-        assume (record.reserved[h] <= capable_l1[h]);
-        assume (record.csi1[h] <= capable[h] - record.reserved[h]);
-        if (record.ack_small) begin
-          assume (record.csi2[h] <= capable[h] - record.csi1[h]);
-          assume (record.ack[h] <= record.reserved[h]);
-        end else begin
-          assume (record.csi2[h] <= capable[h] - record.csi1[h] - record.reserved[h]);
-        end
-      end
+      assume (record.reserved[0] <= capable_of(record, l1[0], record.symbols));
+      assume (record.reserved[1] <= capable_of(record, l1[1], record.symbols) - above(record.reserved[0], capable_of(record, l1[0], l1[1])));
+      assume (record.csi1[0] <= capable_of(record, '0, record.symbols) - record.reserved[0] - record.reserved[1]);
+      assume (record.csi1[1] <= capable_of(record, split, record.symbols) - r_in1 - csi1_spill);
+      assume (record.csi2[0] <= capable_of(record, '0, record.symbols) - other_in0 - other_in1);
+      assume (record.csi2[1] <= capable_of(record, split, record.symbols) - other_in1 -
+              above(record.csi2[0], capable_of(record, '0, split) - other_in0));
+      if (record.ack_small) assume (record.ack[0] <= record.reserved[0] && record.ack[1] <= record.reserved[1]);
+      if (record.hopping && !has_csi[0]) assume (record.csi1[0] == '0 && record.csi2[0] == '0);
 
       // One code block, and its E is not zero
       assume (ulsch_res != '0);
@@ -273,6 +308,8 @@ module walk_formal
       cover (done && record.ack_small && bytes_csi2_punct != '0 && bytes_ulsch_punct != '0);
       cover (done && !record.ack_small && bytes_ack != '0 && bytes_csi2 != '0);
       cover (done && record.hopping && record.csi1[1] != '0);
+      cover (done && record.hopping && record.csi1[1] != '0 && record.csi1[0] > capable_of(record, '0, split));
+      cover (done && record.hopping && record.csi2[1] != '0 && record.csi2[0] > capable_of(record, '0, split) - csi1_in0);
       cover (done && qbytes == QBYTES_W'(3) && origin == BYTE_W'(30) && last_beat == SUM_W'(1));
     end
   end
