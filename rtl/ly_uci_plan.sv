@@ -126,28 +126,38 @@ module ly_uci_plan
   endfunction
 
   // A step below SHORT_STEP repeats within the first multiple of it that
-  // reaches SHORT_STEP, so the walker's index wraps at most once a chunk
-  function automatic logic [RE_W-1:0] period_of(input logic [RE_W-1:0] step_in);
+  // reaches SHORT_STEP, so the walker's index wraps at most once a chunk. The
+  // period and the pattern of multiples of each short step are constants, and
+  // the step only selects them, which keeps an adder chain off the path from
+  // the step into the plan queue.
+  function automatic logic [RANK_W:0] short_period(input logic [RANK_W:0] step_value);
     logic [RANK_W:0] period;
-    if (step_in >= RE_W'(SHORT_STEP)) return step_in;
-    period = (RANK_W + 1)'(step_in);
-    for (int i = 1; i < SHORT_STEP; i++) begin
-      if (period < (RANK_W + 1)'(SHORT_STEP)) period = period + (RANK_W + 1)'(step_in);
+    period = step_value;
+    while (period < (RANK_W + 1)'(SHORT_STEP)) period = period + step_value;
+    return period;
+  endfunction
+
+  function automatic logic [PATTERN_W-1:0] short_pattern(input int unsigned step_value);
+    logic [PATTERN_W-1:0] pattern;
+    pattern = '0;
+    for (int u = 0; u < PATTERN_W; u = u + step_value) pattern[u] = 1'b1;
+    return pattern;
+  endfunction
+
+  function automatic logic [RE_W-1:0] period_of(input logic [RE_W-1:0] step_in);
+    logic [RE_W-1:0] period;
+    period = step_in;
+    for (int s = 1; s < SHORT_STEP; s++) begin
+      if (step_in == RE_W'(s)) period = RE_W'(short_period((RANK_W + 1)'(s)));
     end
-    return RE_W'(period);
+    return period;
   endfunction
 
   function automatic logic [PATTERN_W-1:0] pattern_of(input logic [RE_W-1:0] step_in);
     logic [PATTERN_W-1:0] pattern;
-    logic [RANK_W+1:0] next;
-    if (step_in >= RE_W'(SHORT_STEP)) return PATTERN_W'(1);
-    pattern = '0;
-    next = '0;
-    for (int u = 0; u < PATTERN_W; u++) begin
-      if (next == (RANK_W + 2)'(u)) begin
-        pattern[u] = 1'b1;
-        next = next + (RANK_W + 2)'(step_in);
-      end
+    pattern = PATTERN_W'(1);
+    for (int s = 1; s < SHORT_STEP; s++) begin
+      if (step_in == RE_W'(s)) pattern = short_pattern(s);
     end
     return pattern;
   endfunction
