@@ -117,8 +117,8 @@ module tb_llrin_uci;
   endfunction
 
   function automatic uci_cursor_t random_cursor();
-    logic [255:0] bits;
-    for (int i = 0; i < 8; i++) bits[32*i+:32] = $urandom();
+    logic [511:0] bits;
+    for (int i = 0; i < 16; i++) bits[32*i+:32] = $urandom();
     return uci_cursor_t'(bits[$bits(uci_cursor_t)-1:0]);
   endfunction
 
