@@ -407,20 +407,22 @@ zeroes a beat that returned with an error, as it does today, and the error
 stays with the one beat it hit.
 
 Before it issues a burst, the fetch reserves room in the UCI write buffer for
-the burst's UCI bytes, which the walker has counted. A class with ``n`` bytes
-in the burst takes up to ``ceil(n / 32) + 1`` entries, and a class with none
-can still take one, because the block's last burst flushes the partial beat
-that each class holds. The walker gives one total ``n`` over the three
-classes, so the fetch reserves ``ceil(n / 32) + 5`` entries, the most that
-three classes sharing ``n`` bytes can take. It issues the burst only when the
+the burst's UCI bytes, which the walker has counted. The output area has six
+regions, the hop-0 and hop-1 counts of HARQ-ACK, CSI part 1 and CSI part 2,
+and each has a stream of its own. A region with ``n`` bytes in the burst takes
+up to ``ceil(n / 32) + 1`` entries, and a region with none can still take one,
+because the block's last burst flushes the partial beat that each region
+holds. The walker gives one total ``n`` over the six regions, so the fetch
+reserves ``ceil(n / 32) + 11`` entries, the most that six regions sharing ``n``
+bytes can take. It issues the burst only when the
 room is there. Returned LLRs then always drain through the extractor into the
 UCI writer, RREADY stays high as the port's rule requires, and where UCI is
 dense the fetch runs at the pace at which the UCI writer frees entries. A CSI
 part 2 byte punctured by HARQ-ACK goes to both areas (its LLR to HARQ-ACK and a
 zero to CSI part 2), so a burst of 16 beats can carry 1,024 UCI bytes and
-needs at most 37 entries. Every entry in the buffer is a whole beat ready to
+needs at most 43 entries. Every entry in the buffer is a whole beat ready to
 be written (see the UCI writer), so room always comes back. A fresh block's
-first burst reserves three entries more, one per class, for the partial beats
+first burst reserves six entries more, one per region, for the partial beats
 that a deadline stop flushes, and the block's last beat or its stop gives them
 back.
 
@@ -438,10 +440,13 @@ classes into byte masks with ``Q`` and the phase, and drops the bytes outside
 the block's range. UL-SCH bytes are compacted into the code block's stream and
 leave for ly_ratercv as beats of 32 LLRs counted from the block's first LLR,
 which is what ly_ratercv takes today. An RE punctured by HARQ-ACK gives ``Q``
-zeros there. HARQ-ACK, CSI part 1 and CSI part 2 bytes are compacted into three
-class streams for the UCI writer, with zeros for a CSI part 2 RE that HARQ-ACK
-punctures. Each compactor is a 32-byte prefix count and a byte mux, one stage
-each.
+zeros there. HARQ-ACK, CSI part 1 and CSI part 2 bytes are compacted into six
+region streams for the UCI writer, with zeros for a CSI part 2 RE that HARQ-ACK
+punctures. The walker's byte classes name the hop of the count that placed
+each UCI RE, so a class's hop-0 REs past the hop boundary and its hop-1 REs in
+the same symbol go to different regions, and the area holds each count's REs
+in grid order. Each compactor is a 32-byte prefix count and a byte mux, one
+stage each.
 
 The extractor also decides what a read error hits. A beat with an error fails
 the code block (LLR_READ, as from ly_llrin today) only when it holds UL-SCH
@@ -450,14 +455,14 @@ UCI is marked incomplete. A UCI-only beat with an error fails nothing.
 
 The LLR requester returns data in issue order, and a block's reads are issued
 only after those of the block ahead, so the extractor works on one code block
-at a time and the three class streams always belong to that block.
+at a time and the six region streams always belong to that block.
 
 Cursor
 ~~~~~~
 
 The cursor is the walker's state at a block's last UL-SCH RE: hop, symbol, RE
 index and grid offset, and each count's remaining REs and place in the symbol,
-about 360 bits. The write offsets of the three UCI classes are kept per UE in
+about 360 bits. The write offsets of the six UCI regions are kept per UE in
 a RAM of their own, written when the UCI writer closes a block's streams. The walker saves it in the UE's entry of the cursor RAM as it
 passes that RE, ahead of the returned data, together with the job tag and the
 index of the next code block. The UE's next fresh code block of the job takes
@@ -485,17 +490,17 @@ positions), reserves no room, writes no UCI and leaves the UE's cursor alone.
 UCI writer
 ~~~~~~~~~~
 
-The UCI writer keeps each class stream's current beat in flops, with its
+The UCI writer keeps each region stream's current beat in flops, with its
 address in the output area. A beat goes into the write buffer when it is full,
 and the partial beat at the end of a code block's range goes in with strobes on
 its own bytes. No UCI data therefore stays on chip between code blocks, and the
-cursor needs only the three write offsets. The next block's first bytes of that
-class go to the same beat later, under their own strobes. The write buffer is a
+cursor needs only the six write offsets. The next block's first bytes of that
+region go to the same beat later, under their own strobes. The write buffer is a
 64-entry RAM of beats with strobes (2 KB, the quota's four bursts of 16 beats),
-kept as one linked list per class, with an arrival stamp on each entry.
+kept as one linked list per region, with an arrival stamp on each entry.
 
-Whenever one of its four write slots is free, the writer takes the class whose
-head entry is oldest and sends up to 16 of that class's entries as one burst,
+Whenever one of its four write slots is free, the writer takes the region whose
+head entry is oldest and sends up to 16 of that region's entries as one burst,
 as long as their addresses follow each other, they belong to one job and they
 stay inside 4 KB. The data is already in the buffer, so AW never waits on W.
 Sending the oldest beat first is what bounds the drain at a deadline. While

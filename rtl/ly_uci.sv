@@ -12,6 +12,7 @@ module ly_uci
   import ly_uci_pkg::byte_class_e;
   import ly_uci_pkg::BYTE_NONE;
   import ly_uci_pkg::QBYTES_W;
+  import ly_uci_pkg::HOPS;
   import ly_uci_pkg::cursor_at_start;
   import ly_uci_out_pkg::uci_beat_t;
   import ly_uci_out_pkg::uci_block_t;
@@ -19,6 +20,9 @@ module ly_uci
   import ly_uci_out_pkg::ROOM_W;
   import ly_uci_out_pkg::HELD_W;
   import ly_uci_out_pkg::OUT_CLASSES;
+  import ly_uci_out_pkg::OUT_ACK;
+  import ly_uci_out_pkg::OUT_CSI1;
+  import ly_uci_out_pkg::OUT_CSI2;
 (
     input logic clk,
     input logic rst_n,
@@ -124,12 +128,8 @@ module ly_uci
   logic [E_W-1:0] quotient;
   logic [QBYTES_W:0] trial;
   logic [QBYTES_W-1:0] q_bits;
-  logic [BYTES_W-1:0] ack_res;
-  logic [BYTES_W-1:0] csi1_res;
-  logic [BYTES_W-1:0] csi2_res;
-  logic [BYTES_W-1:0] ack_bytes;
-  logic [BYTES_W-1:0] csi1_bytes;
-  logic [BYTES_W-1:0] csi2_bytes;
+  logic [OUT_CLASSES-1:0][BYTES_W-1:0] region_res;
+  logic [OUT_CLASSES-1:0][BYTES_W-1:0] region_bytes;
   logic [OUT_CLASSES-1:0][ADDR_W-1:0] area_start;
   logic [ADDR_W-1:0] area_end;
   logic set_first;
@@ -371,12 +371,12 @@ module ly_uci
       remainder <= '0;
       quotient <= '0;
       q_bits <= QBYTES_W'(set_cb.qm * set_cb.layers);
-      ack_res <= BYTES_W'(rec.rd_record.ack_small ? rec.rd_record.ack[0] : rec.rd_record.reserved[0]);
-      csi1_res <= BYTES_W'(rec.rd_record.csi1[0]);
-      csi2_res <= BYTES_W'(rec.rd_record.csi2[0]);
-      ack_bytes <= '0;
-      csi1_bytes <= '0;
-      csi2_bytes <= '0;
+      for (int h = 0; h < HOPS; h++) begin
+        region_res[OUT_ACK+h]  <= BYTES_W'(rec.rd_record.ack_small ? rec.rd_record.ack[h] : rec.rd_record.reserved[h]);
+        region_res[OUT_CSI1+h] <= BYTES_W'(rec.rd_record.csi1[h]);
+        region_res[OUT_CSI2+h] <= BYTES_W'(rec.rd_record.csi2[h]);
+      end
+      region_bytes <= '0;
     end
     if (set_state == SET_MATH) begin
       numerator <= numerator << 1;
@@ -387,29 +387,21 @@ module ly_uci
         remainder <= QBYTES_W'(trial);
         quotient  <= {quotient[E_W-2:0], 1'b0};
       end
-      // Second hop's counts, then Q times each class's REs, then the starts
-      if (set_step == STEP_W'(0)) begin
-        ack_res  <= ack_res + BYTES_W'(set_record.ack_small ? set_record.ack[1] : set_record.reserved[1]);
-        csi1_res <= csi1_res + BYTES_W'(set_record.csi1[1]);
-        csi2_res <= csi2_res + BYTES_W'(set_record.csi2[1]);
-      end
+      // Q times each region's REs, then the starts one region a step
       if ((set_step >= STEP_W'(1)) && (set_step <= STEP_W'(QBYTES_W))) begin
-        q_bits   <= q_bits >> 1;
-        ack_res  <= ack_res << 1;
-        csi1_res <= csi1_res << 1;
-        csi2_res <= csi2_res << 1;
-        if (q_bits[0]) begin
-          ack_bytes  <= ack_bytes + ack_res;
-          csi1_bytes <= csi1_bytes + csi1_res;
-          csi2_bytes <= csi2_bytes + csi2_res;
+        q_bits <= q_bits >> 1;
+        for (int r = 0; r < OUT_CLASSES; r++) begin
+          region_res[r] <= region_res[r] << 1;
+          if (q_bits[0]) region_bytes[r] <= region_bytes[r] + region_res[r];
         end
       end
-      if (set_step == STEP_W'(QBYTES_W + 1)) begin
-        area_start[0] <= set_record.out_addr;
-        area_start[1] <= set_record.out_addr + ADDR_W'(ack_bytes);
+      if (set_step == STEP_W'(QBYTES_W + 1)) area_start[0] <= set_record.out_addr;
+      for (int r = 1; r < OUT_CLASSES; r++) begin
+        if (set_step == STEP_W'(QBYTES_W + 1 + r)) area_start[r] <= area_start[r-1] + ADDR_W'(region_bytes[r-1]);
       end
-      if (set_step == STEP_W'(QBYTES_W + 2)) area_start[2] <= area_start[1] + ADDR_W'(csi1_bytes);
-      if (set_step == STEP_W'(QBYTES_W + 3)) area_end <= area_start[2] + ADDR_W'(csi2_bytes);
+      if (set_step == STEP_W'(QBYTES_W + 1 + OUT_CLASSES)) begin
+        area_end <= area_start[OUT_CLASSES-1] + ADDR_W'(region_bytes[OUT_CLASSES-1]);
+      end
     end
   end
 
@@ -734,11 +726,10 @@ module ly_uci
 
   always_ff @(posedge clk) begin
     if (wq_pop) begin
-      blk.tag <= wq_head.tag;
+      blk.tag   <= wq_head.tag;
       blk.start <= wq_head.start;
-      blk.limit[0] <= wq_head.start[1];
-      blk.limit[1] <= wq_head.start[2];
-      blk.limit[2] <= wq_head.area_end;
+      for (int r = 0; r + 1 < OUT_CLASSES; r++) blk.limit[r] <= wq_head.start[r+1];
+      blk.limit[OUT_CLASSES-1] <= wq_head.area_end;
       blk.area_base <= wq_head.start[0];
       blk.area_end <= wq_head.area_end;
       blk_ue <= wq_head.ue;

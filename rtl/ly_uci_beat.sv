@@ -150,9 +150,9 @@ module ly_uci_beat
     logic [BEAT_BYTES-1:0] uci;
     logic [BEAT_BYTES-1:0] doubled;
     for (int b = 0; b < BEAT_BYTES; b++) begin
-      ulsch[b] = (beat_class[b] == BYTE_ULSCH) || (beat_class[b] == BYTE_ULSCH_PUNCT);
+      ulsch[b] = is_ulsch_byte(beat_class[b]);
       uci[b] = (beat_class[b] != BYTE_NONE) && (beat_class[b] != BYTE_ULSCH);
-      doubled[b] = (beat_class[b] == BYTE_CSI2_PUNCT);
+      doubled[b] = is_punct_csi2_byte(beat_class[b]);
     end
     beat_ulsch_bytes = ULSCH_BYTES_W'(count_res(ulsch[CHUNK_RES-1:0])) + ULSCH_BYTES_W'(count_res(ulsch[BEAT_BYTES-1:CHUNK_RES]));
     beat_uci_bytes = UCI_BYTES_W'(count_res(uci[CHUNK_RES-1:0])) + UCI_BYTES_W'(count_res(uci[BEAT_BYTES-1:CHUNK_RES])) +

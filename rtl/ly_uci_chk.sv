@@ -185,13 +185,12 @@ module ly_uci_chk
   // Bytes of each class on the beats of a chained walk from the grid's start
   // to its end. HARQ-ACK over the reserved set punctures CSI part 2 and
   // UL-SCH, so it is counted in the bytes of both punctured kinds.
-  localparam int unsigned KINDS = 7;
+  localparam int unsigned KINDS = 14;
 
   logic bytes_chained;
   logic [KINDS-1:0][GRID_W-1:0] bytes_seen;
   logic [KINDS-1:0][GRID_W-1:0] bytes_next;
   logic [GRID_W-1:0] total_r;
-  logic [GRID_W-1:0] total_ack;
   logic [GRID_W-1:0] total_csi1;
   logic [GRID_W-1:0] total_csi2;
   logic [GRID_W-1:0] total_ulsch;
@@ -201,15 +200,21 @@ module ly_uci_chk
     bytes_next = bytes_seen;
     for (int b = 0; b < BEAT_BYTES; b++) bytes_next[beat_class[b]] = bytes_next[beat_class[b]] + 1'b1;
     total_r = GRID_W'(record.reserved[0]) + GRID_W'(record.reserved[1]);
-    total_ack = GRID_W'(record.ack[0]) + GRID_W'(record.ack[1]);
     total_csi1 = GRID_W'(record.csi1[0]) + GRID_W'(record.csi1[1]);
     total_csi2 = GRID_W'(record.csi2[0]) + GRID_W'(record.csi2[1]);
     total_ulsch = grid_res - total_csi1 - total_csi2 - (record.ack_small ? '0 : total_r);
-    bytes_match = (bytes_next[BYTE_CSI1] == total_csi1 * GRID_W'(qbytes)) &&
-        (bytes_next[BYTE_CSI2] + bytes_next[BYTE_CSI2_PUNCT] == total_csi2 * GRID_W'(qbytes)) &&
-        (bytes_next[BYTE_ULSCH] + bytes_next[BYTE_ULSCH_PUNCT] == total_ulsch * GRID_W'(qbytes)) &&
-        (bytes_next[BYTE_ACK] == (record.ack_small ? '0 : total_r * GRID_W'(qbytes))) &&
-        (bytes_next[BYTE_ULSCH_PUNCT] + bytes_next[BYTE_CSI2_PUNCT] == (record.ack_small ? total_ack * GRID_W'(qbytes) : '0));
+    bytes_match = (bytes_next[BYTE_CSI1] == GRID_W'(record.csi1[0]) * GRID_W'(qbytes)) &&
+        (bytes_next[BYTE_CSI1_HOP1] == GRID_W'(record.csi1[1]) * GRID_W'(qbytes)) &&
+        (bytes_next[BYTE_CSI2] + bytes_next[BYTE_CSI2_PUNCT] + bytes_next[BYTE_PUNCT_ACK1_CSI2_0] == GRID_W'(record.csi2[0]) * GRID_W'(qbytes)) &&
+        (bytes_next[BYTE_CSI2_HOP1] + bytes_next[BYTE_PUNCT_ACK0_CSI2_1] + bytes_next[BYTE_PUNCT_ACK1_CSI2_1] ==
+         GRID_W'(record.csi2[1]) * GRID_W'(qbytes)) &&
+        (bytes_next[BYTE_ULSCH] + bytes_next[BYTE_ULSCH_PUNCT] + bytes_next[BYTE_ULSCH_PUNCT_ACK1] == total_ulsch * GRID_W'(qbytes)) &&
+        (bytes_next[BYTE_ACK] == (record.ack_small ? '0 : GRID_W'(record.reserved[0]) * GRID_W'(qbytes))) &&
+        (bytes_next[BYTE_ACK1] == (record.ack_small ? '0 : GRID_W'(record.reserved[1]) * GRID_W'(qbytes))) &&
+        (bytes_next[BYTE_ULSCH_PUNCT] + bytes_next[BYTE_CSI2_PUNCT] + bytes_next[BYTE_PUNCT_ACK0_CSI2_1] ==
+         (record.ack_small ? GRID_W'(record.ack[0]) * GRID_W'(qbytes) : '0)) &&
+        (bytes_next[BYTE_ULSCH_PUNCT_ACK1] + bytes_next[BYTE_PUNCT_ACK1_CSI2_0] + bytes_next[BYTE_PUNCT_ACK1_CSI2_1] ==
+         (record.ack_small ? GRID_W'(record.ack[1]) * GRID_W'(qbytes) : '0));
   end
 
   always_ff @(posedge clk) begin

@@ -1,5 +1,5 @@
 // UCI extractor: sorts each classified grid beat into the code block's UL-SCH
-// LLRs and the three UCI class streams. It has four register stages: the input
+// LLRs and the six UCI region streams. It has four register stages: the input
 // beat, the 32-wide prefix counts of the four streams, the five-level shifter
 // network that compacts each stream to its first bytes, and the packer that
 // turns the UL-SCH stream into beats of 32 LLRs for rate recovery. A beat read
@@ -12,10 +12,18 @@ module ly_uci_extract
   import ly_uci_pkg::byte_class_e;
   import ly_uci_pkg::BYTE_ULSCH;
   import ly_uci_pkg::BYTE_ULSCH_PUNCT;
+  import ly_uci_pkg::BYTE_ULSCH_PUNCT_ACK1;
   import ly_uci_pkg::BYTE_ACK;
+  import ly_uci_pkg::BYTE_ACK1;
   import ly_uci_pkg::BYTE_CSI1;
+  import ly_uci_pkg::BYTE_CSI1_HOP1;
   import ly_uci_pkg::BYTE_CSI2;
+  import ly_uci_pkg::BYTE_CSI2_HOP1;
   import ly_uci_pkg::BYTE_CSI2_PUNCT;
+  import ly_uci_pkg::BYTE_PUNCT_ACK0_CSI2_1;
+  import ly_uci_pkg::BYTE_PUNCT_ACK1_CSI2_0;
+  import ly_uci_pkg::BYTE_PUNCT_ACK1_CSI2_1;
+  import ly_uci_pkg::is_ulsch_byte;
   import ly_uci_out_pkg::*;
 (
     input logic clk,
@@ -142,22 +150,29 @@ module ly_uci_extract
     end
   end
 
-  // Stream of every byte. A punctured RE gives its LLR to HARQ-ACK and a zero
-  // to the stream it punctures.
+  // Stream of every byte, one for each count's region. A punctured RE gives
+  // its LLR to HARQ-ACK and a zero to the stream it punctures.
   always_comb begin
+    byte_class_e kind;
     for (int b = 0; b < BEAT_BYTES; b++) begin
-      select[STREAM_ULSCH][b] = (s1_class[b] == BYTE_ULSCH) || (s1_class[b] == BYTE_ULSCH_PUNCT);
-      select[OUT_ACK+1][b] = (s1_class[b] == BYTE_ACK) || (s1_class[b] == BYTE_ULSCH_PUNCT) || (s1_class[b] == BYTE_CSI2_PUNCT);
-      select[OUT_CSI1+1][b] = (s1_class[b] == BYTE_CSI1);
-      select[OUT_CSI2+1][b] = (s1_class[b] == BYTE_CSI2) || (s1_class[b] == BYTE_CSI2_PUNCT);
+      kind = s1_class[b];
+      select[STREAM_ULSCH][b] = is_ulsch_byte(kind);
+      select[OUT_ACK+1][b] = (kind == BYTE_ACK) || (kind == BYTE_ULSCH_PUNCT) || (kind == BYTE_CSI2_PUNCT) || (kind == BYTE_PUNCT_ACK0_CSI2_1);
+      select[OUT_ACK+2][b] = (kind == BYTE_ACK1) || (kind == BYTE_ULSCH_PUNCT_ACK1) || (kind == BYTE_PUNCT_ACK1_CSI2_0) ||
+          (kind == BYTE_PUNCT_ACK1_CSI2_1);
+      select[OUT_CSI1+1][b] = (kind == BYTE_CSI1);
+      select[OUT_CSI1+2][b] = (kind == BYTE_CSI1_HOP1);
+      select[OUT_CSI2+1][b] = (kind == BYTE_CSI2) || (kind == BYTE_CSI2_PUNCT) || (kind == BYTE_PUNCT_ACK1_CSI2_0);
+      select[OUT_CSI2+2][b] = (kind == BYTE_CSI2_HOP1) || (kind == BYTE_PUNCT_ACK0_CSI2_1) || (kind == BYTE_PUNCT_ACK1_CSI2_1);
 
-      value[STREAM_ULSCH][b] = (s1_class[b] == BYTE_ULSCH) && !s1_error ? s1_llr[b] : '0;
-      value[OUT_ACK+1][b] = s1_error ? '0 : s1_llr[b];
-      value[OUT_CSI1+1][b] = s1_error ? '0 : s1_llr[b];
-      value[OUT_CSI2+1][b] = (s1_class[b] == BYTE_CSI2) && !s1_error ? s1_llr[b] : '0;
+      value[STREAM_ULSCH][b] = (kind == BYTE_ULSCH) && !s1_error ? s1_llr[b] : '0;
+      for (int s = 1; s < STREAMS; s++) value[s][b] = s1_error ? '0 : s1_llr[b];
+      value[OUT_CSI2+1][b] = (kind == BYTE_CSI2) && !s1_error ? s1_llr[b] : '0;
+      value[OUT_CSI2+2][b] = (kind == BYTE_CSI2_HOP1) && !s1_error ? s1_llr[b] : '0;
 
-      has_ulsch[b] = (s1_class[b] == BYTE_ULSCH);
-      has_uci[b] = select[OUT_ACK+1][b] || select[OUT_CSI1+1][b] || select[OUT_CSI2+1][b];
+      has_ulsch[b] = (kind == BYTE_ULSCH);
+      has_uci[b] = 1'b0;
+      for (int s = 1; s < STREAMS; s++) has_uci[b] = has_uci[b] || select[s][b];
     end
   end
 

@@ -54,10 +54,10 @@ module ly_uci_extract_chk
   assert property (@(posedge clk) disable iff (!rst_n) tail_pending |-> !pack_take);
 
   // UCI counts
-  uci_counts_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) uci_valid |->
-      (uci.count[OUT_ACK] <= COUNT_W'(BEAT_BYTES)) && (uci.count[OUT_CSI1] <= COUNT_W'(BEAT_BYTES)) &&
-      (uci.count[OUT_CSI2] <= COUNT_W'(BEAT_BYTES)));
+  for (genvar c = 0; c < OUT_CLASSES; c++) begin : g_count
+    uci_counts_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n) uci_valid |-> (uci.count[c] <= COUNT_W'(BEAT_BYTES)));
+  end
 
 endmodule
 

@@ -15,6 +15,7 @@ module ly_uci_fetch
   import ly_uci_out_pkg::CREDIT_W;
   import ly_uci_out_pkg::ROOM_W;
   import ly_uci_out_pkg::OUT_CLASSES;
+  import ly_uci_out_pkg::CREDIT_SPARE;
 #(
     parameter int unsigned SEQ_W = 2,
     parameter int unsigned QUEUE_DEPTH = 256,
@@ -138,7 +139,7 @@ module ly_uci_fetch
   assign run_bytes = (open ? open_bytes : '0) + (walk_reload ? '0 : NEED_W'(beat_uci_bytes));
   assign page_end = ((page_beat + beat_index[6:0]) == 7'h7f);
   assign close = take && keep && (beat_walk_end || page_end || (run_beats == RUN_W'(BURST_MAX)));
-  assign credit = walk_reload ? '0 : CREDIT_W'((run_bytes + NEED_W'(BEAT_BYTES - 1)) >> BYTE_W) + CREDIT_W'(5);
+  assign credit = walk_reload ? '0 : CREDIT_W'((run_bytes + NEED_W'(BEAT_BYTES - 1)) >> BYTE_W) + CREDIT_W'(CREDIT_SPARE);
 
   always_ff @(posedge clk) begin
     if (!rst_n || walk_drop) begin

@@ -9,16 +9,21 @@ package ly_uci_out_pkg;
   localparam int unsigned ADDR_W = ly_pkg::ADDR_W;
   localparam int unsigned BEAT_ADDR_W = ADDR_W - BYTE_W;
 
-  // Output classes in the order of the output area
-  localparam int unsigned OUT_CLASSES = 3;
+  // Regions of the output area in its order: each class's hop-0 count, then
+  // its hop-1 count
+  localparam int unsigned OUT_CLASSES = 6;
   localparam int unsigned OUT_ACK = 0;
-  localparam int unsigned OUT_CSI1 = 1;
-  localparam int unsigned OUT_CSI2 = 2;
-  localparam int unsigned CLASS_W = 2;
+  localparam int unsigned OUT_CSI1 = 2;
+  localparam int unsigned OUT_CSI2 = 4;
+  localparam int unsigned CLASS_W = 3;
 
-  // Beats waiting in a class queue, and beats that one input beat can finish
+  // Beats waiting in a region's queue, and beats that one input beat can finish
   localparam int unsigned SLOT_W = 2;
-  localparam int unsigned PUSH_W = 3;
+  localparam int unsigned PUSH_W = 4;
+
+  // Entries a burst may take beyond ceil(UCI bytes / 32): each region can hold
+  // a partial beat from the burst ahead and split its bytes over one beat more
+  localparam int unsigned CREDIT_SPARE = 2 * OUT_CLASSES - 1;
 
   // Write buffer and requester
   localparam int unsigned BUFFER_BEATS = 64;
@@ -29,13 +34,13 @@ package ly_uci_out_pkg;
   localparam int unsigned PAGE_W = 12;
   localparam int unsigned PAGE_BEATS_W = PAGE_W - BYTE_W;
 
-  // Entries reserved by one LLR burst, at most 37 with CSI part 2 punctured throughout
+  // Entries reserved by one LLR burst, at most 43 with CSI part 2 punctured throughout
   localparam int unsigned CREDIT_W = ROOM_W;
 
   // Buffer entries a job holds from its first push to its last write response
   localparam int unsigned HELD_W = ENTRY_W + 2;
 
-  // One beat of the three class streams, each compacted to its first bytes.
+  // One beat of the six region streams, each compacted to its first bytes.
   // lost marks UCI bytes that a read error turned into zeros.
   typedef struct packed {
     logic [OUT_CLASSES-1:0][COUNT_W-1:0] count;

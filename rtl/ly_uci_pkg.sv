@@ -33,16 +33,35 @@ package ly_uci_pkg;
   localparam int unsigned CLASS_CSI2 = 2;
   localparam int unsigned CLASS_ACK = 3;
 
-  // Class of a grid byte
-  typedef enum logic [2:0] {
-    BYTE_NONE = 3'd0,
-    BYTE_ULSCH = 3'd1,
-    BYTE_ULSCH_PUNCT = 3'd2,
-    BYTE_ACK = 3'd3,
-    BYTE_CSI1 = 3'd4,
-    BYTE_CSI2 = 3'd5,
-    BYTE_CSI2_PUNCT = 3'd6
+  // Class of a grid byte. A UCI byte also names the hop of the count that
+  // placed it, since each count has a region of its own in the output area.
+  // A punctured CSI part 2 byte names both, HARQ-ACK's first (ACK1_CSI2_0 is
+  // HARQ-ACK of the hop-1 count over CSI part 2 of the hop-0 count).
+  typedef enum logic [3:0] {
+    BYTE_NONE = 4'd0,
+    BYTE_ULSCH = 4'd1,
+    BYTE_ULSCH_PUNCT = 4'd2,
+    BYTE_ACK = 4'd3,
+    BYTE_CSI1 = 4'd4,
+    BYTE_CSI2 = 4'd5,
+    BYTE_CSI2_PUNCT = 4'd6,
+    BYTE_ULSCH_PUNCT_ACK1 = 4'd7,
+    BYTE_ACK1 = 4'd8,
+    BYTE_CSI1_HOP1 = 4'd9,
+    BYTE_CSI2_HOP1 = 4'd10,
+    BYTE_PUNCT_ACK0_CSI2_1 = 4'd11,
+    BYTE_PUNCT_ACK1_CSI2_0 = 4'd12,
+    BYTE_PUNCT_ACK1_CSI2_1 = 4'd13
   } byte_class_e;
+
+  function automatic logic is_ulsch_byte(input byte_class_e class_of);
+    return (class_of == BYTE_ULSCH) || (class_of == BYTE_ULSCH_PUNCT) || (class_of == BYTE_ULSCH_PUNCT_ACK1);
+  endfunction
+
+  function automatic logic is_punct_csi2_byte(input byte_class_e class_of);
+    return (class_of == BYTE_CSI2_PUNCT) || (class_of == BYTE_PUNCT_ACK0_CSI2_1) || (class_of == BYTE_PUNCT_ACK1_CSI2_0) ||
+        (class_of == BYTE_PUNCT_ACK1_CSI2_1);
+  endfunction
 
   // Stored UCI record
   typedef struct packed {

@@ -5,6 +5,7 @@ module ly_uci_top_chk
   import ly_uci_pkg::*;
   import ly_uci_out_pkg::uci_block_t;
   import ly_uci_out_pkg::OUT_CLASSES;
+  import ly_uci_out_pkg::CREDIT_SPARE;
   import ly_uci_out_pkg::CREDIT_W;
 #(
     parameter int unsigned SEQ_W = 2
@@ -145,7 +146,7 @@ module ly_uci_top_chk
       else if (fetch_take && fetch_keep) command_bytes <= closing_bytes;
       if (fetch_close)
         expected_credit.push_back(
-            walk_reload ? '0 : CREDIT_W'((closing_bytes + 16'd31) / 16'd32 + 16'd5 + (first_command ? 16'(OUT_CLASSES) : 16'd0)));
+            walk_reload ? '0 : CREDIT_W'((closing_bytes + 16'd31) / 16'd32 + 16'(CREDIT_SPARE) + (first_command ? 16'(OUT_CLASSES) : 16'd0)));
       else if (fetch_skip_close) expected_credit.push_back('0);
       if (fetch_cmd_pop && expected_credit.size() != 0) void'(expected_credit.pop_front());
     end

@@ -291,14 +291,27 @@ module ly_uci_walk
   end
 
   always_comb begin
+    logic ack_late;
+    logic csi2_late;
     for (int j = 0; j < CHUNK_RES; j++) begin
-      if (!present[j]) re_class[j] = BYTE_NONE;
-      else if (record.ack_small && class_marks[CLASS_ACK][j]) re_class[j] = class_marks[CLASS_CSI2][j] ? BYTE_CSI2_PUNCT : BYTE_ULSCH_PUNCT;
-      else if (!record.ack_small && class_marks[CLASS_R][j]) re_class[j] = BYTE_ACK;
-      else if (class_marks[CLASS_CSI1][j]) re_class[j] = BYTE_CSI1;
-      else if (class_marks[CLASS_CSI2][j]) re_class[j] = BYTE_CSI2;
-      else re_class[j] = BYTE_ULSCH;
-      ulsch[j] = (re_class[j] == BYTE_ULSCH) || (re_class[j] == BYTE_ULSCH_PUNCT);
+      ack_late  = cut_marks[CLASS_ACK][1][j];
+      csi2_late = cut_marks[CLASS_CSI2][1][j];
+      if (!present[j]) begin
+        re_class[j] = BYTE_NONE;
+      end else if (record.ack_small && class_marks[CLASS_ACK][j]) begin
+        if (!class_marks[CLASS_CSI2][j]) re_class[j] = ack_late ? BYTE_ULSCH_PUNCT_ACK1 : BYTE_ULSCH_PUNCT;
+        else if (ack_late) re_class[j] = csi2_late ? BYTE_PUNCT_ACK1_CSI2_1 : BYTE_PUNCT_ACK1_CSI2_0;
+        else re_class[j] = csi2_late ? BYTE_PUNCT_ACK0_CSI2_1 : BYTE_CSI2_PUNCT;
+      end else if (!record.ack_small && class_marks[CLASS_R][j]) begin
+        re_class[j] = cut_marks[CLASS_R][1][j] ? BYTE_ACK1 : BYTE_ACK;
+      end else if (class_marks[CLASS_CSI1][j]) begin
+        re_class[j] = cut_marks[CLASS_CSI1][1][j] ? BYTE_CSI1_HOP1 : BYTE_CSI1;
+      end else if (class_marks[CLASS_CSI2][j]) begin
+        re_class[j] = csi2_late ? BYTE_CSI2_HOP1 : BYTE_CSI2;
+      end else begin
+        re_class[j] = BYTE_ULSCH;
+      end
+      ulsch[j] = is_ulsch_byte(re_class[j]);
     end
   end
 

@@ -1,4 +1,4 @@
-// UCI writer: packs the extractor's three class streams into beats of the
+// UCI writer: packs the extractor's six region streams into beats of the
 // output area and writes them through the UCI requester. A code block's place
 // in the area comes in on the block port ahead of its first beat, and once its
 // last bytes are in the buffer the writer hands back where each class goes on.
@@ -132,7 +132,11 @@ module ly_uci_wr
     );
   end
 
-  assign pushes = take ? PUSH_W'(need[0]) + PUSH_W'(need[1]) + PUSH_W'(need[2]) : '0;
+  always_comb begin
+    pushes = '0;
+    for (int c = 0; c < OUT_CLASSES; c++) pushes = pushes + PUSH_W'(need[c]);
+    if (!take) pushes = '0;
+  end
 
   // Drain, round-robin over the classes
   always_comb begin

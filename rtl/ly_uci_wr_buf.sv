@@ -1,7 +1,7 @@
 // UCI write buffer and its write requester. Finished beats wait in a 64-entry
-// RAM, linked into one list per class and cut into runs of consecutive beats
+// RAM, linked into one list per region and cut into runs of consecutive beats
 // of one job inside a 4 KB page as they arrive. Whenever one of the four write
-// slots is free, the class whose head beat is oldest sends its head run as one
+// slots is free, the region whose head beat is oldest sends its head run as one
 // burst, so AW never waits on W, and the W side walks the run's links and
 // frees each entry as it reads it.
 module ly_uci_wr_buf

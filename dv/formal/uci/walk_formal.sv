@@ -222,7 +222,9 @@ module walk_formal
   logic [SUM_W-1:0] bytes_csi1;
   logic [SUM_W-1:0] bytes_csi2;
   logic [SUM_W-1:0] bytes_csi2_punct;
-  logic [6:0][5:0] beat_bytes;
+  logic [SUM_W-1:0] bytes_csi1_hop1;
+  logic [SUM_W-1:0] bytes_csi2_hop1;
+  logic [15:0][5:0] beat_bytes;
   logic done;
   logic [SUM_W-1:0] last_beat;
   logic beat_seen;
@@ -241,16 +243,22 @@ module walk_formal
       bytes_csi1 <= '0;
       bytes_csi2 <= '0;
       bytes_csi2_punct <= '0;
+      bytes_csi1_hop1 <= '0;
+      bytes_csi2_hop1 <= '0;
       done <= 1'b0;
       beat_seen <= 1'b0;
       previous_beat <= '0;
     end else if (beat_valid && beat_ready) begin
       bytes_ulsch <= bytes_ulsch + SUM_W'(beat_bytes[BYTE_ULSCH]);
-      bytes_ulsch_punct <= bytes_ulsch_punct + SUM_W'(beat_bytes[BYTE_ULSCH_PUNCT]);
-      bytes_ack <= bytes_ack + SUM_W'(beat_bytes[BYTE_ACK]);
-      bytes_csi1 <= bytes_csi1 + SUM_W'(beat_bytes[BYTE_CSI1]);
-      bytes_csi2 <= bytes_csi2 + SUM_W'(beat_bytes[BYTE_CSI2]);
-      bytes_csi2_punct <= bytes_csi2_punct + SUM_W'(beat_bytes[BYTE_CSI2_PUNCT]);
+      bytes_ulsch_punct <= bytes_ulsch_punct + SUM_W'(beat_bytes[BYTE_ULSCH_PUNCT]) + SUM_W'(beat_bytes[BYTE_ULSCH_PUNCT_ACK1]);
+      bytes_ack <= bytes_ack + SUM_W'(beat_bytes[BYTE_ACK]) + SUM_W'(beat_bytes[BYTE_ACK1]);
+      bytes_csi1 <= bytes_csi1 + SUM_W'(beat_bytes[BYTE_CSI1]) + SUM_W'(beat_bytes[BYTE_CSI1_HOP1]);
+      bytes_csi2 <= bytes_csi2 + SUM_W'(beat_bytes[BYTE_CSI2]) + SUM_W'(beat_bytes[BYTE_CSI2_HOP1]);
+      bytes_csi2_punct <= bytes_csi2_punct + SUM_W'(beat_bytes[BYTE_CSI2_PUNCT]) + SUM_W'(beat_bytes[BYTE_PUNCT_ACK0_CSI2_1]) +
+          SUM_W'(beat_bytes[BYTE_PUNCT_ACK1_CSI2_0]) + SUM_W'(beat_bytes[BYTE_PUNCT_ACK1_CSI2_1]);
+      bytes_csi1_hop1 <= bytes_csi1_hop1 + SUM_W'(beat_bytes[BYTE_CSI1_HOP1]);
+      bytes_csi2_hop1 <= bytes_csi2_hop1 + SUM_W'(beat_bytes[BYTE_CSI2_HOP1]) + SUM_W'(beat_bytes[BYTE_PUNCT_ACK0_CSI2_1]) +
+          SUM_W'(beat_bytes[BYTE_PUNCT_ACK1_CSI2_1]);
       if (beat_walk_end) done <= 1'b1;
       beat_seen <= 1'b1;
       previous_beat <= beat_index;
@@ -269,6 +277,8 @@ module walk_formal
     if (rst_n && done) begin
       assert (!beat_valid);
       assert (bytes_csi1 == times_q(total_csi1, qbytes));
+      assert (bytes_csi1_hop1 == times_q(record.csi1[1], qbytes));
+      assert (bytes_csi2_hop1 == times_q(record.csi2[1], qbytes));
       assert (bytes_csi2 + bytes_csi2_punct == times_q(total_csi2, qbytes));
       assert (bytes_ulsch + bytes_ulsch_punct == times_q(ulsch_res, qbytes));
       if (record.ack_small) begin

@@ -14,8 +14,25 @@ from lymodel import uci  # noqa: E402
 
 BEAT = 32
 SEEDS = {"large": 41, "small": 42}
-BYTE_CLASS = {None: 0, uci.ULSCH: 1, uci.ACK_ON_ULSCH: 2, uci.ACK: 3, uci.CSI1: 4, uci.CSI2: 5, uci.ACK_ON_CSI2: 6}
+# Byte classes of the walker, by the model's RE label and the hops of the
+# counts that placed the RE (HARQ-ACK's first, then CSI part 1 or 2)
+BYTE_CLASS = {None: 0, (uci.ULSCH,): 1, (uci.ACK_ON_ULSCH, 0): 2, (uci.ACK, 0): 3, (uci.CSI1, 0): 4, (uci.CSI2, 0): 5,
+              (uci.ACK_ON_CSI2, 0, 0): 6, (uci.ACK_ON_ULSCH, 1): 7, (uci.ACK, 1): 8, (uci.CSI1, 1): 9, (uci.CSI2, 1): 10,
+              (uci.ACK_ON_CSI2, 0, 1): 11, (uci.ACK_ON_CSI2, 1, 0): 12, (uci.ACK_ON_CSI2, 1, 1): 13}
 UCI_BYTES = {uci.ACK: 1, uci.ACK_ON_ULSCH: 1, uci.CSI1: 1, uci.CSI2: 1, uci.ACK_ON_CSI2: 2}
+
+
+def class_key(record, owner, entry):
+    """BYTE_CLASS key of an RE of the walk."""
+    if entry.label == uci.ULSCH:
+        return (uci.ULSCH,)
+    hops = owner[(entry.symbol, entry.re)]
+    ack = hops.get("A" if record.small_ack else "R")
+    if entry.label == uci.ACK_ON_CSI2:
+        return (entry.label, ack, hops["2"])
+    if entry.label in uci.ACK_LABELS:
+        return (entry.label, ack)
+    return (entry.label, hops[entry.label])
 
 
 def make_record(symbols, dmrs, data_res, hopping, small_ack, counts):
@@ -147,6 +164,8 @@ class Writer:
         entries = uci.walk(record, q, es)
         ranges = uci.block_ranges(record, q, es, llr_addr=origin)
         labels = [label for entry in entries for label in [entry.label] * q]
+        owner = uci._placement(record)[2]
+        keys = [key for entry in entries for key in [class_key(record, owner, entry)] * q]
         grid_bytes = len(labels)
         last_ul = {}
         for entry in entries:
@@ -175,7 +194,7 @@ class Writer:
                 for b in range(BEAT):
                     g = beat * BEAT + b - origin
                     label = labels[g] if span.start <= g < span.end else None
-                    digits.append(BYTE_CLASS[label])
+                    digits.append(BYTE_CLASS[keys[g]] if label is not None else 0)
                     uci_bytes += UCI_BYTES.get(label, 0)
                     ul_bytes += label in uci.BLOCK_LABELS
                 value = sum(d << (4 * b) for b, d in enumerate(digits))

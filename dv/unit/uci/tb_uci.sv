@@ -229,7 +229,7 @@ module tb_uci;
     if (rst_n && beat_valid && beat_ready) begin
       if (expected.size() == 0) fail($sformatf("beat %0d with none expected", beat_index));
       item = expected.pop_front();
-      for (int b = 0; b < BEAT_BYTES; b++) digits[4*b+:4] = {1'b0, beat_class[b]};
+      for (int b = 0; b < BEAT_BYTES; b++) digits[4*b+:4] = beat_class[b];
       if (item.walk != current_walk) fail($sformatf("beat %0d of walk %0d expected in walk %0d", beat_index, item.walk, current_walk));
       if (int'(beat_index) != item.beat) fail($sformatf("walk %0d: beat %0d where %0d expected", current_walk, beat_index, item.beat));
       if (digits != item.classes) fail($sformatf("walk %0d beat %0d: classes %032h, expected %032h", current_walk, beat_index, digits, item.classes));

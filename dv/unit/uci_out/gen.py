@@ -18,9 +18,34 @@ PAGE = 4096
 BURST_MAX = 16
 CH_MASK = 0x3F
 
-# Byte classes of the walker, by the model's RE labels
-CLASS_CODE = {None: 0, uci.ULSCH: 1, uci.ACK_ON_ULSCH: 2, uci.ACK: 3, uci.CSI1: 4, uci.CSI2: 5, uci.ACK_ON_CSI2: 6}
-STREAMS = (uci.ACK_LABELS, (uci.CSI1,), uci.CSI2_LABELS)
+# Byte classes of the walker, by the model's RE label and the hops of the
+# counts that placed the RE (HARQ-ACK's first, then CSI part 1 or 2)
+CLASS_CODE = {None: 0, (uci.ULSCH,): 1, (uci.ACK_ON_ULSCH, 0): 2, (uci.ACK, 0): 3, (uci.CSI1, 0): 4, (uci.CSI2, 0): 5,
+              (uci.ACK_ON_CSI2, 0, 0): 6, (uci.ACK_ON_ULSCH, 1): 7, (uci.ACK, 1): 8, (uci.CSI1, 1): 9, (uci.CSI2, 1): 10,
+              (uci.ACK_ON_CSI2, 0, 1): 11, (uci.ACK_ON_CSI2, 1, 0): 12, (uci.ACK_ON_CSI2, 1, 1): 13}
+ULSCH_CODE = 1
+# Codes whose bytes go to each region of the output area, in its order
+REGIONS = ((2, 3, 6, 11), (7, 8, 12, 13), (4,), (9,), (5, 6, 12), (10, 11, 13))
+
+
+def byte_codes(record, q, phase):
+    """Class code of every byte of the grid's beats, the grid starting phase bytes into its first beat."""
+    grid, _, owner = uci._placement(record)
+    codes = [None] * phase
+    for entry in uci.walk(record, q, [q * uci.ulsch_res(record)], grid):
+        if entry.label == uci.ULSCH:
+            key = (uci.ULSCH,)
+        else:
+            hops = owner[(entry.symbol, entry.re)]
+            ack = hops.get("A" if record.small_ack else "R")
+            if entry.label == uci.ACK_ON_CSI2:
+                key = (entry.label, ack, hops["2"])
+            elif entry.label in uci.ACK_LABELS:
+                key = (entry.label, ack)
+            else:
+                key = (entry.label, hops[entry.label])
+        codes += [CLASS_CODE[key]] * q
+    return codes
 UCI_LABELS = set(uci.ACK_LABELS) | {uci.CSI1} | set(uci.CSI2_LABELS)
 
 
@@ -97,8 +122,7 @@ class Job:
         raw = bytes(rng.getrandbits(8) for _ in range(size))
         scaled = uci.load_grid(raw, rng.randint(0, 2)).astype(np.int32)
 
-        labels = uci.beat_labels(record, q, phase)
-        flat = [label for beat in labels for label in beat]
+        flat = byte_codes(record, q, phase)
         ranges = uci.block_ranges(record, q, self.es, llr_addr=grid_addr)
         self.ranges = ranges
 
@@ -111,27 +135,26 @@ class Job:
         result = uci.outcome(record, scaled, q, self.es, llr_addr=grid_addr, read_errors=sorted(errors))
         streams, out = result.streams, result.output
 
-        # Output area and regions
-        t_ack = q * sum(record.harq_res(h) for h in range(2))
-        t_csi1 = q * sum(record.csi1)
+        # Output area and its regions, each class's hop-0 count then its hop-1 count
+        sizes = [q * record.harq_res(h) for h in range(2)] + [q * record.csi1[h] for h in range(2)] + [q * record.csi2[h] for h in range(2)]
         t_uci = uci.output_bytes(record, q)
-        assert len(out) == t_uci
+        assert len(out) == t_uci == sum(sizes)
         self.area = out
         self.base = area_base
-        self.limits = [area_base + t_ack, area_base + t_ack + t_csi1, area_base + t_uci]
-        region_starts = [area_base, area_base + t_ack, area_base + t_ack + t_csi1]
+        region_starts = [area_base + sum(sizes[:r]) for r in range(len(REGIONS))]
+        self.limits = [start + size for start, size in zip(region_starts, sizes)]
 
         def before(offset):
             seen = flat[phase:phase + offset]
-            return [sum(1 for label in seen if label in stream) for stream in STREAMS]
+            return [sum(1 for code in seen if code in region) for region in REGIONS]
 
         self.blocks = []
         lost = False
         for item in ranges:
             first = (item.start + phase) // BEAT
             last = (item.end - 1 + phase) // BEAT
-            starts = [region_starts[c] + before(item.start)[c] for c in range(3)]
-            nexts = [region_starts[c] + before(item.end)[c] for c in range(3)]
+            starts = [region_starts[c] + before(item.start)[c] for c in range(len(REGIONS))]
+            nexts = [region_starts[c] + before(item.end)[c] for c in range(len(REGIONS))]
             beats = []
             ulsch_err = False
             own_ulsch = set()
@@ -141,13 +164,13 @@ class Job:
                 for j in range(BEAT):
                     offset = beat * BEAT + j - phase
                     inside = item.start <= offset < item.end
-                    label = flat[beat * BEAT + j] if inside else None
-                    classes.append(CLASS_CODE[label])
+                    code = flat[beat * BEAT + j] if inside else 0
+                    classes.append(code)
                     llrs.append(int(scaled[offset]) if 0 <= offset < size else rng.randint(-31, 31))
-                    if label == uci.ULSCH:
+                    if code == ULSCH_CODE:
                         own_ulsch.add(beat)
                 error = (item.block, beat) in errors
-                if error and any(code == CLASS_CODE[uci.ULSCH] for code in classes):
+                if error and any(code == ULSCH_CODE for code in classes):
                     ulsch_err = True
                 if error and any(code not in (0, 1) for code in classes):
                     lost = True
@@ -167,8 +190,8 @@ class Job:
                 if end_here:
                     burst = beats[index - count + 1:index + 1]
                     credit = 0
-                    for stream in STREAMS:
-                        n = sum(1 for b in burst for code in b["class"] if code in [CLASS_CODE[label] for label in stream])
+                    for region in REGIONS:
+                        n = sum(1 for b in burst for code in b["class"] if code in region)
                         credit += math.ceil(n / BEAT) + 1
                     beat["credit"] = credit
                     count = 0
@@ -199,8 +222,8 @@ class Writer:
                                                 ("lat_min", "lat_max", "ready_pct", "resp_gap_pct", "wr_err_permille",
                                                  "out_ready_pct", "in_gap_pct", "stall", "reset_at")))
         for job in jobs:
-            self.lines.append(f"job {job.tag:x} {job.base:x} {job.limits[2]:x} {job.limits[0]:x} {job.limits[1]:x} "
-                              f"{job.limits[2]:x} {int(job.lost)}")
+            self.lines.append(f"job {job.tag:x} {job.base:x} {job.limits[-1]:x} " + " ".join(f"{limit:x}" for limit in job.limits) +
+                              f" {int(job.lost)}")
             words = [pack(job.area[i:i + BEAT], 8) for i in range(0, len(job.area), BEAT)]
             self.lines.append(f"area {len(job.area):x} {len(words):x}")
             self.lines += [f"{word:064x}" for word in words]
@@ -210,7 +233,7 @@ class Writer:
             self.lines.append(f"block {job.tag:x} " + " ".join(f"{a:x}" for a in block["starts"] + block["nexts"]) +
                               f" {len(block['beats']):x} {len(llr_words):x} {len(block['llrs']):x} {block['err']:x}")
             for beat in block["beats"]:
-                self.lines.append(f"beat {pack(beat['llr'], 6):048x} {pack(beat['class'], 3):024x} {beat['error']} "
+                self.lines.append(f"beat {pack(beat['llr'], 6):048x} {pack(beat['class'], 4):032x} {beat['error']} "
                                   f"{beat['last']} {beat['burst_end']} {beat['credit']:x}")
             self.lines += [f"llr {word:048x}" for word in llr_words]
         self.lines.append("end")
