@@ -412,19 +412,20 @@ regions, the hop-0 and hop-1 counts of HARQ-ACK, CSI part 1 and CSI part 2,
 and each has a stream of its own. A region with ``n`` bytes in the burst takes
 up to ``ceil(n / 32) + 1`` entries, and a region with none can still take one,
 because the block's last burst flushes the partial beat that each region
-holds. The walker gives one total ``n`` over the six regions, so the fetch
-reserves ``ceil(n / 32) + 11`` entries, the most that six regions sharing ``n``
-bytes can take. It issues the burst only when the
-room is there. Returned LLRs then always drain through the extractor into the
-UCI writer, RREADY stays high as the port's rule requires, and where UCI is
-dense the fetch runs at the pace at which the UCI writer frees entries. A CSI
-part 2 byte punctured by HARQ-ACK goes to both areas (its LLR to HARQ-ACK and a
-zero to CSI part 2), so a burst of 16 beats can carry 1,024 UCI bytes and
-needs at most 43 entries. Every entry in the buffer is a whole beat ready to
-be written (see the UCI writer), so room always comes back. A fresh block's
-first burst reserves six entries more, one per region, for the partial beats
-that a deadline stop flushes, and the block's last beat or its stop gives them
-back.
+holds. The walker gives one total ``n`` over the regions, so the fetch reserves
+``ceil(n / 32) + 2u - 1`` entries, the most that the ``u`` regions with a
+nonzero count in the record can take sharing ``n`` bytes. A job without
+hopping uses at most three regions and reserves at most ``ceil(n / 32) + 5``.
+The fetch issues the burst only when the room is there. Returned LLRs then
+always drain through the extractor into the UCI writer, RREADY stays high as
+the port's rule requires, and where UCI is dense the fetch runs at the pace at
+which the UCI writer frees entries. A CSI part 2 byte punctured by HARQ-ACK
+goes to both areas (its LLR to HARQ-ACK and a zero to CSI part 2), so a burst
+of 16 beats can carry 1,024 UCI bytes and needs at most 43 entries. Every
+entry in the buffer is a whole beat ready to be written (see the UCI writer),
+so room always comes back. A fresh block's first burst reserves ``u`` entries
+more, one per region in use, for the partial beats that a deadline stop
+flushes, and the block's last beat or its stop gives them back.
 
 ly_uci sets up the next block (the record read by tag and the 16-step
 division of ``E_c`` by ``Q``) while the walker is still on the block ahead.

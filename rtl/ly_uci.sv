@@ -23,6 +23,7 @@ module ly_uci
   import ly_uci_out_pkg::OUT_ACK;
   import ly_uci_out_pkg::OUT_CSI1;
   import ly_uci_out_pkg::OUT_CSI2;
+  import ly_uci_out_pkg::REGION_W;
 (
     input logic clk,
     input logic rst_n,
@@ -159,6 +160,8 @@ module ly_uci
   logic [C_W-1:0] walk_cb;
   logic walk_fresh;
   logic walk_reload;
+  logic [REGION_W-1:0] set_regions;
+  logic [REGION_W-1:0] walk_regions;
   logic [6:0] walk_page_beat;
   logic walk_stop;
   logic beat_valid;
@@ -456,8 +459,17 @@ module ly_uci
     end
   end
 
-  // Walker
+  // Walker. The fetch's spare credit a burst follows the regions of the area
+  // that the job's UCI uses.
   assign walk_stop = walking && seq_aborted_now[walk_seq];
+
+  always_comb begin
+    set_regions = '0;
+    for (int h = 0; h < HOPS; h++) begin
+      set_regions = set_regions + REGION_W'((set_record.ack_small ? set_record.ack[h] : set_record.reserved[h]) != '0);
+      set_regions = set_regions + REGION_W'(set_record.csi1[h] != '0) + REGION_W'(set_record.csi2[h] != '0);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) walking <= 1'b0;
@@ -473,6 +485,7 @@ module ly_uci
       walk_cb <= set_cb.cb;
       walk_fresh <= set_fresh;
       walk_reload <= set_cb.reload;
+      walk_regions <= set_regions;
       walk_page_beat <= set_cb.llr_addr[11:5];
     end
   end
@@ -514,6 +527,7 @@ module ly_uci
       .walk_seq(walk_seq),
       .walk_new(walk_start),
       .walk_reload(walk_reload),
+      .walk_regions(walk_regions),
       .walk_drop(walk_stop),
       .page_beat(walk_page_beat),
       .beat_valid(beat_valid && walking),

@@ -14,8 +14,8 @@ module ly_uci_fetch
   import ly_uci_pkg::*;
   import ly_uci_out_pkg::CREDIT_W;
   import ly_uci_out_pkg::ROOM_W;
-  import ly_uci_out_pkg::OUT_CLASSES;
-  import ly_uci_out_pkg::CREDIT_SPARE;
+  import ly_uci_out_pkg::REGION_W;
+  import ly_uci_out_pkg::credit_spare;
 #(
     parameter int unsigned SEQ_W = 2,
     parameter int unsigned QUEUE_DEPTH = 256,
@@ -27,6 +27,7 @@ module ly_uci_fetch
     input logic [SEQ_W-1:0] walk_seq,
     input logic walk_new,
     input logic walk_reload,
+    input logic [REGION_W-1:0] walk_regions,
     input logic walk_drop,
     input logic [6:0] page_beat,
 
@@ -139,7 +140,7 @@ module ly_uci_fetch
   assign run_bytes = (open ? open_bytes : '0) + (walk_reload ? '0 : NEED_W'(beat_uci_bytes));
   assign page_end = ((page_beat + beat_index[6:0]) == 7'h7f);
   assign close = take && keep && (beat_walk_end || page_end || (run_beats == RUN_W'(BURST_MAX)));
-  assign credit = walk_reload ? '0 : CREDIT_W'((run_bytes + NEED_W'(BEAT_BYTES - 1)) >> BYTE_W) + CREDIT_W'(CREDIT_SPARE);
+  assign credit = walk_reload ? '0 : CREDIT_W'((run_bytes + NEED_W'(BEAT_BYTES - 1)) >> BYTE_W) + CREDIT_W'(credit_spare(walk_regions));
 
   always_ff @(posedge clk) begin
     if (!rst_n || walk_drop) begin
@@ -168,7 +169,7 @@ module ly_uci_fetch
       command.beat   = run_beat;
       command.beats  = run_beats;
       command.last   = beat_walk_end;
-      command.credit = credit + ((walk_first && !walk_reload) ? CREDIT_W'(OUT_CLASSES) : '0);
+      command.credit = credit + ((walk_first && !walk_reload) ? CREDIT_W'(walk_regions) : '0);
     end
   end
   assign command_push = close || skip_close;

@@ -21,9 +21,14 @@ package ly_uci_out_pkg;
   localparam int unsigned SLOT_W = 2;
   localparam int unsigned PUSH_W = 4;
 
-  // Entries a burst may take beyond ceil(UCI bytes / 32): each region can hold
-  // a partial beat from the burst ahead and split its bytes over one beat more
-  localparam int unsigned CREDIT_SPARE = 2 * OUT_CLASSES - 1;
+  // Entries a burst may take beyond ceil(UCI bytes / 32) when the job's UCI
+  // uses this many regions: each can hold a partial beat from the burst ahead
+  // and split its bytes over one beat more
+  localparam int unsigned REGION_W = $clog2(OUT_CLASSES + 1);
+
+  function automatic logic [REGION_W:0] credit_spare(input logic [REGION_W-1:0] regions);
+    return (regions == '0) ? '0 : {regions, 1'b0} - 1'b1;
+  endfunction
 
   // Write buffer and requester
   localparam int unsigned BUFFER_BEATS = 64;

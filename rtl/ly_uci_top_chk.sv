@@ -5,7 +5,8 @@ module ly_uci_top_chk
   import ly_uci_pkg::*;
   import ly_uci_out_pkg::uci_block_t;
   import ly_uci_out_pkg::OUT_CLASSES;
-  import ly_uci_out_pkg::CREDIT_SPARE;
+  import ly_uci_out_pkg::REGION_W;
+  import ly_uci_out_pkg::credit_spare;
   import ly_uci_out_pkg::CREDIT_W;
 #(
     parameter int unsigned SEQ_W = 2
@@ -129,6 +130,29 @@ module ly_uci_top_chk
 
   // The first command of a first load also holds the flush entries of the block
   logic first_command;
+  logic [REGION_W-1:0] command_regions;
+  logic [REGION_W-1:0] seq_regions[SEQS];
+  logic [REGION_W-1:0] record_regions;
+  logic [15:0] command_extra;
+
+  // Regions of the area that the record's counts use
+  always_comb begin
+    record_regions = '0;
+    for (int h = 0; h < HOPS; h++) begin
+      if ((set_record.ack_small ? set_record.ack[h] : set_record.reserved[h]) != '0) record_regions = record_regions + 1'b1;
+      if (set_record.csi1[h] != '0) record_regions = record_regions + 1'b1;
+      if (set_record.csi2[h] != '0) record_regions = record_regions + 1'b1;
+    end
+  end
+
+  assign command_extra = 16'(credit_spare(command_regions)) + (first_command ? 16'(command_regions) : 16'd0);
+
+  always_ff @(posedge clk) begin
+    if (walk_start) begin
+      command_regions <= record_regions;
+      seq_regions[set_seq] <= record_regions;
+    end
+  end
   always_ff @(posedge clk) begin
     if (!rst_n) first_command <= 1'b0;
     else if (walk_start) first_command <= 1'b1;
@@ -144,9 +168,7 @@ module ly_uci_top_chk
       else if (fetch_close) command_bytes <= '0;
       else if (fetch_skip_close) command_bytes <= '0;
       else if (fetch_take && fetch_keep) command_bytes <= closing_bytes;
-      if (fetch_close)
-        expected_credit.push_back(
-            walk_reload ? '0 : CREDIT_W'((closing_bytes + 16'd31) / 16'd32 + 16'(CREDIT_SPARE) + (first_command ? 16'(OUT_CLASSES) : 16'd0)));
+      if (fetch_close) expected_credit.push_back(walk_reload ? '0 : CREDIT_W'((closing_bytes + 16'd31) / 16'd32 + command_extra));
       else if (fetch_skip_close) expected_credit.push_back('0);
       if (fetch_cmd_pop && expected_credit.size() != 0) void'(expected_credit.pop_front());
     end
@@ -161,7 +183,7 @@ module ly_uci_top_chk
   // burst's and its flush entries with its beats
   credit_returned :
   assert property (@(posedge clk) disable iff (!rst_n) data_go && llr_in_last && seq_fresh[in_seq] |->
-      queue_burst_end && (in_credit_open == 12'(queue_credit) + 12'(OUT_CLASSES)));
+      queue_burst_end && (in_credit_open == 12'(queue_credit) + 12'(seq_regions[in_seq])));
   stop_credit_fits :
   assert property (@(posedge clk) disable iff (!rst_n) stop_go |-> (in_credit_open < 12'(1 << CREDIT_W)));
 
