@@ -332,18 +332,24 @@ never reaches the walker.
 Planner
 ~~~~~~~
 
-For the symbol ahead of the walker, the planner works out each class's count
-``m`` and step ``d`` in placement order: class R, CSI part 1, CSI part 2 and
-HARQ-ACK inside the reserved set. A class's count is the smaller of its
-remaining REs ``r`` and its available REs ``a``, so the next class's ``a`` is
-known without waiting for a quotient. ``a`` is ``M_l`` for class R (from
-``l1`` on), ``M_l`` less class R's count for CSI part 1, ``M_l`` less CSI part
-1 and, with bit 5 clear, less HARQ-ACK for CSI part 2, and class R's count for
-HARQ-ACK inside the reserved set. The step ``floor(a / r)`` comes from four
-shift-subtract dividers, one per class, in about 12 cycles. The planner works
-on the next symbol while the walker walks the current one, so the 12 cycles
-hide under any symbol of 12 beats or more. A shorter symbol stalls the walk by
-the difference, at most about 150 cycles a job.
+For the symbol ahead of the walker, the planner works out the REs ``m`` and
+step ``d`` of every count in placement order: class R, CSI part 1, CSI part 2
+and HARQ-ACK inside the reserved set, each with its hop-0 count and then its
+hop-1 count. A count takes part from its start symbol (``l1`` or ``lcsi`` of its
+hop) to the grid's end, so a hop-0 count that hop 0 cannot hold goes on into
+hop 1. A class's total in the symbol is the smaller of the sum of its live
+remaining counts and its available REs ``a``, so the next class's ``a`` is known
+without waiting for a quotient or for the split between the two counts. ``a``
+is ``M_l`` for class R (from ``l1`` of hop 0 on), ``M_l`` less class R's total
+for CSI part 1, ``M_l`` less CSI part 1 and, with bit 5 clear, less HARQ-ACK for
+CSI part 2, and class R's total for HARQ-ACK inside the reserved set. The hop-0
+count takes the smaller of its remaining REs ``r`` and ``a``, and the hop-1
+count takes the rest of the total over the ``a`` REs that the hop-0 count left.
+Each step ``floor(a / r)`` comes from one of eight shift-subtract dividers, one
+per count, in about 12 cycles. The planner works on the next symbol while the
+walker walks the current one, so the 12 cycles hide under any symbol of 12
+beats or more. A shorter symbol stalls the walk by the difference, at most
+about 150 cycles a job.
 
 The planner also turns each step into what the walker compares against: the
 index of the class's last member in the symbol, ``(m - 1) * d`` (shift and add
@@ -362,16 +368,21 @@ REs straddle beats when ``Q`` does not divide 32, which is at ``Q`` of 3, 6,
 12, 18 and 24. A straddling RE is classified in both beats, and each beat's
 entry records the byte phase of its first RE.
 
-Within a symbol, each class's members are an arithmetic progression in its own
-index space, the REs that the earlier classes left. The walker is therefore a
-pipeline of four stages, one per class in placement order. Each stage counts,
+Within a symbol, each count's members are an arithmetic progression in its own
+index space. For a hop-0 count that space is the REs that the earlier classes
+left, and for a hop-1 count it is what the class's hop-0 count left in turn.
+The walker is therefore a pipeline of eight stages, one per count in placement
+order. For example, with CSI part 1 counts of 5 and 5 over ``M = 12, 4, 12,
+12`` (DMRS in symbols 0 and 2), the hop-0 count takes all 4 REs of symbol 1 and
+RE 0 of symbol 3, and the hop-1 count ranks the 11 REs left in symbol 3 and
+takes REs 1, 3, 5, 7 and 9. Each stage counts,
 with a 16-wide prefix sum, the REs of the beat that lie in its index space and
 adds the count carried from earlier beats of the symbol (a 12-bit add). It
 marks an RE as its own when the RE's index lies between the class's next member
 and its last one and the offset from the next member is set in the multiples
 mask. The next member then moves on by the table entry of the beat's end
-offset. UL-SCH is what the stages leave. With bit 5 set, an RE marked by the
-last stage is a reserved RE whose CSI part 2 or UL-SCH is punctured by
+offset. UL-SCH is what the stages leave. With bit 5 set, an RE marked by either
+HARQ-ACK stage is a reserved RE whose CSI part 2 or UL-SCH is punctured by
 HARQ-ACK.
 
 The walker counts the UL-SCH REs of the current code block. At the block's
@@ -403,22 +414,25 @@ zeroes a beat that returned with an error, as it does today, and the error
 stays with the one beat it hit.
 
 Before it issues a burst, the fetch reserves room in the UCI write buffer for
-the burst's UCI bytes, which the walker has counted. A class with ``n`` bytes
-in the burst takes up to ``ceil(n / 32) + 1`` entries, and a class with none
-can still take one, because the block's last burst flushes the partial beat
-that each class holds. The walker gives one total ``n`` over the three
-classes, so the fetch reserves ``ceil(n / 32) + 5`` entries, the most that
-three classes sharing ``n`` bytes can take. It issues the burst only when the
-room is there. Returned LLRs then always drain through the extractor into the
-UCI writer, RREADY stays high as the port's rule requires, and where UCI is
-dense the fetch runs at the pace at which the UCI writer frees entries. A CSI
-part 2 byte punctured by HARQ-ACK goes to both areas (its LLR to HARQ-ACK and a
-zero to CSI part 2), so a burst of 16 beats can carry 1,024 UCI bytes and
-needs at most 37 entries. Every entry in the buffer is a whole beat ready to
-be written (see the UCI writer), so room always comes back. A fresh block's
-first burst reserves three entries more, one per class, for the partial beats
-that a deadline stop flushes, and the block's last beat or its stop gives them
-back.
+the burst's UCI bytes, which the walker has counted. The output area has six
+regions, the hop-0 and hop-1 counts of HARQ-ACK, CSI part 1 and CSI part 2,
+and each has a stream of its own. A region with ``n`` bytes in the burst takes
+up to ``ceil(n / 32) + 1`` entries, and a region with none can still take one,
+because the block's last burst flushes the partial beat that each region
+holds. The walker gives one total ``n`` over the regions, so the fetch reserves
+``ceil(n / 32) + 2u - 1`` entries, the most that the ``u`` regions with a
+nonzero count in the record can take sharing ``n`` bytes. A job without
+hopping uses at most three regions and reserves at most ``ceil(n / 32) + 5``.
+The fetch issues the burst only when the room is there. Returned LLRs then
+always drain through the extractor into the UCI writer, RREADY stays high as
+the port's rule requires, and where UCI is dense the fetch runs at the pace at
+which the UCI writer frees entries. A CSI part 2 byte punctured by HARQ-ACK
+goes to both areas (its LLR to HARQ-ACK and a zero to CSI part 2), so a burst
+of 16 beats can carry 1,024 UCI bytes and needs at most 43 entries. Every
+entry in the buffer is a whole beat ready to be written (see the UCI writer),
+so room always comes back. A fresh block's first burst reserves ``u`` entries
+more, one per region in use, for the partial beats that a deadline stop
+flushes, and the block's last beat or its stop gives them back.
 
 ly_uci sets up the next block (the record read by tag and the 16-step
 division of ``E_c`` by ``Q``) while the walker is still on the block ahead.
@@ -437,10 +451,13 @@ classes into byte masks with ``Q`` and the phase, and drops the bytes outside
 the block's range. UL-SCH bytes are compacted into the code block's stream and
 leave for ly_ratercv as beats of 32 LLRs counted from the block's first LLR,
 which is what ly_ratercv takes today. An RE punctured by HARQ-ACK gives ``Q``
-zeros there. HARQ-ACK, CSI part 1 and CSI part 2 bytes are compacted into three
-class streams for the UCI writer, with zeros for a CSI part 2 RE that HARQ-ACK
-punctures. Each compactor is a 32-byte prefix count and a byte mux, one stage
-each.
+zeros there. HARQ-ACK, CSI part 1 and CSI part 2 bytes are compacted into six
+region streams for the UCI writer, with zeros for a CSI part 2 RE that HARQ-ACK
+punctures. The walker's byte classes name the hop of the count that placed
+each UCI RE, so a class's hop-0 REs past the hop boundary and its hop-1 REs in
+the same symbol go to different regions, and the area holds each count's REs
+in grid order. Each compactor is a 32-byte prefix count and a byte mux, one
+stage each.
 
 The extractor also decides what a read error hits. A beat with an error fails
 the code block (LLR_READ, as from ly_llrin today) only when it holds UL-SCH
@@ -449,14 +466,14 @@ UCI is marked incomplete. A UCI-only beat with an error fails nothing.
 
 The LLR requester returns data in issue order, and a block's reads are issued
 only after those of the block ahead, so the extractor works on one code block
-at a time and the three class streams always belong to that block.
+at a time and the six region streams always belong to that block.
 
 Cursor
 ~~~~~~
 
 The cursor is the walker's state at a block's last UL-SCH RE: hop, symbol, RE
-index and grid offset, and each class's remaining REs and place in the symbol,
-about 200 bits. The write offsets of the three UCI classes are kept per UE in
+index and grid offset, and each count's remaining REs and place in the symbol,
+about 360 bits. The write offsets of the six UCI regions are kept per UE in
 a RAM of their own, written when the UCI writer closes a block's streams. The walker saves it in the UE's entry of the cursor RAM as it
 passes that RE, ahead of the returned data, together with the job tag and the
 index of the next code block. The UE's next fresh code block of the job takes
@@ -484,17 +501,17 @@ positions), reserves no room, writes no UCI and leaves the UE's cursor alone.
 UCI writer
 ~~~~~~~~~~
 
-The UCI writer keeps each class stream's current beat in flops, with its
+The UCI writer keeps each region stream's current beat in flops, with its
 address in the output area. A beat goes into the write buffer when it is full,
 and the partial beat at the end of a code block's range goes in with strobes on
 its own bytes. No UCI data therefore stays on chip between code blocks, and the
-cursor needs only the three write offsets. The next block's first bytes of that
-class go to the same beat later, under their own strobes. The write buffer is a
+cursor needs only the six write offsets. The next block's first bytes of that
+region go to the same beat later, under their own strobes. The write buffer is a
 64-entry RAM of beats with strobes (2 KB, the quota's four bursts of 16 beats),
-kept as one linked list per class, with an arrival stamp on each entry.
+kept as one linked list per region, with an arrival stamp on each entry.
 
-Whenever one of its four write slots is free, the writer takes the class whose
-head entry is oldest and sends up to 16 of that class's entries as one burst,
+Whenever one of its four write slots is free, the writer takes the region whose
+head entry is oldest and sends up to 16 of that region's entries as one burst,
 as long as their addresses follow each other, they belong to one job and they
 stay inside 4 KB. The data is already in the buffer, so AW never waits on W.
 Sending the oldest beat first is what bounds the drain at a deadline. While

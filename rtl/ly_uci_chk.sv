@@ -36,13 +36,13 @@ module ly_uci_chk
     input logic plan_valid,
     input logic plan_ready,
     input uci_plan_t plan,
-    input logic hop_done,
-    input logic [CLASSES-1:0][COUNT_W-1:0] hop_leftover,
+    input logic grid_done,
+    input logic [CLASSES-1:0][HOPS-1:0][COUNT_W-1:0] leftover,
     input logic cut_take,
     // verilator lint_off UNUSEDSIGNAL
     input uci_chunk_t cut_chunk,
     // verilator lint_on UNUSEDSIGNAL
-    input logic [CLASSES-1:0][CHUNK_RES-1:0] cut_marks,
+    input count_marks_t cut_marks,
     input logic [RANK_W-1:0] kept_res,
     input logic block_end,
     input logic [COUNT_W-1:0] ulsch_left,
@@ -76,9 +76,9 @@ module ly_uci_chk
   qbytes_legal :
   assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> (req_qbytes >= QBYTES_W'(1)) && (req_qbytes <= QBYTES_W'(BEAT_BYTES)));
 
-  // Every class fits its hop, as validation guarantees
-  class_fits_hop :
-  assert property (@(posedge clk) disable iff (!rst_n) hop_done |-> (hop_leftover == '0));
+  // Every count fits the grid, as validation guarantees
+  counts_fit_grid :
+  assert property (@(posedge clk) disable iff (!rst_n) grid_done |-> (leftover == '0));
 
   // UL-SCH REs of the block: the last block uses them up at the grid's end,
   // and no other block reaches the grid's end
@@ -87,7 +87,7 @@ module ly_uci_chk
   block_ends_inside_grid :
   assert property (@(posedge clk) disable iff (!rst_n) cut_take && cut_chunk.grid_last && !last_block |-> block_end);
 
-  // Marked REs of each class and hop over a walk that runs from the grid's
+  // Marked REs of each class's count of each hop over a walk that runs from the grid's
   // start to its end through cursors handed on unchanged
   logic chained;
   uci_cursor_t saved_cursor;
@@ -102,7 +102,7 @@ module ly_uci_chk
   always_comb begin
     marked_next = marked;
     for (int c = 0; c < CLASSES; c++) begin
-      marked_next[cut_chunk.plan.hop][c] = marked[cut_chunk.plan.hop][c] + COUNT_W'(count_res(cut_marks[c] & res_below(kept_res)));
+      for (int h = 0; h < HOPS; h++) marked_next[h][c] = marked[h][c] + COUNT_W'(count_res(cut_marks[c][h] & res_below(kept_res)));
     end
     for (int h = 0; h < HOPS; h++) begin
       expected[h][CLASS_R] = record.reserved[h];
@@ -192,13 +192,12 @@ module ly_uci_chk
   // Bytes of each class on the beats of a chained walk from the grid's start
   // to its end. HARQ-ACK over the reserved set punctures CSI part 2 and
   // UL-SCH, so it is counted in the bytes of both punctured kinds.
-  localparam int unsigned KINDS = 7;
+  localparam int unsigned KINDS = 14;
 
   logic bytes_chained;
   logic [KINDS-1:0][GRID_W-1:0] bytes_seen;
   logic [KINDS-1:0][GRID_W-1:0] bytes_next;
   logic [GRID_W-1:0] total_r;
-  logic [GRID_W-1:0] total_ack;
   logic [GRID_W-1:0] total_csi1;
   logic [GRID_W-1:0] total_csi2;
   logic [GRID_W-1:0] total_ulsch;
@@ -208,15 +207,21 @@ module ly_uci_chk
     bytes_next = bytes_seen;
     for (int b = 0; b < BEAT_BYTES; b++) bytes_next[beat_class[b]] = bytes_next[beat_class[b]] + 1'b1;
     total_r = GRID_W'(record.reserved[0]) + GRID_W'(record.reserved[1]);
-    total_ack = GRID_W'(record.ack[0]) + GRID_W'(record.ack[1]);
     total_csi1 = GRID_W'(record.csi1[0]) + GRID_W'(record.csi1[1]);
     total_csi2 = GRID_W'(record.csi2[0]) + GRID_W'(record.csi2[1]);
     total_ulsch = grid_res - total_csi1 - total_csi2 - (record.ack_small ? '0 : total_r);
-    bytes_match = (bytes_next[BYTE_CSI1] == total_csi1 * GRID_W'(qbytes)) &&
-        (bytes_next[BYTE_CSI2] + bytes_next[BYTE_CSI2_PUNCT] == total_csi2 * GRID_W'(qbytes)) &&
-        (bytes_next[BYTE_ULSCH] + bytes_next[BYTE_ULSCH_PUNCT] == total_ulsch * GRID_W'(qbytes)) &&
-        (bytes_next[BYTE_ACK] == (record.ack_small ? '0 : total_r * GRID_W'(qbytes))) &&
-        (bytes_next[BYTE_ULSCH_PUNCT] + bytes_next[BYTE_CSI2_PUNCT] == (record.ack_small ? total_ack * GRID_W'(qbytes) : '0));
+    bytes_match = (bytes_next[BYTE_CSI1] == GRID_W'(record.csi1[0]) * GRID_W'(qbytes)) &&
+        (bytes_next[BYTE_CSI1_HOP1] == GRID_W'(record.csi1[1]) * GRID_W'(qbytes)) &&
+        (bytes_next[BYTE_CSI2] + bytes_next[BYTE_CSI2_PUNCT] + bytes_next[BYTE_PUNCT_ACK1_CSI2_0] == GRID_W'(record.csi2[0]) * GRID_W'(qbytes)) &&
+        (bytes_next[BYTE_CSI2_HOP1] + bytes_next[BYTE_PUNCT_ACK0_CSI2_1] + bytes_next[BYTE_PUNCT_ACK1_CSI2_1] ==
+         GRID_W'(record.csi2[1]) * GRID_W'(qbytes)) &&
+        (bytes_next[BYTE_ULSCH] + bytes_next[BYTE_ULSCH_PUNCT] + bytes_next[BYTE_ULSCH_PUNCT_ACK1] == total_ulsch * GRID_W'(qbytes)) &&
+        (bytes_next[BYTE_ACK] == (record.ack_small ? '0 : GRID_W'(record.reserved[0]) * GRID_W'(qbytes))) &&
+        (bytes_next[BYTE_ACK1] == (record.ack_small ? '0 : GRID_W'(record.reserved[1]) * GRID_W'(qbytes))) &&
+        (bytes_next[BYTE_ULSCH_PUNCT] + bytes_next[BYTE_CSI2_PUNCT] + bytes_next[BYTE_PUNCT_ACK0_CSI2_1] ==
+         (record.ack_small ? GRID_W'(record.ack[0]) * GRID_W'(qbytes) : '0)) &&
+        (bytes_next[BYTE_ULSCH_PUNCT_ACK1] + bytes_next[BYTE_PUNCT_ACK1_CSI2_0] + bytes_next[BYTE_PUNCT_ACK1_CSI2_1] ==
+         (record.ack_small ? GRID_W'(record.ack[1]) * GRID_W'(qbytes) : '0));
   end
 
   always_ff @(posedge clk) begin
@@ -279,8 +284,8 @@ bind ly_uci_walk ly_uci_chk u_ly_uci_chk (
     .plan_valid(plan_valid),
     .plan_ready(plan_ready),
     .plan(plan),
-    .hop_done(u_plan.hop_done),
-    .hop_leftover(u_plan.hop_leftover),
+    .grid_done(u_plan.grid_done),
+    .leftover(u_plan.leftover),
     .cut_take(cut_take),
     .cut_chunk(cut_chunk),
     .cut_marks(cut_marks),

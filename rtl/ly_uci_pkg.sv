@@ -33,16 +33,35 @@ package ly_uci_pkg;
   localparam int unsigned CLASS_CSI2 = 2;
   localparam int unsigned CLASS_ACK = 3;
 
-  // Class of a grid byte
-  typedef enum logic [2:0] {
-    BYTE_NONE = 3'd0,
-    BYTE_ULSCH = 3'd1,
-    BYTE_ULSCH_PUNCT = 3'd2,
-    BYTE_ACK = 3'd3,
-    BYTE_CSI1 = 3'd4,
-    BYTE_CSI2 = 3'd5,
-    BYTE_CSI2_PUNCT = 3'd6
+  // Class of a grid byte. A UCI byte also names the hop of the count that
+  // placed it, since each count has a region of its own in the output area.
+  // A punctured CSI part 2 byte names both, HARQ-ACK's first (ACK1_CSI2_0 is
+  // HARQ-ACK of the hop-1 count over CSI part 2 of the hop-0 count).
+  typedef enum logic [3:0] {
+    BYTE_NONE = 4'd0,
+    BYTE_ULSCH = 4'd1,
+    BYTE_ULSCH_PUNCT = 4'd2,
+    BYTE_ACK = 4'd3,
+    BYTE_CSI1 = 4'd4,
+    BYTE_CSI2 = 4'd5,
+    BYTE_CSI2_PUNCT = 4'd6,
+    BYTE_ULSCH_PUNCT_ACK1 = 4'd7,
+    BYTE_ACK1 = 4'd8,
+    BYTE_CSI1_HOP1 = 4'd9,
+    BYTE_CSI2_HOP1 = 4'd10,
+    BYTE_PUNCT_ACK0_CSI2_1 = 4'd11,
+    BYTE_PUNCT_ACK1_CSI2_0 = 4'd12,
+    BYTE_PUNCT_ACK1_CSI2_1 = 4'd13
   } byte_class_e;
+
+  function automatic logic is_ulsch_byte(input byte_class_e class_of);
+    return (class_of == BYTE_ULSCH) || (class_of == BYTE_ULSCH_PUNCT) || (class_of == BYTE_ULSCH_PUNCT_ACK1);
+  endfunction
+
+  function automatic logic is_punct_csi2_byte(input byte_class_e class_of);
+    return (class_of == BYTE_CSI2_PUNCT) || (class_of == BYTE_PUNCT_ACK0_CSI2_1) || (class_of == BYTE_PUNCT_ACK1_CSI2_0) ||
+        (class_of == BYTE_PUNCT_ACK1_CSI2_1);
+  endfunction
 
   // Stored UCI record
   typedef struct packed {
@@ -58,9 +77,11 @@ package ly_uci_pkg;
     logic [SYMBOL_W-1:0] symbols;
   } uci_record_t;
 
-  // One class in one symbol. The class takes the REs of its index space whose
-  // index is below span and a multiple of step. The walker tests that against
-  // the index modulo period, with pattern marking the multiples of a short step.
+  // One count of one class in one symbol. Each class places the count of
+  // either hop, and the second count takes its REs from what the first left.
+  // A count takes the REs of its index space whose index is below span and a
+  // multiple of step. The walker tests that against the index modulo period,
+  // with pattern marking the multiples of a short step.
   typedef struct packed {
     logic [COUNT_W-1:0] remaining;
     logic [RE_W-1:0] count;
@@ -72,23 +93,23 @@ package ly_uci_pkg;
   } class_plan_t;
 
   typedef struct packed {
-    class_plan_t [CLASSES-1:0] classes;
+    class_plan_t [CLASSES-1:0][HOPS-1:0] classes;
     logic [RE_W-1:0] data_res;
     logic [SYMBOL_W-1:0] symbol;
     logic hop;
     logic last;
   } uci_plan_t;
 
-  // Walker state between REs. remaining is each class's count at the start of
-  // the symbol, so the symbol's plan can be made again. index counts the REs
-  // of each class's index space already passed in the symbol, and phase is
-  // index modulo the class's period there. beat and offset give the next RE's
-  // first byte, counted from the beat that holds the grid's first byte, which
-  // sits at origin.
+  // Walker state between REs. remaining is each count still to place at the
+  // start of the symbol, so the symbol's plan can be made again. index counts
+  // the REs of each count's index space already passed in the symbol, and
+  // phase is index modulo the count's period there. beat and offset give the
+  // next RE's first byte, counted from the beat that holds the grid's first
+  // byte, which sits at origin.
   typedef struct packed {
-    logic [CLASSES-1:0][COUNT_W-1:0] remaining;
-    logic [CLASSES-1:0][RE_W-1:0] index;
-    logic [CLASSES-1:0][RE_W-1:0] phase;
+    logic [CLASSES-1:0][HOPS-1:0][COUNT_W-1:0] remaining;
+    logic [CLASSES-1:0][HOPS-1:0][RE_W-1:0] index;
+    logic [CLASSES-1:0][HOPS-1:0][RE_W-1:0] phase;
     logic [BEAT_W-1:0] beat;
     logic [BYTE_W-1:0] offset;
     logic [BYTE_W-1:0] origin;
@@ -96,6 +117,10 @@ package ly_uci_pkg;
     logic [SYMBOL_W-1:0] symbol;
     logic hop;
   } uci_cursor_t;
+
+  // Marks, index spaces and positions of every count on a chunk
+  typedef logic [CLASSES-1:0][HOPS-1:0][CHUNK_RES-1:0] count_marks_t;
+  typedef logic [CLASSES-1:0][HOPS-1:0][RE_W-1:0] count_index_t;
 
   // REs of one symbol that start in one beat, on their way through the walker
   typedef struct packed {
@@ -185,10 +210,12 @@ package ly_uci_pkg;
     /* verilator lint_on UNUSEDSIGNAL */
     uci_cursor_t cursor;
     cursor = '0;
-    cursor.remaining[CLASS_R] = record.reserved[0];
-    cursor.remaining[CLASS_CSI1] = record.csi1[0];
-    cursor.remaining[CLASS_CSI2] = record.csi2[0];
-    cursor.remaining[CLASS_ACK] = record.ack[0];
+    for (int h = 0; h < HOPS; h++) begin
+      cursor.remaining[CLASS_R][h] = record.reserved[h];
+      cursor.remaining[CLASS_CSI1][h] = record.csi1[h];
+      cursor.remaining[CLASS_CSI2][h] = record.csi2[h];
+      cursor.remaining[CLASS_ACK][h] = record.ack_small ? record.ack[h] : '0;
+    end
     cursor.offset = origin;
     cursor.origin = origin;
     return cursor;
