@@ -368,6 +368,29 @@ class Errors(unittest.TestCase):
         self.assertEqual(word1(completion)[1] >> 4 & 3, 3)
         self.assertEqual(word1(completion)[0] >> 4 & 3, 1)
 
+    def test_stop_at_an_open_point(self):
+        # "stopped" leaves open whether the stop came in the load or in decoding: each record's iteration count
+        # and weight, the job's iteration count, UCI complete and the bytes of every block's range
+        job = make_job(self.rng, "small_ack", 2)
+        model = new_model()
+        completion = run(model, job, {("deadline", UE, 0, 0): "stopped", ("deadline", UE, 0, 1): "stopped"})
+        self.assertEqual(statuses(model, job), [(0, block.ERR_DEADLINE), (0, block.ERR_DEADLINE)])
+        for index in range(job.desc.c):
+            address = job.desc.status_addr + block.RECORD_BYTES * index
+            self.assertEqual(model.expected.mask.read(address, block.RECORD_BYTES), bytes([0xFF]) + bytes(3) +
+                             bytes([0xFF] * 4))
+        data, mask = completion.pack()
+        self.assertEqual(struct.unpack("<8I", mask)[3], 0)
+        self.assertEqual(word1(completion)[1] >> 4 & 3, 1)
+        self.assertEqual(model.expected.mask.read(UCI_OUT, job.area), bytes(job.area))
+
+        # A retransmission combines, and a stop in decoding would show that in its flags, which the event
+        # can't cover
+        model = new_model()
+        run(model, job)
+        with self.assertRaises(ValueError):
+            run(model, job, {("deadline", UE, 1, 0): "stopped", ("deadline", UE, 1, 1): "stopped"}, slot=1)
+
     def test_reload_from_llrs(self):
         # A 4-bit job of new data reads its LLRs again after an eviction, and an error there fails the block alone
         job = make_job(self.rng, "small_ack", 6)

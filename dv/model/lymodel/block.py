@@ -362,12 +362,16 @@ class Record:
     decoded: bool = False
     partial_crc: int = 0
     reloaded: bool = False
+    open_counts: bool = False
 
     def pack(self):
         """8 bytes of the status record and its compare mask."""
         flags = self.passed | self.crc24b_ok << 1 | self.combined << 2 | self.flushed << 3 | self.reloaded << 4
         data = struct.pack("<BBHBBH", flags, self.iterations, self.weight, self.error, 0, self.index)
-        return data, bytes([0xFF] * RECORD_BYTES)
+        mask = bytearray([0xFF] * RECORD_BYTES)
+        if self.open_counts:
+            mask[1:4] = bytes(3)
+        return data, bytes(mask)
 
 
 @dataclasses.dataclass
@@ -451,8 +455,9 @@ class UserEquipment:
 #       of the reload from the LLRs after an eviction, and llr_beats below places the first load's errors
 #   ("llr_beats", ue, sequence, cb): grid beats whose read by the code block's first load returned an error,
 #       numbered from 0 at the aligned beat that holds the grid's first byte
-#   ("deadline", ue, sequence, cb): "waiting" (never loaded), "loading", or the layer boundaries passed before
-#       the stop
+#   ("deadline", ue, sequence, cb): "waiting" (never loaded), "loading", the layer boundaries passed before
+#       the stop, or "stopped" when timing decides whether the stop came in the load or in decoding, which
+#       leaves the record's iteration count and weight and the job's iteration count open (new data only)
 #   ("result_write" | "cpl_write" | "uci_write", ue, sequence): True
 #   ("reload", ue, sequence, cb): True when a code block of a 4-bit retransmission decodes after a reload
 #   ("cycle", ue, sequence): CYCLE_LO when the descriptor is validated
@@ -668,13 +673,19 @@ class Block:
             stop = events.get(("deadline",) + key)
 
             # A code block that is never decoded combined nothing
-            if stop in ("waiting", "loading"):
+            if stop in ("waiting", "loading", "stopped"):
+                if stop == "stopped" and combined:
+                    raise ValueError(f"code block {index} combines, so a stop in decoding would show it")
                 record.error = ERR_DEADLINE
                 record.combined = False
+                record.open_counts = stop == "stopped"
                 self.counters["deadline_aborts"] += 1
                 entry_valid = False
-                if stop == "loading":
+                if stop != "waiting":
                     self.expected.unknown(sb_address, written_bytes)
+                # A block stopped in decoding may write its payload
+                if stop == "stopped":
+                    self.expected.unknown(d.out_addr + index * payload_bytes, payload_bytes)
                 continue
             # In a job with UCI, llr_read is an error on the reload from the LLRs after an eviction,
             # which only a 4-bit job of new data has. Its first load had already written the soft buffer.
@@ -751,6 +762,8 @@ class Block:
             ue.harq[d.harq] = load.HarqEntry()
 
         completion = self._verdict(number, sequence, slot, d, records, result_error)
+        if any(record.open_counts for record in records):
+            completion.loose += ((3, 0xFFFFFFFF),)
         if loads is not None:
             completion.uci_present = True
             completion.uci_complete = loads.complete is not False
@@ -772,7 +785,7 @@ class Block:
         ranges = uci.block_ranges(record, q, es, d.llr_addr)
         stops = [events.get(("deadline", number, sequence, index)) for index in range(d.c)]
         unread = {index for index, stop in enumerate(stops) if stop == "waiting"}
-        partial = {index for index, stop in enumerate(stops) if stop == "loading"}
+        partial = {index for index, stop in enumerate(stops) if stop in ("loading", "stopped")}
 
         # A range starts where the one before it ended, so nothing loads behind a block that never did
         if unread and any(index > min(unread) for index in set(range(d.c)) - unread):
