@@ -3699,6 +3699,178 @@ def uci_reset(case):
     uci_all_clean(case)
 
 
+# Deadline bound a + b * T of a job with UCI in each build
+UCI_DEADLINE_BOUND = {"large": (4000, 25), "large_one": (4000, 18), "small": (4000, 18)}
+# Deadlines of the walk cases, 150 + 20 i cycles after a job's doorbell for i from WALK_FIRST on. The first
+# leaves room for the descriptor and record reads at the slowest memory, so that every job passes validation.
+# Which deadline falls between the dispatch of block 1 and its walk depends on the memory's timing, so each
+# case runs its sweep twice.
+WALK_FIRST = 20
+WALK_JOBS = 20
+WALK_ROUNDS = 14
+WALK_PASSES = 2
+
+
+def walk_record():
+    """Twelve symbols of 40 data REs, DMRS in symbols 0 and 6, and 444 UL-SCH REs, three blocks of E 1184 at Q 8."""
+    return uci_record([40] * 12, dmrs=[0, 6], reserved=(6, 0), csi1=(20, 0), csi2=(10, 0))
+
+
+def walk_job(case, ue, deadline=FAR_DEADLINE, noise=False, bound=False):
+    """A job of three BG2 code blocks of Zc 12 at Qm 4 and two layers, iteration cap 20."""
+    tb = case.new_tb(2, 12, 104, c=3)
+    options = dict(llr_mode="noise") if noise else dict(snr=UCI_SNR)
+    # The descriptor override keeps post from toggling NDI, so every job toggles it here as new data
+    harq = ue.next_harq
+    ue.next_harq = (harq + 1) % block.HARQ_PROCESSES
+    ndi = 1 - ue.ndi.get(harq, (None, 1))[1]
+    ue.ndi[harq] = (tb, ndi)
+    descriptor = case.post(ue, tb, qm=4, layers=2, ncb=600, iter_cap=20, record=walk_record(), deadline=deadline,
+                           bound=bound, harq=harq, ndi=ndi, overrides={"c_first": 0}, **options)
+    expect(uci.e_list(descriptor) == [1184] * 3, f"E {uci.e_list(descriptor)}")
+    return descriptor
+
+
+def check_walk_outcomes(case, stopped, clean):
+    """Every stopped job accepted with three DEADLINE records and UCI incomplete, every other job clean."""
+    by_tag = {entry.sw_tag: entry for entry in case.model.completions}
+    for descriptor in stopped:
+        entry = by_tag[descriptor.sw_tag]
+        records = [record.error for record in case.model.records[(entry.ue, entry.sequence)]]
+        # UCI complete is left open, because every block may have loaded before the deadline
+        expect(not entry.rejected and entry.error == block.ERR_DEADLINE and (1, 0x20) in entry.loose,
+               f"job {descriptor.sw_tag:#x}: rejected {entry.rejected} error {entry.error:#x}")
+        expect(records == [block.ERR_DEADLINE] * 3, f"job {descriptor.sw_tag:#x} records {records}")
+    for descriptor in clean:
+        entry = by_tag[descriptor.sw_tag]
+        expect(entry.tb_pass and entry.uci_complete, f"job {descriptor.sw_tag:#x} is not clean")
+
+
+def uci_deadline_walk(case):
+    """UCI jobs posted one at a time with deadlines 150 + 20 i cycles after their doorbells and pure-noise LLRs,
+    so that the deadline passes while code block 0 decodes and code block 1 is dispatched, loading or not yet
+    walked. Every job must complete within the UCI deadline bound with a DEADLINE record for each block."""
+    case.show_uci_counter()
+    case.watchdog = 1_000_000
+    case.start()
+    case.cmd("bound {} {}".format(*UCI_DEADLINE_BOUND[case.build]))
+    ue = case.add_ue(0)
+    case.cmd("lat 4 200")
+    case.cmd("stall 20 10 20 20 10")
+    # Timing decides whether each block stops in its load, before it, or in decoding, so the model leaves
+    # what differs between those open
+    stopped = []
+    steps = [step for _ in range(WALK_PASSES) for step in range(WALK_FIRST, WALK_FIRST + WALK_JOBS)]
+    for sequence, step in enumerate(steps):
+        descriptor = walk_job(case, ue, 150 + 20 * step, noise=True, bound=True)
+        case.doorbell(ue)
+        # The job before has completed, so a deadline earlier than its own is no DEADLINE_RANGE
+        events = {("deadline", ue.number, sequence, index): "stopped" for index in range(3)}
+        events[("open", ue.number, sequence)] = []
+        case.sync(events=events)
+        stopped.append(descriptor)
+    case.finish()
+    check_walk_outcomes(case, stopped, [])
+
+
+def uci_deadline_walk_mixed(case):
+    """The jobs of uci_deadline_walk, each followed by a UCI job with a far deadline on the same UE and one on
+    another UE, which must decode with every UCI byte in place."""
+    case.show_uci_counter()
+    case.watchdog = 2_000_000
+    case.start()
+    case.cmd("bound {} {}".format(*UCI_DEADLINE_BOUND[case.build]))
+    ue = case.add_ue(0)
+    other = case.add_ue(1)
+    watch_grids(case, other)
+    case.cmd("lat 4 200")
+    case.cmd("stall 20 10 20 20 10")
+    stopped, clean = [], []
+    steps = [step for _ in range(WALK_PASSES) for step in range(WALK_FIRST, WALK_FIRST + WALK_ROUNDS)]
+    for round_index, step in enumerate(steps):
+        descriptor = walk_job(case, ue, 150 + 20 * step, noise=True, bound=True)
+        stopped.append(descriptor)
+        clean.append(walk_job(case, ue))
+        clean.append(walk_job(case, other))
+        case.doorbell(ue)
+        case.doorbell(other)
+        # The far job of the round before has completed, so it can't make the short deadline look early
+        sequence = 2 * round_index
+        events = {("deadline", ue.number, sequence, index): "stopped" for index in range(3)}
+        events[("open", ue.number, sequence)] = []
+        case.sync(events=events)
+    case.finish()
+    check_grids(case, other)
+    check_walk_outcomes(case, stopped, clean)
+
+
+def uci_hop_spill(case):
+    """UCI counts that run past the end of hop 0: the specification's example, each class spilling, an odd
+    symbol count, HARQ-ACK over a spilled reserved set, and the UCI_FIT edge that a spill leaves in hop 1."""
+    case.show_uci_counter()
+    case.watchdog = 1_000_000
+    case.start()
+    ue = case.add_ue(7)
+    watch_grids(case, ue)
+    short_hop = dict(dmrs=[0, 2], hopping=True)
+    odd = dict(dmrs=[0, 2], hopping=True)
+
+    def spills(record):
+        """Whether a hop-0 count places an RE in a symbol of hop 1."""
+        _, _, owner = uci._placement(record)
+        return any(symbol >= record.symbols // 2 and 0 in hops.values() for (symbol, _), hops in owner.items())
+
+    posted = []
+
+    # The example of the specification: one BG2 code block of Zc 2 with E = 60
+    example = uci_record([12, 4, 12, 12], csi1=(5, 5), **short_hop)
+    descriptor = case.post(ue, case.new_tb(2, 2, 16), qm=2, record=example, snr=UCI_SNR)
+    expect(uci.e_list(descriptor) == [60], f"E {uci.e_list(descriptor)}")
+    expect(uci.place(descriptor.record)[3] == "1 1 U 1 U 1 U 1 U 1 U U".split(), "not the example's placement")
+    posted.append((descriptor, 0))
+
+    plans = [
+        (uci_record([12, 4, 12, 12], csi1=(6, 5), **short_hop), 2, 2),
+        (uci_record([12, 4, 12, 12], csi2=(6, 2), **short_hop), 6, 2),
+        (uci_record([6, 3, 6, 6, 6], reserved=(4, 2), csi1=(3, 2), csi2=(1, 0), **odd), 2, 2),
+        (uci_record([6, 3, 6, 6, 6], small_ack=True, reserved=(4, 2), ack=(4, 1), csi1=(3, 2), csi2=(2, 0), **odd),
+         6, 2),
+        # Thirteen symbols, hop 0 of six and hop 1 of seven, each class split as the standard splits it
+        (uci_record([12] * 13, dmrs=[0, 6], hopping=True, reserved=(30, 30), csi1=(30, 30), csi2=(10, 2)), 32, 3),
+        (uci_record([12] * 13, dmrs=[0, 6], hopping=True, small_ack=True, reserved=(40, 40), ack=(4, 2),
+                    csi1=(25, 25), csi2=(30, 30)), 18, 3),
+    ]
+    for record, q, c in plans:
+        descriptor = uci_job(case, ue, record, q=q, c=c)
+        expect(spills(descriptor.record), f"record {descriptor.record} does not spill")
+        posted.append((descriptor, 0))
+
+    # UCI_FIT: hop 0's spill leaves hop 1 eleven REs of symbol 3, and a hop 0 of DMRS alone has no lcsi
+    edge = uci_record([12, 4, 12, 12], csi1=(5, 11), **short_hop)
+    posted.append((uci_job(case, ue, edge, q=2), 0))
+
+    def over(found):
+        found.csi1[1] = 12
+        return found
+    posted.append((uci_job(case, ue, edge, q=2, record_edit=over), block.ERR_UCI_FIT))
+
+    def csi_in_hop0(found):
+        found.csi1[0] = 1
+        return found
+    dmrs_hop = uci_record([10, 12, 12], dmrs=[0], hopping=True, csi1=(0, 4))
+    posted.append((uci_job(case, ue, dmrs_hop, q=2, record_edit=csi_in_hop0), block.ERR_UCI_FIT))
+    case.doorbell(ue)
+    case.finish()
+    check_grids(case, ue)
+
+    found = {entry.sw_tag: entry for entry in case.model.completions}
+    wrong = [hex(d.sw_tag) for d, error in posted if found[d.sw_tag].error != error]
+    expect(not wrong, f"the model's error codes differ from the plan for {wrong}")
+    unclean = [hex(d.sw_tag) for d, error in posted
+               if not error and not (found[d.sw_tag].tb_pass and found[d.sw_tag].uci_complete)]
+    expect(not unclean, f"accepted jobs {unclean} are not clean")
+
+
 def uci_traffic(case, ues, jobs, record, q, noisy=None, snr=11, with_uci=None):
     """The throughput workload's code blocks, with the record's UCI on the grids of the UEs in with_uci."""
     qm, layers = UCI_SHAPES[q]
@@ -3929,6 +4101,9 @@ CASES = {
     "uci_validation": uci_validation,
     "uci_scale_change": uci_scale_change,
     "uci_reset": uci_reset,
+    "uci_deadline_walk": uci_deadline_walk,
+    "uci_deadline_walk_mixed": uci_deadline_walk_mixed,
+    "uci_hop_spill": uci_hop_spill,
     "uci_isolation": uci_isolation,
     "uci_load_rate": uci_load_rate,
     "uci_throughput": uci_throughput,
