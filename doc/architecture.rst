@@ -318,16 +318,17 @@ ly_jobq reads the UCI record in two more beats on its own requester right after
 the descriptor, and moves the consumer index once both are in. UCI_READ and
 NO_ULSCH are checked ahead of GRAPH and the other four UCI rules after
 DEADLINE_RANGE, in the existing checker. They need each hop's sums of ``M_l``,
-``l1`` and ``lcsi`` from the DMRS mask (a find-first over 14 bits), and the size
-of the output area. The fit conditions take the UCI-capable REs of each hop, of
-each hop from its ``l1`` on and of hop 1 ahead of its ``l1``, and run in eight
-sequencer steps of one add or compare each. The conditions on ``CSI1_0`` and
-``CSI2_0`` against ``U(0)`` are not checked on their own, because a count that
-breaks one of them also breaks the hop-1 condition of its class. The UL-SCH rule compares ``Q`` times the UL-SCH RE count
-with the sum of the E values, so it needs no divide. An accepted record is
-stored with its descriptor under the job's tag, and ly_uci reads it from there
-by tag. A record that software changes in memory after validation therefore
-never reaches the walker.
+``l1`` and ``lcsi`` from the DMRS mask (a find-first over 14 bits), and the
+size of the output area. The fit conditions take the UCI-capable REs of each
+hop, of each hop from its ``l1`` on and of hop 1 ahead of its ``l1``, and run
+in eight sequencer steps of one add or compare each. The conditions on
+``CSI1_0`` and ``CSI2_0`` against ``U(0)`` are not checked on their own,
+because a count that breaks one of them also breaks the hop-1 condition of its
+class. The UL-SCH rule compares ``Q`` times the UL-SCH RE count with the sum of
+the E values, so it needs no divide. An accepted record is stored with its
+descriptor under the job's tag, and ly_uci reads it from there by tag. A record
+that software changes in memory after validation therefore never reaches the
+walker.
 
 Planner
 ~~~~~~~
