@@ -52,14 +52,18 @@ LAYOUT_DIE = $(LAYOUT_DIE_$(DESIGN_NAME))
 # levels deep. The timing-driven passes of global placement took 25 minutes
 # without moving the few cells, so they are off. The clock tree is built
 # balanced (tools/layout.mk), and the ports see the clock latency of a neighbour
-# on the slice's tree (see the SDC). Hold is repaired with a margin of 100 ps,
+# on the slice's tree at each corner (see the SDC). The fast corner's 250 ps is
+# the slow corner's soonest arrival (475 ps) scaled by the ratio of the clock
+# buffers' delays at the two corners (0.52). Hold is repaired with a margin of 100 ps,
 # because the routed tree comes out about 80 ps earlier than its estimate at
 # global routing, and outputs repaired to the usual 20 ps missed hold by 57 ps at
 # the fast corner once routed.
 LAYOUT_DIE_SIZE_ly_ctx = 895 312
 LAYOUT_PORT_LATENCY_ly_ctx = 525
+LAYOUT_PORT_LATENCY_EARLY_ly_ctx = 250
 LAYOUT_HOLD_MARGIN_ly_ctx = 100
 export LAYOUT_PORT_LATENCY = $(LAYOUT_PORT_LATENCY_$(DESIGN_NAME))
+export LAYOUT_PORT_LATENCY_EARLY = $(LAYOUT_PORT_LATENCY_EARLY_$(DESIGN_NAME))
 LAYOUT_MACRO_COLUMNS = ly_ctx
 ifneq ($(filter $(DESIGN_NAME),$(LAYOUT_MACRO_COLUMNS)),)
 export MACRO_PLACEMENT_TCL = $(LAYOUT_DIR)/macro_columns.tcl
