@@ -70,7 +70,7 @@ synth:
 # gate-level checks of the synthesized small top; runs outside CI. The report check
 # judges each unit's run by the exit status left in pnr.exit, and lets only its listed
 # known issues pass.
-PNR_UNITS := ly_ldpc ly_harq ly_ratercv ly_wr ly_ctx ly_sched ly_jobq ly_reg ly_term ly_llrin ly_tbcrc ly_mem ly_result_mux
+PNR_UNITS := ly_ldpc ly_harq ly_ratercv ly_wr ly_ctx ly_sched ly_jobq ly_reg ly_term ly_llrin ly_uci ly_tbcrc ly_mem ly_result_mux
 PNR_JOBS ?= 1
 pnr:
 	@mkdir -p $(BUILD_DIR)/layout; status=0; \
