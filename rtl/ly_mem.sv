@@ -3,6 +3,8 @@
 // back in order and are routed by ID. AR and AW are granted round-robin among
 // requesters under their quotas, a burst holds its slot from the address grant
 // to its last R beat or its B, and W beats follow the order of the AW handshakes.
+// The port's valids come from flags of their own, set with the level of the FIFO
+// behind each, so only rst_n gates them on the way out.
 module ly_mem
   import ly_pkg::*;
 (
@@ -151,9 +153,10 @@ module ly_mem
   logic rd_any;
   logic [RD_SEL_W-1:0] rd_sel;
   logic ar_fifo_in_ready;
-  logic ar_fifo_out_valid;
+  logic ar_fifo_valid_unused;
   rd_cmd_t ar_fifo_out;
-  logic [1:0] ar_level_unused;
+  logic [1:0] ar_level;
+  logic ar_valid_q;
 
   always_comb begin
     rd_eligible = '0;
@@ -185,13 +188,19 @@ module ly_mem
       .in_valid(rd_any),
       .in_ready(ar_fifo_in_ready),
       .in_data({rd_sel, rd_req_addr[rd_sel], rd_req_len[rd_sel]}),
-      .out_valid(ar_fifo_out_valid),
+      .out_valid(ar_fifo_valid_unused),
       .out_ready(m_axi_arready),
       .out_data(ar_fifo_out),
-      .level(ar_level_unused)
+      .level(ar_level)
   );
 
-  assign m_axi_arvalid = rst_n && ar_fifo_out_valid;
+  // AR valid flag, set while the FIFO holds a command after this edge
+  always_ff @(posedge clk) begin
+    if (!rst_n) ar_valid_q <= 1'b0;
+    else ar_valid_q <= (rd_any && ar_fifo_in_ready) || (ar_level > 2'(m_axi_arvalid && m_axi_arready));
+  end
+
+  assign m_axi_arvalid = rst_n && ar_valid_q;
   assign m_axi_arid = RD_ID[ar_fifo_out.sel];
   assign m_axi_araddr = ar_fifo_out.addr;
   assign m_axi_arlen = ar_fifo_out.len;
@@ -256,9 +265,10 @@ module ly_mem
   logic wr_any;
   logic [WR_SEL_W-1:0] wr_sel;
   logic aw_fifo_in_ready;
-  logic aw_fifo_out_valid;
+  logic aw_fifo_valid_unused;
   wr_cmd_t aw_fifo_out;
-  logic [1:0] aw_level_unused;
+  logic [1:0] aw_level;
+  logic aw_valid_q;
 
   always_comb begin
     wr_eligible = '0;
@@ -290,13 +300,19 @@ module ly_mem
       .in_valid(wr_any),
       .in_ready(aw_fifo_in_ready),
       .in_data({wr_sel, wr_req_addr[wr_sel], wr_req_len[wr_sel]}),
-      .out_valid(aw_fifo_out_valid),
+      .out_valid(aw_fifo_valid_unused),
       .out_ready(m_axi_awready),
       .out_data(aw_fifo_out),
-      .level(aw_level_unused)
+      .level(aw_level)
   );
 
-  assign m_axi_awvalid = rst_n && aw_fifo_out_valid;
+  // AW valid flag
+  always_ff @(posedge clk) begin
+    if (!rst_n) aw_valid_q <= 1'b0;
+    else aw_valid_q <= (wr_any && aw_fifo_in_ready) || (aw_level > 2'(m_axi_awvalid && m_axi_awready));
+  end
+
+  assign m_axi_awvalid = rst_n && aw_valid_q;
   assign m_axi_awid = WR_ID[aw_fifo_out.sel];
   assign m_axi_awaddr = aw_fifo_out.addr;
   assign m_axi_awlen = aw_fifo_out.len;
@@ -314,9 +330,10 @@ module ly_mem
   logic [$clog2(WRITES_MAX+1)-1:0] order_level_unused;
   logic [BEAT_W-1:0] beat;
   logic w_fifo_in_ready;
-  logic w_fifo_out_valid;
+  logic w_fifo_valid_unused;
   wr_beat_t w_fifo_out;
-  logic [1:0] w_level_unused;
+  logic [1:0] w_level;
+  logic w_valid_q;
   logic order_room_unused;
   logic w_take;
   wr_beat_t w_beat;
@@ -360,13 +377,19 @@ module ly_mem
       .in_valid(w_take),
       .in_ready(w_fifo_in_ready),
       .in_data(w_beat),
-      .out_valid(w_fifo_out_valid),
+      .out_valid(w_fifo_valid_unused),
       .out_ready(m_axi_wready),
       .out_data(w_fifo_out),
-      .level(w_level_unused)
+      .level(w_level)
   );
 
-  assign m_axi_wvalid = rst_n && w_fifo_out_valid;
+  // W valid flag
+  always_ff @(posedge clk) begin
+    if (!rst_n) w_valid_q <= 1'b0;
+    else w_valid_q <= w_take || (w_level > 2'(m_axi_wvalid && m_axi_wready));
+  end
+
+  assign m_axi_wvalid = rst_n && w_valid_q;
   assign m_axi_wdata = w_fifo_out.data;
   assign m_axi_wstrb = w_fifo_out.strb;
   assign m_axi_wlast = w_fifo_out.last;

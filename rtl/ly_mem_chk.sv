@@ -58,6 +58,11 @@ module ly_mem_chk
     input logic [$clog2(BURST_MAX)-1:0] order_len,
     input logic [$clog2(BURST_MAX)-1:0] beat,
 
+    // FIFO outputs behind the port's valids
+    input logic ar_fifo_valid,
+    input logic aw_fifo_valid,
+    input logic w_fifo_valid,
+
     // Manager port
     input logic m_axi_awvalid,
     input logic m_axi_awready,
@@ -107,6 +112,14 @@ module ly_mem_chk
                    || desc_ar_ready || llr_ar_ready || sb_ar_ready || sb_aw_ready || res_aw_ready
                    || uci_aw_ready || sb_w_ready || res_w_ready || uci_w_ready || desc_r_valid
                    || llr_r_valid || sb_r_valid || sb_b_valid || res_b_valid || uci_b_valid));
+
+  // Each port valid is its own flag, which follows its FIFO
+  ar_valid_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid == ar_fifo_valid);
+  aw_valid_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid == aw_fifo_valid);
+  w_valid_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid == w_fifo_valid);
 
   responses_always_taken :
   assert property (@(posedge clk) rst_n |-> (m_axi_rready && m_axi_bready));
@@ -337,6 +350,9 @@ bind ly_mem ly_mem_chk u_ly_mem_chk (
     .order_sel(order_head.sel),
     .order_len(order_head.len),
     .beat(beat),
+    .ar_fifo_valid(ar_fifo_valid_unused),
+    .aw_fifo_valid(aw_fifo_valid_unused),
+    .w_fifo_valid(w_fifo_valid_unused),
     .m_axi_awvalid(m_axi_awvalid),
     .m_axi_awready(m_axi_awready),
     .m_axi_awid(m_axi_awid),
