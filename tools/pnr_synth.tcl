@@ -63,3 +63,11 @@ report_design_area > $out/area.txt
 report_worst_slack -max > $out/worst_slack.txt
 report_checks -path_count 5 > $out/paths.txt
 puts "pnr_synth: [string trim [read [open $out/worst_slack.txt]]]"
+
+# rst_n must be timed to the handshake outputs that it holds low
+source [file join [file dirname [info script]] reset_outputs.tcl]
+set untimed [untimed_reset_outputs $top $out/reset_outputs.txt]
+if {[llength $untimed]} {
+  puts stderr "pnr_synth: FAIL rst_n is not timed to [join $untimed {, }]"
+  exit 1
+}

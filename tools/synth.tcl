@@ -183,6 +183,13 @@ foreach line $unit_lines {
   puts "synth: unit $line"
 }
 
+# rst_n must be timed to the handshake outputs that it holds low
+source [file join [file dirname [info script]] reset_outputs.tcl]
+set untimed [untimed_reset_outputs $top $out/reset_outputs.txt]
+if {[llength $untimed]} {
+  fail "rst_n is not timed to [join $untimed {, }]"
+}
+
 set summary [format "cells %d, registers %d, macros %d, area %s um2, worst setup slack %s ps" \
   $cells $registers [llength $macros] $area $slack]
 if {$slack < 0} {
