@@ -54,7 +54,9 @@ LAYOUT_DIE = $(LAYOUT_DIE_$(DESIGN_NAME))
 # balanced (tools/layout.mk), and the ports see the clock latency of a neighbour
 # on the slice's tree at each corner (see the SDC). The fast corner's 250 ps is
 # the slow corner's soonest arrival (475 ps) scaled by the ratio of the clock
-# buffers' delays at the two corners (0.52). Hold is repaired with a margin of 100 ps,
+# buffers' delays at the two corners (0.52). The routed tree reaches its
+# registers after 326 to 393 ps at the fast corner, so the fast corner's input
+# hold gets less credit than its tree gives. Hold is repaired with a margin of 100 ps,
 # because the routed tree comes out about 80 ps earlier than its estimate at
 # global routing, and outputs repaired to the usual 20 ps missed hold by 57 ps at
 # the fast corner once routed.

@@ -9,11 +9,11 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # The ports are timed against a virtual clock that stands for the neighbours'
 # flip-flops, with the clock-tree latency that they see. That is zero for most
 # units. The context banks' own tree reaches its registers after about 475 to
-# 540 ps at the slow corner once routed, and a neighbour on the same tree in the
+# 620 ps at the slow corner once routed, and a neighbour on the same tree in the
 # slice would see about as much, so config.mk gives that unit 525 ps as the late
-# latency (LAYOUT_PORT_LATENCY). At the fast corner the same tree is about half
-# as deep in time, so the early latency (LAYOUT_PORT_LATENCY_EARLY) is the fast
-# corner's figure. One SDC serves both corners, so the early value also times
+# latency (LAYOUT_PORT_LATENCY). At the fast corner the same tree takes about
+# 0.6 times as long, and the early latency (LAYOUT_PORT_LATENCY_EARLY) stands
+# for it. One SDC serves both corners, so the early value also times
 # the slow corner's input hold and output setup, which is pessimistic there,
 # and no check of either corner gets more credit than its own tree gives.
 # The latency is a source latency, because the flow drops any other latency of a
