@@ -870,9 +870,12 @@ arrives. A failed write sets sb_lost in the record.
   phase 1, since its LLRs give the same values again.
 * A combined block has no copy but its soft buffer, so it is pinned: it is
   not evicted while its report is open or after a failed write. The eviction
-  takes the newest context of the same UE that isn't pinned. When every other
-  context of that UE is pinned, a waiting UE waits until a pinned block ends
-  or its report comes.
+  takes the newest context that isn't pinned, and ly_sched_view picks the
+  victim only among UEs that hold such a context. A UE whose every context is
+  pinned is passed over, so another UE holding two gives one back even when
+  the pinned UE holds more. A pinned context still counts towards its UE's
+  holding. When no UE with two contexts has one that isn't pinned, a waiting
+  UE waits until a pinned block ends or its report comes.
 
 For example, UE 0 holds every context with 8-bit blocks of new data whose
 writes all returned SLVERR, and UE 1 posts a job. The newest block of UE 0 is

@@ -102,6 +102,7 @@ module ly_sched
   cb_t ctx_rec[CTX_ALL];
   logic ctx_expired[CTX_ALL];
   logic ctx_abort[CTX_ALL];
+  logic ctx_pinned[CTX_ALL];
   logic ctx_evict[CTX_ALL];
   logic pool_valid[RELOADS];
   logic [UE_W-1:0] pool_ue[RELOADS];
@@ -370,6 +371,7 @@ module ly_sched
       .buf_expired(buf_expired),
       .ctx_state_bits(ctx_state_bits),
       .ctx_ue(ctx_ue),
+      .ctx_pinned(ctx_pinned),
       .pool_valid(pool_valid),
       .pool_ue(pool_ue),
       .pool_expired(pool_expired),
@@ -451,6 +453,7 @@ module ly_sched
       .ctx_ue(ctx_ue),
       .ctx_rec(ctx_rec),
       .ctx_expired(ctx_expired),
+      .ctx_pinned(ctx_pinned),
       .pool_valid(pool_valid),
       .pool_ue(pool_ue),
       .pool_rec(pool_rec),

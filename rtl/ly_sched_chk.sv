@@ -343,7 +343,7 @@ bind ly_sched ly_sched_chk u_ly_sched_chk (
     .ctx_state(ctx_state_bits),
     .ctx_ue(ctx_ue),
     .ctx_evict(ctx_evict),
-    .ctx_pinned(u_ctx.ctx_pinned),
+    .ctx_pinned(ctx_pinned),
     .pool_valid(pool_valid),
     .tag_expired(tag_expired),
     .ctx_rec(ctx_rec),

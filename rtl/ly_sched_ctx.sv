@@ -75,6 +75,7 @@ module ly_sched_ctx
     output logic [UE_W-1:0] ctx_ue[CTX_ALL],
     output cb_t ctx_rec[CTX_ALL],
     output logic ctx_expired[CTX_ALL],
+    output logic ctx_pinned[CTX_ALL],
     output logic pool_valid[RELOADS],
     output logic [UE_W-1:0] pool_ue[RELOADS],
     output cb_t pool_rec[RELOADS],
@@ -206,11 +207,10 @@ module ly_sched_ctx
   // through phase 1 again. A combined block is not evicted while its report is
   // open or after a failed write, because its values exist only in the soft
   // buffer.
-  logic ctx_report_open[CTX_ALL];
-  logic ctx_pinned[CTX_ALL];
+  logic ctx_report_open [CTX_ALL];
   logic pool_report_open[RELOADS];
-  logic ctx_report_hit[CTX_ALL];
-  logic pool_report_hit[RELOADS];
+  logic ctx_report_hit  [CTX_ALL];
+  logic pool_report_hit [RELOADS];
 
   always_comb begin
     for (int k = 0; k < CTX_ALL; k++) begin

@@ -26,6 +26,7 @@ module ly_sched_view
     input logic buf_expired[STAGE_BUFFERS],
     input logic [1:0] ctx_state_bits[CTX_ALL],
     input logic [UE_W-1:0] ctx_ue[CTX_ALL],
+    input logic ctx_pinned[CTX_ALL],
     input logic pool_valid[RELOADS],
     input logic [UE_W-1:0] pool_ue[RELOADS],
     input logic pool_expired[RELOADS],
@@ -226,10 +227,12 @@ module ly_sched_view
     end
   end
 
-  // UE holding the most contexts on all slices. Only owners of contexts can
-  // hold any, so we count per context rather than search the UEs, and then
-  // take the largest count in a tree in which the lower context wins a tie.
-  // A compare chain through the contexts was too slow with two slices.
+  // UE holding the most contexts on all slices, of those with one that is not
+  // pinned. Only owners of contexts can hold any, so we count per context
+  // rather than search the UEs, and then take the largest count in a tree in
+  // which the lower context wins a tie. A compare chain through the contexts
+  // was too slow with two slices. A pinned context still counts towards its
+  // UE's holding, because evicting the other one leaves the UE with it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       victim_ue_q <= '0;
@@ -240,7 +243,7 @@ module ly_sched_view
       for (int k = 0; k < CTX_ALL; k++) begin
         best_count[k] = '0;
         best_ue[k] = '0;
-        if (ctx_state_bits[k] == CTX_LOADING || ctx_state_bits[k] == CTX_RESIDENT) begin
+        if ((ctx_state_bits[k] == CTX_LOADING || ctx_state_bits[k] == CTX_RESIDENT) && !ctx_pinned[k]) begin
           best_ue[k] = ctx_ue[k];
           for (int j = 0; j < CTX_ALL; j++) begin
             if ((ctx_state_bits[j] == CTX_LOADING || ctx_state_bits[j] == CTX_RESIDENT) && ctx_ue[j] == ctx_ue[k]) best_count[k] = best_count[k] + 1'b1;

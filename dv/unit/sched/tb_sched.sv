@@ -2634,6 +2634,62 @@ module tb_sched;
     report_max = 20;
   endtask
 
+  // Pinned contexts beside movable ones. UE 1 holds most contexts, all of
+  // them combined blocks whose writes fail, UE 2 holds the rest, and UE 3
+  // then waits. Only UE 2 can give a context back, so it must be the one
+  // evicted within the window. With two contexts no UE can hold a pinned one
+  // beside another UE holding two, so there UE 1 and UE 2 hold one each and
+  // nothing may be evicted.
+  task automatic test_pinned_victim();
+    int tag_a;
+    int tag_b;
+    int tag_c;
+    int pinned_count;
+    int posted_at;
+    int window;
+    do_reset();
+    pinned_count = (CTX_ALL >= 4) ? CTX_ALL - 3 : 1;
+    sb_fail_pct = 100;
+    combined_pct = 100;
+    send(1, pinned_count, 0, 400000, 20000, tag_a);
+    while (held_contexts(1) < pinned_count && cycle_count < WATCHDOG) @(negedge clk);
+    sb_fail_pct = 0;
+    combined_pct = 0;
+    send(2, CTX_ALL - pinned_count, 0, 400000, 20000, tag_b);
+    while (contexts_busy() < CTX_ALL && cycle_count < WATCHDOG) @(negedge clk);
+    repeat (50) @(negedge clk);
+    send(3, 1, 0, 400000, 100, tag_c);
+    posted_at = cycle_count;
+    while ((evictions_seen == 0 || phase2_starts[3] == 0) && cycle_count - posted_at < 5000) @(negedge clk);
+    window = EVICT_WINDOW + wait_extra[3];
+    $display("pinned victim: UE 1 holds %0d pinned, UE 2 holds %0d, %0d evictions, the first %0d cycles into the wait, last of tag %0d",
+             pinned_count, CTX_ALL - pinned_count, evictions_seen, (evictions_seen != 0) ? last_evict_at - posted_at : -1, evicted_tag_last);
+    if (CTX_ALL >= 4) begin
+      if (evictions_seen == 0 || last_evict_at - posted_at > window || evicted_tag_last != tag_b) begin
+        $display("FAIL: pinned victim: UE 2 must give a context back within the window %0d", window);
+        errors++;
+      end
+      if (phase2_starts[3] == 0 || cycle_count - posted_at > window) begin
+        $display("FAIL: pinned victim: UE 3 started its load %0d cycles into the wait, window %0d", cycle_count - posted_at, window);
+        errors++;
+      end
+    end else if (evictions_seen != 0) begin
+      $display("FAIL: pinned victim: %0d evictions while every UE holds one context", evictions_seen);
+      errors++;
+    end
+
+    // Shorten the long decodes so the case ends
+    jobs[tag_a].decode = 200;
+    jobs[tag_b].decode = 200;
+    for (int k = 0; k < CTX_ALL; k++) if (core_busy[k] && core_due[k] > cycle_count + 200) core_due[k] = cycle_count + 200;
+    wait_done("pinned victim");
+    if (reloads_seen + sb_fail_refills != evictions_seen) begin
+      $display("FAIL: pinned victim: %0d evictions but %0d reloads and %0d refills", evictions_seen, reloads_seen, sb_fail_refills);
+      errors++;
+    end
+    combined_pct = 50;
+  endtask
+
   // Test 12: UCI start cursors and the one-block rule. Every job has UCI and
   // 4-bit soft buffers of new data, so each evicted block comes back through
   // phase 1, and the monitors check that each refill carries the start cursor
@@ -2892,6 +2948,7 @@ module tb_sched;
         "short_reset": test_short_reset();
         "flush": test_flush();
         "sb_write_fail": test_sb_write_fail();
+        "pinned_victim": test_pinned_victim();
         default: $fatal(1, "FAIL: unknown case %s", only_case);
       endcase
       if (errors == 0) $display("PASS: tb_sched case %s (%0d UEs, %0d contexts)", only_case, UES, CTX_ALL);
