@@ -232,6 +232,7 @@ module tb_sched;
   int flush_flagged_llr;
   int flush_flagged_deadline;
   int flush_unknown;
+  int flush_early_missing;
   int fail_pushed_at[$];
 
   // Job driver
@@ -881,6 +882,7 @@ module tb_sched;
             end
           end else begin
             flush_unknown++;
+            if (!fail.result.flush_warn) flush_early_missing++;
           end
         end else if (fail.result.flush_warn) begin
           $display("FAIL: fail record of tag %0d CB %0d carries a flush flag its job does not have", fail.tag, fail.cb);
@@ -2884,6 +2886,35 @@ module tb_sched;
     llr_err_pct = 0;
   endtask
 
+  // Flushed jobs none of whose blocks reaches its second load phase, first
+  // through LLR read errors and then through a deadline in phase 1. No load
+  // report of such a job ever comes, and still every record of it must carry
+  // the flush flag.
+  task automatic test_flush_early();
+    int tag;
+    do_reset();
+    flush_pct = 100;
+    llr_err_pct = 100;
+    flush_unknown = 0;
+    flush_early_missing = 0;
+    send(4, 3, 1, 400000, 200, tag);
+    wait_done("flush early, LLR errors");
+    llr_err_pct = 0;
+    p1_min = 3000;
+    p1_max = 3000;
+    send(5, 2, 2, 500, 100, tag);
+    wait_done("flush early, deadline in phase 1");
+    $display("flush early: %0d records of flushed jobs formed before any load report, %0d of them without the flag", flush_unknown,
+             flush_early_missing);
+    if (flush_unknown < 5 || flush_early_missing != 0) begin
+      $display("FAIL: flush early: every record of a flushed job must carry the flag");
+      errors++;
+    end
+    flush_pct = 0;
+    p1_min = 5;
+    p1_max = 30;
+  endtask
+
   // Reset of one cycle with jobs of three UEs in flight, a UE out of credit
   // and a UE eligible. The specification sets no least length for rst_n, so
   // no checker may compare state from before the reset with state after it.
@@ -2947,6 +2978,7 @@ module tb_sched;
         "uci_cursor": test_uci_cursor();
         "short_reset": test_short_reset();
         "flush": test_flush();
+        "flush_early": test_flush_early();
         "sb_write_fail": test_sb_write_fail();
         "pinned_victim": test_pinned_victim();
         default: $fatal(1, "FAIL: unknown case %s", only_case);
