@@ -2984,7 +2984,10 @@ module tb_sched;
         default: $fatal(1, "FAIL: unknown case %s", only_case);
       endcase
       if (errors == 0) $display("PASS: tb_sched case %s (%0d UEs, %0d contexts)", only_case, UES, CTX_ALL);
-      else $fatal(1, "FAIL: tb_sched case %s with %0d errors", only_case, errors);
+      else begin
+        $display("FAIL: %0d errors", errors);
+        $fatal(1, "tb_sched case %s failed", only_case);
+      end
       $finish;
     end
     test_streams(2, 6);
