@@ -1528,27 +1528,32 @@ of 0x0084 to 0x0080 for slice 1. Each ratio is the cycles in which the slice
 issues a circulant while two or more of its contexts are resident, over the
 cycles with two or more of its contexts resident.
 
-Waiting and eviction. A UE that holds no context on any slice is waiting
-while it has a code block that could take a context and no context is free to
-it, or while it has a code block ready for dispatch and no staging buffer and
-the staging buffers are stuck (see below). A code block could take a context
-once the first phase of its load has ended, or while it is in the reload pool.
-A context is free to a UE when it is free or reserved for that UE, and a UE out
+Waiting and eviction. A UE that holds no context on any slice is waiting while
+it has a code block that could take a context and no context is free to it, or
+while it has a code block ready for dispatch and no staging buffer and the
+staging buffers are stuck (see below). A code block could take a context once
+the first phase of its load has ended, or while it is in the reload pool. A
+context is free to a UE when it is free or reserved for that UE, and a UE out
 of credit has no free context while a UE in credit has a code block in a
 staging buffer or the reload pool and no context. A UE whose code block is
 still in its first load phase does not wait, because an eviction would give it
-nothing that it lacks. When a UE starts waiting, no context is free and another
-UE holds more than one, the block evicts the most recently loaded resident
-context of the UE that holds the most, on whichever slice it is. A wait that
-has lasted 400 cycles while another UE holds more than one context also causes
-an eviction, even when a context is free, because a UE behind stuck staging
-buffers or out of credit cannot use it. The eviction takes place within 1,000
-cycles of the start of the wait, plus the rest of a second load phase when the
-context being evicted is still loading, and plus the time until its last
-soft-buffer write response when it holds a combined code block. Outside that
-window, a UE holds at most one context while another UE waits, counting the
-contexts of every slice. The exception is a combined code block whose
-soft-buffer write returned an error, which keeps its context until it is
+nothing that it lacks. A combined code block (a retransmission, in either
+soft-buffer format) can't be evicted while a soft-buffer write of its load is
+unanswered or after one returned an error. When a UE starts waiting, no context
+is free and another UE holds more than one, the block evicts the most recently
+loaded resident context that can be evicted, of the UE that holds the most
+contexts among the UEs that hold such a context, on whichever slice it is.
+Contexts that can't be evicted still count towards their UE's holding. A wait
+that has lasted 400 cycles while another UE holds more than one context also
+causes an eviction, even when a context is free, because a UE behind stuck
+staging buffers or out of credit cannot use it. The eviction takes place within
+1,000 cycles of the start of the wait, plus the rest of a second load phase
+when the context being evicted is still loading, and plus the time until the
+last soft-buffer write response of a combined code block when every other
+context of its UE can't be evicted until then. Outside that window, a UE holds
+at most one context while another UE waits, counting the contexts of every
+slice. The exception is a UE whose other contexts hold combined code blocks
+with a soft-buffer write error, which keep their contexts until they are
 unloaded.
 
 A UE that holds a context takes another only while no UE without a context has
