@@ -57,16 +57,17 @@ throughput ratio (see Known issues).
 - UCI-on-PUSCH demultiplexing (descriptor words 14 and 15 and a 64-byte UCI
   record): ly_uci places HARQ-ACK, CSI part 1 and CSI part 2 by the standard's
   data and control multiplexing (NR Multiplexing and channel coding, section
-  6.2.7), with frequency hopping, reserved REs for HARQ-ACK of up to two bits,
-  DMRS symbols with data REs and NL·Qm from 1 to 32. It walks the grid ahead of
-  the returned data, drives the LLR fetch, sends each code block's E UL-SCH
-  LLRs to rate recovery and writes the UCI LLRs to the record's output area on
-  their own requester (ID 5). The completion says whether every UCI byte was
-  read and written without error (word 1 bits 4 and 5), and counter 0x0088
-  counts the jobs where not. A UE's place in its grid passes from one code
-  block to the next, and an evicted 4-bit block reloads from its own start.
-  Configured-grant UCI is not supported, and a PUSCH without UL-SCH is rejected
-  with NO_ULSCH.
+  6.2.7), with frequency hopping (a hop's count runs on past the hop boundary
+  where its hop is short, as the standard's loops do), reserved REs for
+  HARQ-ACK of up to two bits, DMRS symbols with data REs and NL·Qm from 1 to
+  32. It walks the grid ahead of the returned data, drives the LLR fetch,
+  sends each code block's E UL-SCH LLRs to rate recovery and writes the UCI
+  LLRs to the record's output area on their own requester (ID 5). The
+  completion says whether every UCI byte was read and written without error
+  (word 1 bits 4 and 5), and counter 0x0088 counts the jobs where not. A UE's
+  place in its grid passes from one code block to the next, and an evicted
+  4-bit block reloads from its own start. Configured-grant UCI is not
+  supported, and a PUSCH without UL-SCH is rejected with NO_ULSCH.
 - Layered offset min-sum over BG1 and BG2 at every lifting size, one circulant a
   cycle, with context switching at layer boundaries, early termination and an
   exact final syndrome. The engine predicts from the write-back's fixed timing
@@ -412,11 +413,37 @@ failure of a listed test fails the run.
   because it does not know which burst failed. A deadline that stops a block
   while it loads does not tell the model whether its first load phase had
   ended, so UCI complete and counter 0x0088 are left open then.
-- Validation rejects a UCI class that does not fit the UCI-capable REs of its
-  hop (UCI_FIT). The standard's loops over symbols have no hop bound, so a
-  split of the counts between hops that leaves the first hop short (its
-  floor(N/2) symbols hold fewer REs than its half) would be placed by the
-  standard into the second hop, and is rejected here.
+- A flushed job whose code blocks all fail before their second load phase (an
+  LLR read error in the first phase, or a deadline before or during the load)
+  gets status records without the flush flag, against the specification's
+  "every status record of the job" (`make test`, unit-sched_flush_early and
+  top-flush_fail_records, listed). The scheduler learns a job's flush flag
+  from the load reports of its code blocks, so a record formed before any of
+  them has returned from its second load phase lacks it. Records formed later
+  carry it. A lookup of the HARQ pointer table when the job starts, on a
+  second read port, is not built.
+- A combined code block (a retransmission) is not evicted until every
+  soft-buffer write response of its load has returned clean, so an eviction
+  can wait for that round trip beyond the 1,000-cycle window, as the
+  specification now states. The tests return those responses at most 400
+  cycles late, and the random part of the scheduler case sb_write_fail
+  produced no eviction, so its directed parts carry the evidence. The
+  scheduler's proof harnesses send only clean write reports. A UE whose other
+  contexts hold combined code blocks with a failed soft-buffer write keeps
+  them until they are unloaded.
+- The top-level case of a code block evicted from a 4-bit retransmission and
+  stopped around its reload (a record with the reload flag and no iteration)
+  is not written. The engine's own test (`make test`, unit-core) checks the
+  cause, the unloader's record of a block with no iteration since its load, with
+  the combined and reload flags set on the load, and top-record_stop_resident
+  checks a resident block stopped before its first iteration.
+- The cases of a UCI block stopped before its walk request
+  (top-uci_deadline_walk and top-uci_deadline_walk_mixed) reach the state by
+  sweeping deadlines at one memory timing. Before the mend they hung or tripped
+  the UCI checker at some simulator seeds only (seeds 1 to 3 were run), and
+  the mixed case never failed in the small build, so at another seed they can
+  pass without reaching the state. The unit tests unit-llrin_uci and
+  unit-uci_top_withdrawn reach it on every run.
 - Timing: every run of `make synth` meets 3.0 ns, but the large build with
   black boxes keeps +81.6 ps, less than the 100 ps aimed for, on the path
   from the context states to the registered start pick. That logic did not
