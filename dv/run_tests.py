@@ -133,14 +133,15 @@ def failure_records(lines, failure):
 
 
 def excused(entry, log, failure, notes=None, closing=True):
-    """Whether a listed entry excuses a failed run: the run reached its closing line, only the simulator's
-    report of the closing $fatal follows it, and every failure line before it matches the entry's label.
+    """Whether a listed entry excuses a failed run: the run reached its closing line and every failure line
+    before it matches the entry's label. What follows the closing line is the simulator's report of the
+    testbench's closing $fatal, in as many lines as the simulator gives it, because the run ends there.
     Ratio checks have no testbench and no closing line (closing=False)."""
     if entry is None or entry.label is None or log is None or not log.exists():
         return False
     lines = [line for line in log.read_text(errors="replace").splitlines() if line.strip() and not (notes and notes.match(line))]
     before, after, closed = failure_records(lines, failure)
-    if closing and (not closed or len(after) > 1):
+    if closing and not closed:
         return False
     if not closing:
         before += after
