@@ -163,16 +163,16 @@ coverage` 2,891 s, with `make formal` 2,959 s beside them on one core
 248 minutes of CPU time, so CI does not yet finish within 90 minutes on two
 cores (see Known issues). No run on eight cores was made of this commit.
 
-A clean clone of 578a236, which holds UCI, with an empty HOME ran `.ci/run`
-on six cores (`taskset -c 2-7`): `make lint` took 121 s, `make elab` 6 s and
-`make test` 1,753 s (292 tests, 282 passed, 9 known failures, and
-top-sb4_mixed-large failed, which is listed since), with `make formal` 1,064 s
-beside them (22 tasks, all passed). The run stopped at that failure after 32
-minutes and 183 minutes of CPU time. `make mutants` then took 338 s on the same
-clone on eight cores (69 rows: 65 killed, 3 equivalent, the waived m022
-survived). `make coverage` failed there on the UCI unit testbenches, whose file
-lists named the UCI units a second time, and after that fix (cebc5fb) it
-passed in 299 s from the compiler cache of the failed run.
+A clean clone of 9a271af with an empty HOME ran `.ci/run` on eight cores
+shared with layout and synthesis runs: `make lint` took 112 s, `make elab`
+5 s and `make test` 3,391 s (320 tests, 307 passed and 13 known failures),
+with `make formal` 899 s beside them (22 tasks, all passed). `make mutants`
+then failed after 470 s: two rows whose lines are gone were still in the
+table, and the equivalence proof of m055 stopped when the machine's disk
+filled up, so `make coverage` did not run in that pass. The two rows left the
+table, m055 was proved again with the disk freed (`dv/mutants/run.py --only
+m055`), and `make coverage` ran on the same clone afterwards. The release's
+CI run is the one that judges it.
 
 ## Measured results
 
@@ -184,8 +184,8 @@ channel.
 | Figure | Large build | Small build | Target | Measured by |
 |---|---|---|---|---|
 | decoded throughput, BG1, Zc 384, rate near 0.9 | 5250.5 Mb/s (one slice: **5369.1 Mb/s, ratio 0.978**) | 2448.8 Mb/s | 2300 and 450 Mb/s, and two slices not below one | `make test` (top-throughput, ratio-throughput) |
-| decoded throughput with UCI on about 15% of every grid's REs, 256QAM, four layers | 3873.8 Mb/s | 2530.3 Mb/s | 2300 and 450 Mb/s | `make test` (top-uci_throughput) |
-| UCI grid's load rate against the same job without UCI, NL·Qm 2 and 18, in the case's grid: 14 symbols of 64 beats, two of them DMRS, UCI on 60% of the REs of symbols 0, 3 and 7 (15% of the grid) | **67.3% and 77.8%** | **73.6% and 78.7%** | 85% | `make test` (top-uci_load_rate) |
+| decoded throughput with UCI on about 15% of every grid's REs, 256QAM, four layers | 3801.2 Mb/s | 2507.1 Mb/s | 2300 and 450 Mb/s | `make test` (top-uci_throughput) |
+| UCI grid's load rate against the same job without UCI, NL·Qm 2 and 18, in the case's grid: 14 symbols of 64 beats, two of them DMRS, UCI on 60% of the REs of symbols 0, 3 and 7 (15% of the grid) | **61.5% and 71.7%** | **65.3% and 70.7%** | 85% | `make test` (top-uci_load_rate) |
 | code blocks a second at the cap of 8, two slices over one, four UEs | **1.40** | | 1.7 | `make test` (ratio-cap8) |
 | the same, eight UEs | **1.45** | | 1.7 | `make test` (ratio-cap8_wide) |
 | decoded throughput, a quarter of the jobs retransmissions at RV 1 to 3 with combining, 8-bit soft buffers | 2732.4 Mb/s | 892.1 Mb/s | none | `make test` (top-throughput_retx) |
@@ -258,7 +258,7 @@ unit-core):
 | BG1 | 384 | 1/3 | 94.5% | 100.0% |
 | BG1 | 384 | 0.92 | 96.3% | 99.7% |
 | BG1 | 96 | 1/3 | 93.4% | 93.4% |
-| BG1 | 96 | 0.92 | 97.6% | 96.8% |
+| BG1 | 96 | 0.92 | 96.8% | 96.8% |
 | BG1 | 16 | 1/3 | 94.7% | 94.7% |
 | BG1 | 16 | 0.92 | 95.8% | 96.9% |
 | BG2 | 384 | 1/5 | 91.8% | 99.9% |
@@ -266,7 +266,7 @@ unit-core):
 | BG2 | 96 | 1/5 | 91.6% | 91.6% |
 | BG2 | 96 | 2/3 | **84.9%** | **84.8%** |
 | BG2 | 16 | 1/5 | 91.4% | 91.4% |
-| BG2 | 16 | 2/3 | **84.3%** | **84.2%** |
+| BG2 | 16 | 2/3 | **84.7%** | **84.2%** |
 
 Two BG2 code blocks at Zc 96 and rate 1/3 in the small build reach 84.9%.
 
@@ -287,8 +287,8 @@ Proofs run by `make formal`, in the small build except the two-slice proof:
 | a walk of one code block over a whole grid that validation accepts marks Q bytes for every RE of each UCI class (HARQ-ACK over the reserved set counted in the punctured CSI part 2 and UL-SCH bytes) and Q bytes of UL-SCH for every other data RE, sends its beats in order up to the grid's last beat and none after, and ends within the depth (one or two symbols with up to 4 data REs in one of them, Q of 1, 2, 3 or 6, the grid starting at byte 0 or 30 of a beat, both HARQ-ACK forms, hopping on and off, no backpressure) | ly_uci_walk | bounded, depth 30 |
 | such walks end with each HARQ-ACK form, with hopping and across a beat boundary | ly_uci_walk | covers reached within depth 30 |
 
-The 69 deliberate test faults of `dv/mutants/mutants.tsv` (`make mutants`):
-65 are killed by their unit test, three are proved equivalent, and one of the
+The 67 deliberate test faults of `dv/mutants/mutants.tsv` (`make mutants`):
+63 are killed by their unit test, three are proved equivalent, and one of the
 two waived rows survives, with its reason in the table (the other is now
 killed). Four rows of the first draw left the table because their lines are
 gone (the engine's write-back credit check, a scheduler line rewritten in the
@@ -312,24 +312,29 @@ equivalence checker did not decide it within its budget. The pointer row
 survived the scheduler's cases at first and is killed by the new round-robin
 case, and an older scheduler row whose line now guards only the staged order
 is killed by a new assertion in the staging buffers' checker.
+This release removed two more rows whose lines are gone: the HARQ unit's
+choice of a load from LLRs, rewritten for code blocks whose soft-buffer writes
+failed, and a line of the UCI planner, rewritten for counts that pass the hop
+boundary.
 
 Synthesis of the whole design at the ASAP7 slow corner (RVT cells, 3.0 ns)
 with `make synth`, for the large build with two slices, the one-slice large
 build and the small build, each in the form that is laid out (RAM wrappers
 built from the platform's macros) and with the RAM wrappers as black boxes.
 Nets that reach 16 or more data pins are buffered in synthesis, as layout
-does, so areas are not comparable with earlier releases. The runs are of
-commit d64db2b, which holds this release's scheduler but not its register or
-writer changes (see Known issues):
+does. The ports have the drive and load of a fabric flip-flop and its wire,
+and the reset is timed to the port handshakes it holds low. The runs are of
+a65e5b9, whose RTL is this release's. Every run misses 3.0 ns, and only
+inside ly_uci's walker (see Known issues):
 
-| Build | RAM wrappers | Cells | Registers | Area | Worst setup slack | Worst path |
-|---|---|---|---|---|---|---|
-| large | macros (1,858) | 1,740,355 | 296,006 | 1,128,397 um2 | +138.8 ps | engine's in-flight write-back count |
-| large | black boxes | 1,722,321 | 291,690 | 235,674 um2 | **+81.6 ps** | context states to the registered start pick, scheduler |
-| large, one slice | macros (1,060) | 1,160,530 | 215,232 | 636,158 um2 | +122.0 ps | engine's in-flight write-back count |
-| large, one slice | black boxes | 1,139,430 | 211,046 | 158,358 um2 | +164.4 ps | rate recovery's input read pointer into a lane's window |
-| small | macros (418) | 533,724 | 113,014 | 262,456 um2 | +257.1 ps | engine share's charge step into the credits |
-| small | black boxes | 498,082 | 106,481 | 70,665 um2 | +312.2 ps | engine share's charge step into the credits |
+| Build | RAM wrappers | Cells | Registers | Area | Worst setup slack | Worst path | Worst path outside ly_uci |
+|---|---|---|---|---|---|---|---|
+| large | macros (1,897) | 1,952,981 | 341,826 | 1,168,411 um2 | **-355.1 ps** | UCI walker, one class stage's free REs into the next | +158.1 ps, writer's completion address |
+| large | black boxes | 1,931,866 | 336,781 | 265,808 um2 | **-377.5 ps** | the same | +226.2 ps, rate recovery's lane distance |
+| large, one slice | macros (1,099) | 1,361,919 | 258,029 | 674,017 um2 | **-290.2 ps** | the same | +21.6 ps, writer's completion address |
+| large, one slice | black boxes | 1,337,202 | 252,977 | 186,681 um2 | **-352.8 ps** | the same | +249.6 ps, writer's completion address |
+| small | macros (452) | 728,198 | 155,289 | 295,489 um2 | **-326.5 ps** | the same | +319.6 ps, engine share's credits |
+| small | black boxes | 672,329 | 143,863 | 95,678 um2 | **-247.2 ps** | the same | +359.2 ps, engine share's credits |
 
 The area with macros includes them, and the macro count is in parentheses.
 
@@ -338,9 +343,10 @@ one config and SDC, at the slow (WC) and fast (BC) corners, with each routed
 netlist proved equal to its RTL. An engine slice is laid out as ly_ldpc, its
 context banks (ly_ctx) and its unloader (ly_term). The figures, with the
 commit each was measured on, are in [pnr/README.rst](pnr/README.rst). Every
-unit laid out has every net routed, no router DRC violation and positive setup
-and hold slack at both corners. The whole top (`make pnr-top`) is a known
-issue.
+unit was laid out with this release's constraints, each has every net routed,
+no router DRC violation and positive setup and hold slack at both corners,
+and every routed netlist but ly_uci's was proved equal. The whole top (`make
+pnr-top`) is a known issue.
 
 ## Known issues
 
@@ -368,19 +374,33 @@ failure of a listed test fails the run.
 - The UCI load-rate target is missed. At NL·Qm 2 and 18, in the grid of
   top-uci_load_rate (14 symbols of 64 beats, two of them DMRS, UCI on 60% of
   the REs of symbols 0, 3 and 7, 15% of the grid), a UCI job's grid loads at
-  67.3% and 77.8% of the beats a cycle of the same job without UCI in the
-  large build, and at 73.6% and 78.7% in the small build, against 85% (`make
-  test`, top-uci_load_rate). These figures belong to that grid only. Other
+  61.5% and 71.7% of the beats a cycle of the same job without UCI in the
+  large build, and at 65.3% and 70.7% in the small build, against 85% (`make
+  test`, top-uci_load_rate). The walker now places each class's two hop
+  counts in stages of their own, which adds about four cycles to the start
+  of every walk. These figures belong to that grid only. Other
   grids with 15% UCI in three symbols, such as three consecutive dense
   symbols, were not measured and can load more slowly. The walker spends about 25 cycles planning at each code
   block's start, and the UCI writes of the three dense symbols wait on four
   write slots. This is the first attempt at this target.
-- ly_uci and the units changed for UCI (ly_jobq, ly_sched, ly_llrin, ly_mem,
-  ly_wr, ly_reg) are not laid out again, `make synth` has not been run with
-  ly_uci in, and `make pnr` has not been run whole on this release's RTL. The
-  layout and synthesis figures in pnr/README.rst and below are of the RTL
-  before UCI. ly_uci alone, synthesized by hand with the synthesis script at
-  3.0 ns, met timing in both builds with RAMs as macros and as black boxes.
+- `make synth` misses 3.0 ns in every build, by 247.2 to 377.5 ps, on paths
+  inside ly_uci's walker that run from one class stage's count of free REs
+  into the next stage's (`make synth`, a65e5b9). The walker now places each
+  class's hop-0 and hop-1 counts in stages of their own, eight in all, and the
+  count of REs that a stage leaves free ripples into the next stage in the
+  same cycle. ly_uci alone met timing in the small build's layout (+60.1 ps at
+  WC), so the miss grows with the top's wire estimates. Every path outside
+  ly_uci meets 3.0 ns, the closest by 21.6 ps (the writer's completion address,
+  one-slice large build with macros). This is the first attempt at the
+  walker's new timing, and the stages need a register between them.
+- The equivalence proof of ly_uci's routed netlist ends inconclusive at its
+  budget of 3,600 s, with 8,349 registers that it could not pair, so that
+  unit's layout is not proved equal to its RTL (pnr/README.rst). The context
+  banks and rate recovery were laid out with the code-block record one bit
+  narrower than in this release (before `sb_lost`), because their runs on this
+  release's RTL ended when the machine's disk filled up. `make pnr` was not
+  run whole, so the test list on the macro models and the gate-level checks of
+  the small top were not run on this release's RTL.
 - ly_uci has three weaknesses found by reading it, listed in
   dv/known_failures.txt. A fresh code block whose UE holds no cursor of its
   tag and index (only after a deadline stop of the UE's block ahead) is not
@@ -444,15 +464,6 @@ failure of a listed test fails the run.
   the mixed case never failed in the small build, so at another seed they can
   pass without reaching the state. The unit tests unit-llrin_uci and
   unit-uci_top_withdrawn reach it on every run.
-- Timing: every run of `make synth` meets 3.0 ns, but the large build with
-  black boxes keeps +81.6 ps, less than the 100 ps aimed for, on the path
-  from the context states to the registered start pick. That logic did not
-  change in this release and gave +143.5 ps before, because runs of nearly the
-  same RTL move by up to 250 ps. The runs are of d64db2b, which holds this
-  release's scheduler but not the register unit's interrupt timing or the
-  writer's dropped-burst code. Both units were laid out again on their own with
-  positive slack (pnr/README.rst), but the six runs were not repeated on the
-  merged RTL.
 - The second engine slice misses its ratio. With every code block at the cap
   of 8, the large build decodes 1.40 times the code blocks a second of the
   one-slice build over four UEs and 1.45 times over eight UEs, against 1.7
@@ -481,20 +492,11 @@ failure of a listed test fails the run.
   small weight run more than one code block ahead. The 20% is checked only on
   the stimuli of top-weights and top-weights_many, and other mixes or seeds
   can exceed it.
-- `make pnr` ran whole on 42eeb7f of this release and passed: the test list
-  on the macro models (182 of 186 passed, the 4 others listed), the layout and
-  equivalence proof of every unit but the context banks (ly_ctx), and the
-  gate-level checks of the synthesized small top. That run still laid out the
-  banks with their earlier settings, and they failed in global routing as
-  before, as a listed known issue of that commit. With the settings of e8ca350
-  (facing macro columns on a die of 895 by 312 um, a balanced clock tree, a
-  port latency of 525 ps and a hold margin of 100 ps) the unit step laid them
-  out on their own, on the same RTL, with every net routed, no DRC violation,
-  setup +437.9 / +771.7 ps and hold +194.4 / +8.6 ps (WC / BC), and proved
-  equal. So `make pnr` has not been run whole with the banks' new settings.
-  The cases added after 42eeb7f passed on the macro models when run on their
-  own, but for their listed known failures. The banks keep 8.6 ps of hold at
-  the fast corner, and more than half of their cells are hold buffers.
+- The last whole `make pnr` ran on 42eeb7f, before this release's changes.
+  The context banks now keep 2.0 ps of hold at the fast corner and 32.4 ps of
+  setup at the slow corner, with most of their cells hold buffers, because the
+  early port latency of 250 ps that times their input hold also applies at
+  the slow corner (pnr/README.rst).
 - Layout of the whole small top (`make pnr-top`) fails after two attempts.
   On a die of 740 um global routing stayed 3.06 million tracks over capacity.
   On a die of 1,000 um setup missed by 1,036.6 ps after clock-tree synthesis,
@@ -533,8 +535,9 @@ failure of a listed test fails the run.
   is 10), and isolation_mixed keeps 65.1% against 70%, because one rate-1/3
   block of a good UE fails at the cap of 8 and that run carries one transport
   block fewer. Every result matched the model in both. Both stay in the test
-  list as slices_same_cycle_gen3 and isolation_mixed_gen3, listed known
-  failures. The weights case of the large build kept 18.8% against its 20%
+  list as slices_same_cycle_gen3 and isolation_mixed_gen3. The first is a
+  listed known failure, and the second kept at least 70% in this release's
+  run (`make test`), so it has left the list. The weights case of the large build kept 18.8% against its 20%
   limit at seed 3, and ratio-throughput gave 0.979. A deadline that passes while a 4-bit code block
   waits in the reload pool is tested only in the scheduler's unit test.
 - A dispatch commit is dropped when the reload pool or the head changed since
