@@ -171,8 +171,12 @@ then failed after 470 s: two rows whose lines are gone were still in the
 table, and the equivalence proof of m055 stopped when the machine's disk
 filled up, so `make coverage` did not run in that pass. The two rows left the
 table, m055 was proved again with the disk freed (`dv/mutants/run.py --only
-m055`), and `make coverage` ran on the same clone afterwards. The release's
-CI run is the one that judges it.
+m055`), and `make coverage` ran on the same clone afterwards in 1,449 s: 97.4%
+of lines and 97.3% of branches (large), 97.8% and 97.4% (small), 61 of 62
+cover points. It failed only on six listed cases, whose closing $fatal the
+coverage simulator reports in two lines. The known-failure check now reads
+only the lines before a testbench's closing line, and it excuses those six
+logs. The release's CI run is the one that judges it.
 
 ## Measured results
 
@@ -204,7 +208,7 @@ channel.
 | loader pace, BG1 Zc 384 rate near 0.9, three staging buffers | 296.3 cycles a block | | about 350 (plan) | `make test` (unit-load) |
 | second load phase, BG1 Zc 384 first transmission | 792 words in 792 cycles | | 32 positions a cycle | `make test` (unit-harq) |
 | second load phase, BG1 Zc 384 retransmission, 4-bit soft buffer | 325 words in 325 cycles, 163 beats read and 163 written | | 32 positions a cycle | `make test` (unit-harq) |
-| RTL lines and branches over the unit testbenches and the top-level cases of the coverage pass | 97.3% and 97.3% | 97.7% and 97.4% | 90% each | `make coverage` |
+| RTL lines and branches over the unit testbenches and the top-level cases of the coverage pass | 97.4% and 97.3% | 97.8% and 97.4% | 90% each | `make coverage` |
 | test plan cover points (dv/cover_points.txt), both builds | 61 of 62 hit | | all | `make coverage` |
 | fixed-point minus floating-point SNR at 10% BLER, BG1 and BG2 at three rates each, Zc 384 | 0.01 to 0.03 dB | | 0.3 dB | `make accuracy` |
 | 4-bit minus 8-bit soft buffers, SNR at 10% BLER after RV 0 and RV 2, four graphs and rates | 0.03 to 0.09 dB | | 0.2 dB | `make accuracy` |
