@@ -3252,6 +3252,96 @@ def sb_write_evict(case):
     case.finish()
 
 
+# Deadline steps before the first reload read, and the cycles the retransmission decodes alone
+RELOAD_STOP_STEPS = 9
+RELOAD_STOP_IDLE = 4000
+
+
+def sb4_reload_stop(case):
+    """A 4-bit retransmission on every context, evicted by other UEs, with its deadline swept over the reload.
+
+    The first step runs to the end and measures the cycles from the retransmission's doorbell to the first
+    soft-buffer read of a block that had loaded before the other UEs posted, which can only be a reload. Each
+    later step sets the deadline a few cycles to over a scan period before that read, so an evicted block is
+    stopped in the reload pool, or after its reload has begun within the scan's lag. Which records end with no
+    iteration depends on timing, so only the rule for those is checked. Some step must give such a record for
+    a block whose first load wrote all of its soft buffer before the other UEs posted. That block had been
+    decoding for thousands of cycles, so only an eviction can leave it with no iteration.
+    """
+    case.watchdog = 3_000_000
+    case.start()
+    quiet_memory(case)
+    hog = case.add_ue(0, form=FOUR)
+    others = [case.add_ue(number, form=FOUR) for number in range(1, 4 if case.contexts > 2 else 2)]
+    count = case.contexts + 4
+    early = case.contexts
+    e = 1376 * 5 // 4
+    period = block.TAGS_PER_UE * case.ue_count
+    prod = ue_reg(hog.number, 0x14)
+    offsets = [4 + period * step // 8 for step in range(RELOAD_STOP_STEPS)]
+
+    for step, offset in enumerate([None] + offsets):
+        harq = step % block.HARQ_PROCESSES
+        tb = case.new_tb(1, 64, 1376, c=count)
+        case.post(hog, tb, qm=2, e=e, harq=harq, llr_mode="noise", iter_cap=1)
+        case.doorbell(hog)
+        case.sync()
+
+        # Soft-buffer beats of the early blocks' first loads
+        entry = case.model.ues[hog.number].harq[harq]
+        sequence = case.model.ues[hog.number].fetched
+        retx = case.post(hog, tb, qm=2, rv=2, e=e, harq=harq, llr_mode="noise", iter_cap=25, deadline=1000)
+        shape = load.CodeShape(1, 64, 1376, retx.ncb)
+        length = max(entry.length, load.fill_end(shape, load.k0(1, 2, retx.ncb, 64), e))
+        stride = retx.stride_of(FOUR)
+        first = hog.sb_base + retx.sb_offset
+        end = first + early * stride
+        written = early * -(-load.extent(length, FOUR) // LINE)
+
+        case.write(0x5C, 0)
+        case.cmd(f"sbcount {first:x} {end:x}")
+        address = hog.base + DESC_OFFSET + block.DESC_BYTES * ((hog.slot - 1) % hog.ring)
+        after = FAR_DEADLINE if offset is None else -offset
+        case.cmd(f"bellat {period} 0 {address + 20:x} {after} {prod:04x} {hog.slot:08x}")
+        case.model.write_reg(prod, hog.slot)
+        case.cmd(f"idle {RELOAD_STOP_IDLE}")
+
+        # Any later read of an early block is a reload
+        case.cmd(f"beats {ID_SB_READ} {first:x} {end:x}")
+        for ue in others:
+            case.post(ue, case.new_tb(1, 64, 1376), qm=2, e=e, llr_mode="zero", iter_cap=2)
+            case.doorbell(ue)
+        if offset is None:
+            case.cmd(f"pickfrom {ID_SB_READ} {first:x} {end:x}")
+            case.sync(events={("open", hog.number, sequence): []})
+            case.cmd(f"atleast {0x5C:04x} 1")
+            continue
+
+        events = {("deadline", hog.number, sequence, index): "waiting" for index in range(count)}
+        case.sync(events={**events, ("open", hog.number, sequence): []})
+        case.cmd(f"atleast {0x5C:04x} 1")
+        case.cmd(f"beatnote reload {step}")
+
+        # Flags, iterations and weight are left to the rule, and what a stopped load or decode may write is open
+        case.model.expected.unknown(first, count * stride)
+        case.model.expected.unknown(retx.out_addr, count * retx.payload_bits // 8)
+        for record in case.model.records[(hog.number, sequence)]:
+            data, mask = record.pack()
+            record_address = retx.status_addr + block.RECORD_BYTES * record.index
+            case.model.expected.put(record_address, data, bytes(4) + mask[4:])
+            label = "evicted" if record.index < early else "late"
+            case.cmd(f"zerorec {label} {step} {record_address:x} {data[0]:x} {written}")
+        position = max(n for n, item in enumerate(case.completions) if item[1] == hog.number)
+        epoch, number, stale, bits, data, mask = case.completions[position]
+        mask = mask[:12] + bytes(4) + mask[16:]
+        case.completions[position] = (epoch, number, stale, bits, data, mask)
+        index = (case.model.ues[hog.number].regs["cpl_idx"] - 1) % hog.cpl
+        case.model.expected.put(hog.base + CPL_OFFSET + 32 * index, data, mask)
+
+    case.cmd("some evicted")
+    case.finish()
+
+
 def reset_one_cycle(case):
     """A reset of one cycle while jobs of three UEs decode, an access in the first cycle after it, and new jobs."""
     case.watchdog = 1_500_000
@@ -4322,6 +4412,7 @@ CASES = {
     "flush_fail_records": flush_fail_records,
     "deadline_count": deadline_count,
     "sb_write_evict": sb_write_evict,
+    "sb4_reload_stop": sb4_reload_stop,
     "reset_one_cycle": reset_one_cycle,
     "uci_harq_ack": uci_harq_ack,
     "uci_small_ack": uci_small_ack,
