@@ -44,7 +44,8 @@ module ly_uci_class
   logic [CHUNK_RES-1:0] marks;
   logic [CHUNK_RES-1:0] class_marks;
   logic [CHUNK_RES-1:0] r_marks;
-  logic [CHUNK_RES-1:0][RANK_W-1:0] rank;
+  logic [CHUNK_RES-1:0] wanted;
+  logic [CHUNK_RES-1:0][RANK_W-2:0] rank;
   logic [RANK_W-1:0] taken;
   logic symbol_first;
   logic [RE_W-1:0] index;
@@ -82,7 +83,7 @@ module ly_uci_class
 
   // Rank of each RE in the space
   always_comb begin
-    for (int j = 0; j < CHUNK_RES; j++) rank[j] = count_res(space & res_below(RANK_W'(j)));
+    for (int j = 0; j < CHUNK_RES; j++) rank[j] = (RANK_W - 1)'(count_res(space & res_below(RANK_W'(j))));
   end
   assign taken = count_res(space);
 
@@ -93,18 +94,26 @@ module ly_uci_class
   assign left = (index_base < plan.span) ? plan.span - index_base : '0;
   assign gap = (phase_base == '0) ? '0 : plan.period - phase_base;
 
-  // Marks
+  // Mark wanted at each rank, from the stage's position and plan alone. We
+  // work it out beside the ranking and let the space select it by rank, which
+  // keeps the phase add and the modulo off the path from one stage's space to
+  // the next stage's.
   always_comb begin
     logic [RANK_W:0] sum;
     logic [RANK_W-1:0] wrapped;
     logic hit;
-    for (int j = 0; j < CHUNK_RES; j++) begin
-      sum = phase_base[RANK_W:0] + (RANK_W + 1)'(rank[j]);
+    for (int k = 0; k < CHUNK_RES; k++) begin
+      sum = phase_base[RANK_W:0] + (RANK_W + 1)'(k);
       wrapped = RANK_W'((sum >= plan.period[RANK_W:0]) ? sum - plan.period[RANK_W:0] : sum);
       if (plan.short_step) hit = plan.pattern[wrapped];
-      else hit = (RE_W'(rank[j]) == gap);
-      marks[j] = space[j] && (RE_W'(rank[j]) < left) && hit;
+      else hit = (RE_W'(k) == gap);
+      wanted[k] = (RE_W'(k) < left) && hit;
     end
+  end
+
+  // Marks
+  always_comb begin
+    for (int j = 0; j < CHUNK_RES; j++) marks[j] = space[j] && wanted[rank[j]];
   end
 
   // Position after the chunk
