@@ -8,7 +8,8 @@
 // its staged values again. The table
 // takes the new fill length once the job's last block and every soft-buffer
 // write of the job came back clean, and the writer's end of the job empties
-// the entry when any record of it has an error.
+// the entry when any record of it has an error. The scheduler also looks up
+// the process when a job starts, for the flush flag of its fail records.
 module ly_harq
   import ly_pkg::*;
 (
@@ -22,6 +23,7 @@ module ly_harq
     ly_wr_if.req wr,
     ly_load_if.src load,
     ly_sbdone_if.src sbdone,
+    ly_harq_lookup_if.harq lookup,
     ly_ctl_if.load ctl
 );
 
@@ -46,6 +48,18 @@ module ly_harq
     logic sb_format;
     logic [NCB_W-1:0] fill;
   } entry_t;
+
+  // An entry without its fill, the part that the lookup at a job's start
+  // reads. The fields and their order must stay those of entry_t.
+  typedef struct packed {
+    logic ndi;
+    logic bg2;
+    logic [ZC_W-1:0] zc;
+    logic [C_W-1:0] c;
+    logic [NCB_W-1:0] ncb;
+    logic [ADDR_W-6:0] sb_start;
+    logic sb_format;
+  } key_t;
 
   typedef struct packed {
     logic last;
@@ -160,6 +174,9 @@ module ly_harq
   assign table_rd = (state == LOOKUP) && first;
   assign table_clear = (state == LOOKUP_DATA) && first;
 
+  logic start_table_valid;
+  key_t start_table_key;
+
   // Job ends from the writer
   logic end_valid;
   logic [TAG_W-1:0] end_tag;
@@ -178,7 +195,8 @@ module ly_harq
   end
 
   ly_harq_table #(
-      .ENTRY_W($bits(entry_t))
+      .ENTRY_W($bits(entry_t)),
+      .START_W($bits(key_t))
   ) u_table (
       .clk(clk),
       .rst_n(rst_n),
@@ -186,6 +204,10 @@ module ly_harq
       .rd_index(cb_index),
       .rd_valid(table_valid),
       .rd_entry(table_entry),
+      .start_rd_en(lookup.req_valid),
+      .start_rd_index({lookup.req_ue, lookup.req_harq}),
+      .start_rd_valid(start_table_valid),
+      .start_rd_entry(start_table_key),
       .clear(table_clear),
       .clear_index(cb_index),
       .drop(end_valid && !end_clean),
@@ -219,6 +241,49 @@ module ly_harq
   assign retransmission = stored_valid && (stored_entry.ndi == cb.ndi) && same_shape && same_format;
   assign shape_flush = stored_valid && (stored_entry.ndi == cb.ndi) && !(same_shape && same_format);
   assign lookup_old = retransmission ? stored_entry.fill : '0;
+
+  // Lookup at a job's start, the same compare over three stages: request,
+  // registered entry and start address, answer
+  logic start_valid[2];
+  logic [TAG_W-1:0] start_tag[2];
+  harq_shape_t start_shape;
+  logic start_stored_valid;
+  key_t start_stored;
+  key_t start_job;
+  logic start_flush;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_valid[0] <= 1'b0;
+      start_valid[1] <= 1'b0;
+      lookup.rsp_valid <= 1'b0;
+    end else begin
+      start_valid[0] <= lookup.req_valid;
+      start_valid[1] <= start_valid[0];
+      lookup.rsp_valid <= start_valid[1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    start_tag[0] <= lookup.req_tag;
+    start_shape <= lookup.req_shape;
+    start_tag[1] <= start_tag[0];
+    start_job <= '{
+        ndi: start_shape.ndi,
+        bg2: start_shape.bg2,
+        zc: start_shape.zc,
+        c: start_shape.c,
+        ncb: start_shape.ncb,
+        sb_start: start_shape.sb_base + (ADDR_W - 5)'(start_shape.sb_offset),
+        sb_format: start_shape.sb_format
+    };
+    start_stored_valid <= start_table_valid;
+    start_stored <= start_table_key;
+    lookup.rsp_tag <= start_tag[1];
+    lookup.rsp_flush <= start_flush;
+  end
+
+  assign start_flush = start_stored_valid && (start_stored.ndi == start_job.ndi) && (start_stored != start_job);
 
   logic [NCB_W-1:0] lookup_new;
 

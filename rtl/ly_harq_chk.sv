@@ -83,6 +83,13 @@ module ly_harq_chk
     input logic end_drop,
     input logic [UE_W+HARQ_W-1:0] end_index,
 
+    // Both lookups of a job's process
+    input logic start_answer,
+    input logic [TAG_W-1:0] start_tag,
+    input logic start_flush,
+    input logic first_compare,
+    input logic first_flush,
+
     // Overlap check between the reader's next burst and the writes in flight
     input logic [ADDR_W-6:0] check_lo,
     input logic [ADDR_W-6:0] check_hi,
@@ -340,6 +347,28 @@ module ly_harq_chk
   lookup_after_end :
   assert property (@(posedge clk) disable iff (!rst_n) table_rd |-> !process_unended);
 
+  // The lookup at the job's start and the one of its first block in phase 2
+  // find the same flush. A block handed over right after a reset can come
+  // without a start lookup, so only a job that had one is compared.
+  logic start_known  [JOBS];
+  logic start_flushed[JOBS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int t = 0; t < JOBS; t++) start_known[t] <= 1'b0;
+    end else begin
+      if (end_valid) start_known[end_tag] <= 1'b0;
+      if (start_answer) start_known[start_tag] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_answer) start_flushed[start_tag] <= start_flush;
+  end
+
+  start_lookup_agrees :
+  assert property (@(posedge clk) disable iff (!rst_n) first_compare && start_known[block_tag] |-> first_flush == start_flushed[block_tag]);
+
   // Read data is always taken: the return buffer never holds more than it reserved
   logic [$clog2(RETURN_BEATS+1)-1:0] held;
 
@@ -429,6 +458,11 @@ bind ly_harq ly_harq_chk u_ly_harq_chk (
     .end_tag(end_tag),
     .end_drop(end_valid && !end_clean),
     .end_index(end_index),
+    .start_answer(lookup.rsp_valid),
+    .start_tag(lookup.rsp_tag),
+    .start_flush(lookup.rsp_flush),
+    .first_compare(state == LOOKUP_DATA && first),
+    .first_flush(shape_flush),
     .check_lo(check_lo),
     .check_hi(u_rd.plan_last[ADDR_W-6:0]),
     .list_valid(u_wr.list_valid),

@@ -231,6 +231,20 @@ package ly_pkg;
     ue_snap_t snap;
   } job_t;
 
+  // What the HARQ pointer table compares of a job, as the scheduler sends it
+  // at the job's start. The two start fields are the soft buffer's window base
+  // and offset in 32-byte units, added by the HARQ unit.
+  typedef struct packed {
+    logic ndi;
+    logic bg2;
+    logic [ZC_W-1:0] zc;
+    logic [C_W-1:0] c;
+    logic [NCB_W-1:0] ncb;
+    logic [ADDR_W-6:0] sb_base;
+    logic [26:0] sb_offset;
+    logic sb_format;
+  } harq_shape_t;
+
   // One code block on its way through the load path and the engine
   typedef struct packed {
     logic [TAG_W-1:0] tag;

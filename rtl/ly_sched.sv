@@ -27,7 +27,8 @@ module ly_sched
     ly_result_if.src fail,
     ly_cursor_if.dst start_cursor,
     ly_cursor_if.src reload_cursor,
-    ly_sbdone_if.mon sbdone
+    ly_sbdone_if.mon sbdone,
+    ly_harq_lookup_if.sched lookup
 );
 
   // Counts of contexts and staging buffers a UE holds, and the dispatch key
@@ -267,7 +268,12 @@ module ly_sched
       .tag_take_valid(tag_take_valid),
       .tag_take(tag_take),
       .tag_freed_valid(tag_freed_valid),
-      .tag_freed(tag_freed)
+      .tag_freed(tag_freed),
+      .lookup_valid(lookup.req_valid),
+      .lookup_tag(lookup.req_tag),
+      .lookup_ue(lookup.req_ue),
+      .lookup_harq(lookup.req_harq),
+      .lookup_shape(lookup.req_shape)
   );
 
   ly_sched_dispatch #(
@@ -496,6 +502,9 @@ module ly_sched
       .step_ue(step_ue),
       .step_tag(step_tag),
       .step_cb(step_cb),
+      .flush_valid(lookup.rsp_valid),
+      .flush_tag(lookup.rsp_tag),
+      .flush_value(lookup.rsp_flush),
       .staged_take(staged_take),
       .loaded_take(loaded_take),
       .step(step),

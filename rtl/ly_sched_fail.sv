@@ -32,6 +32,10 @@ module ly_sched_fail
     input logic [TAG_W-1:0] step_tag,
     input logic [C_W-1:0] step_cb,
 
+    input logic flush_valid,
+    input logic [TAG_W-1:0] flush_tag,
+    input logic flush_value,
+
     output logic staged_take,
     output logic loaded_take,
     output logic step,
@@ -50,7 +54,6 @@ module ly_sched_fail
     logic [UE_W-1:0] ue;
     logic [C_W-1:0] cb;
     logic loaded;
-    logic flush;
     err_e err;
   } fail_t;
 
@@ -76,6 +79,10 @@ module ly_sched_fail
   fail_t fail_in;
   fail_t fail_out;
   logic  fail_out_valid;
+  logic  fail_pop;
+  logic  out_valid;
+  fail_t out_record;
+  logic  out_flush;
 
   assign loaded.ready = fail_in_ready;
   assign staged.ready = fail_in_ready && !loaded.valid;
@@ -93,10 +100,10 @@ module ly_sched_fail
     end
   end
 
-  // Flush flag of each job, from its load reports. The loader finds it when
-  // the job's first code block looks up its process, so the records of a job
-  // none of whose blocks has come back from its second load phase go without
-  // the flag. A report in the cycle of the record is taken directly.
+  // Flush flag of each job, from the HARQ lookup at the job's start. A
+  // step record is formed in the cycle of that start, before the answer, so
+  // the flag is added as a record leaves the queue, and a record waits there
+  // until its job's answer is in.
   logic job_known[JOBS];
   logic job_flush[JOBS];
 
@@ -105,12 +112,12 @@ module ly_sched_fail
       for (int t = 0; t < JOBS; t++) job_known[t] <= 1'b0;
     end else begin
       if (tag_take_valid) job_known[tag_take] <= 1'b0;
-      if (loaded_take) job_known[loaded.cb.tag] <= 1'b1;
+      if (flush_valid) job_known[flush_tag] <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (loaded_take) job_flush[loaded.cb.tag] <= loaded.cb.flush_warn;
+    if (flush_valid) job_flush[flush_tag] <= flush_value;
   end
 
   always_comb begin
@@ -171,8 +178,6 @@ module ly_sched_fail
       fail_in.loaded = stale_block.reload;
       fail_push   = stale_drop;
     end
-    if (loaded_take && loaded.cb.tag == fail_in.tag) fail_in.flush = loaded.cb.flush_warn;
-    else fail_in.flush = job_known[fail_in.tag] && job_flush[fail_in.tag];
   end
 
   ly_fifo #(
@@ -185,24 +190,39 @@ module ly_sched_fail
       .in_ready(fail_in_ready),
       .in_data(fail_in),
       .out_valid(fail_out_valid),
-      .out_ready(fail.ready),
+      .out_ready(fail_pop),
       .out_data(fail_out),
       .level(fail_level)
   );
 
-  assign fail.valid = fail_out_valid;
-  assign fail.tag = fail_out.tag;
-  assign fail.ue = fail_out.ue;
-  assign fail.cb = fail_out.cb;
-  assign fail.loaded = fail_out.loaded;
+  // Output register, filled once the head record's job has its flush flag
+  assign fail_pop = fail_out_valid && job_known[fail_out.tag] && (!out_valid || fail.ready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) out_valid <= 1'b0;
+    else if (!out_valid || fail.ready) out_valid <= fail_pop;
+  end
+
+  always_ff @(posedge clk) begin
+    if (fail_pop) begin
+      out_record <= fail_out;
+      out_flush  <= job_flush[fail_out.tag];
+    end
+  end
+
+  assign fail.valid = out_valid;
+  assign fail.tag = out_record.tag;
+  assign fail.ue = out_record.ue;
+  assign fail.cb = out_record.cb;
+  assign fail.loaded = out_record.loaded;
   assign fail.result.pass = 1'b0;
   assign fail.result.crc24b_ok = 1'b0;
   assign fail.result.combined = 1'b0;
-  assign fail.result.flush_warn = fail_out.flush;
+  assign fail.result.flush_warn = out_flush;
   assign fail.result.reloaded = 1'b0;
   assign fail.result.iterations = '0;
   assign fail.result.syndrome = NO_WEIGHT;
-  assign fail.result.error = fail_out.err;
+  assign fail.result.error = out_record.err;
 
   // Events. Deadline stops are counted by the writer, from the DEADLINE records.
   always_ff @(posedge clk) begin

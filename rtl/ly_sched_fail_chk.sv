@@ -25,7 +25,9 @@ module ly_sched_fail_chk
     input logic fail_ready,
     input err_e fail_error,
     input logic fail_flush,
-    input logic [TAG_W-1:0] fail_tag
+    input logic [TAG_W-1:0] fail_tag,
+    input logic head_valid,
+    input logic head_known
 );
 
   // Low in the cycle after an edge that saw rst_n low. A reset can last a
@@ -69,6 +71,21 @@ module ly_sched_fail_chk
   fail_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !settled) fail_valid && !fail_ready |=> fail_valid && $stable(fail_tag) && $stable(fail_error) && $stable(fail_flush));
 
+
+  // The flush answer comes five cycles after a job's first head action, and
+  // no record of the job is formed before that action, so a record waits
+  // fewer than 8 cycles for it at the head of the queue
+  localparam int unsigned ANSWER_WAIT_MAX = 8;
+  logic [$clog2(ANSWER_WAIT_MAX+1)-1:0] answer_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !head_valid || head_known) answer_wait <= '0;
+    else if (answer_wait != ($bits(answer_wait))'(ANSWER_WAIT_MAX)) answer_wait <= answer_wait + 1'b1;
+  end
+
+  answer_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) answer_wait < ($bits(answer_wait))'(ANSWER_WAIT_MAX));
+
 endmodule
 
 bind ly_sched_fail ly_sched_fail_chk u_ly_sched_fail_chk (
@@ -95,5 +112,7 @@ bind ly_sched_fail ly_sched_fail_chk u_ly_sched_fail_chk (
     .fail_ready(fail.ready),
     .fail_error(fail.result.error),
     .fail_flush(fail.result.flush_warn),
-    .fail_tag(fail.tag)
+    .fail_tag(fail.tag),
+    .head_valid(fail_out_valid),
+    .head_known(job_known[fail_out.tag])
 );

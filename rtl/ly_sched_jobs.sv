@@ -37,7 +37,13 @@ module ly_sched_jobs
     output logic tag_take_valid,
     output logic [TAG_W-1:0] tag_take,
     output logic tag_freed_valid,
-    output logic [TAG_W-1:0] tag_freed
+    output logic [TAG_W-1:0] tag_freed,
+
+    output logic lookup_valid,
+    output logic [TAG_W-1:0] lookup_tag,
+    output logic [UE_W-1:0] lookup_ue,
+    output logic [HARQ_W-1:0] lookup_harq,
+    output harq_shape_t lookup_shape
 );
 
   localparam int unsigned QUEUE_W = $clog2(TAGS_PER_UE);
@@ -327,6 +333,54 @@ module ly_sched_jobs
       tag_harq[job.job.tag] <= job.job.desc.harq;
       tag_c[job.job.tag] <= job.job.desc.c;
       tag_deadline[job.job.tag] <= job.job.desc.deadline;
+    end
+  end
+
+  // HARQ lookup at a job's first head action. A head is startable only once
+  // the earlier job on its process has completed, so the stored entry is
+  // final by then, and every fail record of the job is formed after this
+  // action.
+  logic lookup_go;
+  harq_shape_t shape_in;
+
+  ly_ram_1r1w #(
+      .WIDTH($bits(harq_shape_t)),
+      .DEPTH(JOBS),
+      // Written while the tag is free, read once it has started
+      .HOLD_READ(1'b0),
+      .READ_OLD(1'b0),
+      .COLLIDE(1'b0)
+  ) u_shape_table (
+      .clk(clk),
+      .rd_en(lookup_go),
+      .rd_addr(started_tag_q),
+      .rd_data(lookup_shape),
+      .wr_en(job.valid && job.ready),
+      .wr_addr(job.job.tag),
+      .wr_data(shape_in)
+  );
+
+  assign shape_in.ndi = job.job.desc.ndi;
+  assign shape_in.bg2 = job.job.desc.bg2;
+  assign shape_in.zc = job.job.desc.zc;
+  assign shape_in.c = job.job.desc.c;
+  assign shape_in.ncb = job.job.desc.ncb;
+  assign shape_in.sb_base = job.job.snap.sb_base[ADDR_W-1:5];
+  assign shape_in.sb_offset = job.job.desc.sb_offset[31:5];
+  assign shape_in.sb_format = job.job.snap.sb_format;
+
+  assign lookup_go = started_q && !tag_started[started_tag_q];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) lookup_valid <= 1'b0;
+    else lookup_valid <= lookup_go;
+  end
+
+  always_ff @(posedge clk) begin
+    if (lookup_go) begin
+      lookup_tag  <= started_tag_q;
+      lookup_ue   <= tag_ue[started_tag_q];
+      lookup_harq <= tag_harq[started_tag_q];
     end
   end
 

@@ -21,6 +21,7 @@ ly_pcrc_if.sv
 ly_rd_if.sv
 ly_result_if.sv
 ly_sbdone_if.sv
+ly_harq_lookup_if.sv
 ly_slice_ctl_if.sv
 ly_stage_if.sv
 ly_stat_if.sv

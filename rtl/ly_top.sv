@@ -87,6 +87,7 @@ module ly_top
   ly_stage_if stage ();
   ly_load_if load ();
   ly_sbdone_if sbdone ();
+  ly_harq_lookup_if harq_lookup ();
   ly_result_if dec_result ();
   ly_result_if fail_result ();
   ly_hd_if hd ();
@@ -192,7 +193,8 @@ module ly_top
       .fail(fail_result.src),
       .start_cursor(start_cursor.dst),
       .reload_cursor(reload_cursor.src),
-      .sbdone(sbdone.mon)
+      .sbdone(sbdone.mon),
+      .lookup(harq_lookup.sched)
   );
 
   // Load phase 1
@@ -242,6 +244,7 @@ module ly_top
       .wr(sb_wr.req),
       .load(load.src),
       .sbdone(sbdone.src),
+      .lookup(harq_lookup.harq),
       .ctl(ctl.load)
   );
 

@@ -21,9 +21,9 @@ prove: abc bmc3
 cover: smtbmc yices
 
 [script]
-prove: read_slang -DLY_SMALL ly_pkg.sv ly_uci_pkg.sv ly_cfg_if.sv ly_stat_if.sv ly_job_if.sv ly_tag_if.sv ly_cb_if.sv ly_ctl_if.sv ly_cursor_if.sv ly_sbdone_if.sv ly_result_if.sv ly_fifo.sv ly_ram_1r1w.sv ly_sched_build.sv ly_sched_jobs.sv ly_sched_dispatch.sv ly_sched_buf.sv ly_sched_view.sv ly_sched_ctx.sv ly_sched_fail.sv ly_sched_share.sv ly_sched.sv sched_formal.sv --top sched_formal
-long: read_slang -DLY_SMALL -DSCHED_COVER ly_pkg.sv ly_uci_pkg.sv ly_cfg_if.sv ly_stat_if.sv ly_job_if.sv ly_tag_if.sv ly_cb_if.sv ly_ctl_if.sv ly_cursor_if.sv ly_sbdone_if.sv ly_result_if.sv ly_fifo.sv ly_ram_1r1w.sv ly_sched_build.sv ly_sched_jobs.sv ly_sched_dispatch.sv ly_sched_buf.sv ly_sched_view.sv ly_sched_ctx.sv ly_sched_fail.sv ly_sched_share.sv ly_sched.sv sched_formal.sv --top sched_formal
-short: read_slang -DLY_SMALL -DSCHED_COVER -DSCHED_COVER_SHORT ly_pkg.sv ly_uci_pkg.sv ly_cfg_if.sv ly_stat_if.sv ly_job_if.sv ly_tag_if.sv ly_cb_if.sv ly_ctl_if.sv ly_cursor_if.sv ly_sbdone_if.sv ly_result_if.sv ly_fifo.sv ly_ram_1r1w.sv ly_sched_build.sv ly_sched_jobs.sv ly_sched_dispatch.sv ly_sched_buf.sv ly_sched_view.sv ly_sched_ctx.sv ly_sched_fail.sv ly_sched_share.sv ly_sched.sv sched_formal.sv --top sched_formal
+prove: read_slang -DLY_SMALL ly_pkg.sv ly_uci_pkg.sv ly_cfg_if.sv ly_stat_if.sv ly_job_if.sv ly_tag_if.sv ly_cb_if.sv ly_ctl_if.sv ly_cursor_if.sv ly_sbdone_if.sv ly_harq_lookup_if.sv ly_result_if.sv ly_fifo.sv ly_ram_1r1w.sv ly_sched_build.sv ly_sched_jobs.sv ly_sched_dispatch.sv ly_sched_buf.sv ly_sched_view.sv ly_sched_ctx.sv ly_sched_fail.sv ly_sched_share.sv ly_sched.sv sched_formal.sv --top sched_formal
+long: read_slang -DLY_SMALL -DSCHED_COVER ly_pkg.sv ly_uci_pkg.sv ly_cfg_if.sv ly_stat_if.sv ly_job_if.sv ly_tag_if.sv ly_cb_if.sv ly_ctl_if.sv ly_cursor_if.sv ly_sbdone_if.sv ly_harq_lookup_if.sv ly_result_if.sv ly_fifo.sv ly_ram_1r1w.sv ly_sched_build.sv ly_sched_jobs.sv ly_sched_dispatch.sv ly_sched_buf.sv ly_sched_view.sv ly_sched_ctx.sv ly_sched_fail.sv ly_sched_share.sv ly_sched.sv sched_formal.sv --top sched_formal
+short: read_slang -DLY_SMALL -DSCHED_COVER -DSCHED_COVER_SHORT ly_pkg.sv ly_uci_pkg.sv ly_cfg_if.sv ly_stat_if.sv ly_job_if.sv ly_tag_if.sv ly_cb_if.sv ly_ctl_if.sv ly_cursor_if.sv ly_sbdone_if.sv ly_harq_lookup_if.sv ly_result_if.sv ly_fifo.sv ly_ram_1r1w.sv ly_sched_build.sv ly_sched_jobs.sv ly_sched_dispatch.sv ly_sched_buf.sv ly_sched_view.sv ly_sched_ctx.sv ly_sched_fail.sv ly_sched_share.sv ly_sched.sv sched_formal.sv --top sched_formal
 prep -flatten -top sched_formal
 cover_eviction: select -assert-count 1 */cover_eviction
 cover_eviction: chformal -cover -remove */t:$check */cover_eviction %d
@@ -50,6 +50,7 @@ opt -fast
 ../../../rtl/ly_ctl_if.sv
 ../../../rtl/ly_cursor_if.sv
 ../../../rtl/ly_sbdone_if.sv
+../../../rtl/ly_harq_lookup_if.sv
 ../../../rtl/ly_result_if.sv
 ../../../rtl/ly_fifo.sv
 ../../../rtl/ly_ram_1r1w.sv

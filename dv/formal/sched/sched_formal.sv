@@ -35,6 +35,7 @@ module sched_formal
     input logic [CTX_ALL-1:0] decode_finish,
     input logic [CTX_ALL-1:0] stop_finish,
     input logic fail_ready,
+    input logic lookup_flush,
     input logic [ACTIVE_UES-1:0] free_go,
     input logic layer_go,
     input logic [GCTX_W-1:0] layer_pick,
@@ -59,6 +60,7 @@ module sched_formal
   ly_cursor_if start_cursor ();
   ly_cursor_if reload_cursor ();
   ly_sbdone_if sbdone ();
+  ly_harq_lookup_if lookup ();
 
   logic rst_n;
 
@@ -79,7 +81,8 @@ module sched_formal
       .fail(fail),
       .start_cursor(start_cursor),
       .reload_cursor(reload_cursor),
-      .sbdone(sbdone)
+      .sbdone(sbdone),
+      .lookup(lookup)
   );
 
   // No start cursors
@@ -93,6 +96,21 @@ module sched_formal
   assign sbdone.err = ERR_NONE;
   assign start_cursor.buffer = '0;
   assign start_cursor.cursor = '0;
+
+  // HARQ lookups at a job's start, answered three cycles later with any flush
+  logic [2:0] answer_valid;
+  logic [TAG_W-1:0] answer_tag[3];
+
+  always_ff @(posedge clk) begin
+    answer_valid <= rst_n ? {answer_valid[1:0], lookup.req_valid} : '0;
+    answer_tag[0] <= lookup.req_tag;
+    answer_tag[1] <= answer_tag[0];
+    answer_tag[2] <= answer_tag[1];
+  end
+
+  assign lookup.rsp_valid = answer_valid[2];
+  assign lookup.rsp_tag = answer_tag[2];
+  assign lookup.rsp_flush = lookup_flush;
 
   // Reset in the first cycle only
   logic [1:0] start = '0;

@@ -16,8 +16,8 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-flags: read_slang -DLY_SMALL ly_pkg.sv ly_uci_pkg.sv ly_cfg_if.sv ly_stat_if.sv ly_job_if.sv ly_tag_if.sv ly_cb_if.sv ly_ctl_if.sv ly_cursor_if.sv ly_sbdone_if.sv ly_result_if.sv ly_fifo.sv ly_ram_1r1w.sv ly_sched_build.sv ly_sched_jobs.sv ly_sched_dispatch.sv ly_sched_buf.sv ly_sched_view.sv ly_sched_ctx.sv ly_sched_fail.sv ly_sched_share.sv ly_sched.sv sched_state_formal.sv --top sched_state_formal
-order: read_slang -DLY_SMALL -DSCHED_ORDER ly_pkg.sv ly_uci_pkg.sv ly_cfg_if.sv ly_stat_if.sv ly_job_if.sv ly_tag_if.sv ly_cb_if.sv ly_ctl_if.sv ly_cursor_if.sv ly_sbdone_if.sv ly_result_if.sv ly_fifo.sv ly_ram_1r1w.sv ly_sched_build.sv ly_sched_jobs.sv ly_sched_dispatch.sv ly_sched_buf.sv ly_sched_view.sv ly_sched_ctx.sv ly_sched_fail.sv ly_sched_share.sv ly_sched.sv sched_state_formal.sv --top sched_state_formal
+flags: read_slang -DLY_SMALL ly_pkg.sv ly_uci_pkg.sv ly_cfg_if.sv ly_stat_if.sv ly_job_if.sv ly_tag_if.sv ly_cb_if.sv ly_ctl_if.sv ly_cursor_if.sv ly_sbdone_if.sv ly_harq_lookup_if.sv ly_result_if.sv ly_fifo.sv ly_ram_1r1w.sv ly_sched_build.sv ly_sched_jobs.sv ly_sched_dispatch.sv ly_sched_buf.sv ly_sched_view.sv ly_sched_ctx.sv ly_sched_fail.sv ly_sched_share.sv ly_sched.sv sched_state_formal.sv --top sched_state_formal
+order: read_slang -DLY_SMALL -DSCHED_ORDER ly_pkg.sv ly_uci_pkg.sv ly_cfg_if.sv ly_stat_if.sv ly_job_if.sv ly_tag_if.sv ly_cb_if.sv ly_ctl_if.sv ly_cursor_if.sv ly_sbdone_if.sv ly_harq_lookup_if.sv ly_result_if.sv ly_fifo.sv ly_ram_1r1w.sv ly_sched_build.sv ly_sched_jobs.sv ly_sched_dispatch.sv ly_sched_buf.sv ly_sched_view.sv ly_sched_ctx.sv ly_sched_fail.sv ly_sched_share.sv ly_sched.sv sched_state_formal.sv --top sched_state_formal
 prep -flatten -top sched_state_formal
 memory_map
 opt -fast
@@ -36,6 +36,7 @@ opt -fast
 ../../../rtl/ly_ctl_if.sv
 ../../../rtl/ly_cursor_if.sv
 ../../../rtl/ly_sbdone_if.sv
+../../../rtl/ly_harq_lookup_if.sv
 ../../../rtl/ly_result_if.sv
 ../../../rtl/ly_fifo.sv
 ../../../rtl/ly_ram_1r1w.sv

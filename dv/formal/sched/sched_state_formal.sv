@@ -33,7 +33,10 @@ module sched_state_formal
     input logic layer_valid,
     input logic [GCTX_W-1:0] layer_ctx,
     input logic [LAYER_COST_W-1:0] layer_cost,
-    input logic fail_ready
+    input logic fail_ready,
+    input logic lookup_valid,
+    input logic [TAG_W-1:0] lookup_tag,
+    input logic lookup_flush
 );
 
   localparam logic [2:0] BUF_FREE = 3'd0;
@@ -56,6 +59,7 @@ module sched_state_formal
   ly_cursor_if start_cursor ();
   ly_cursor_if reload_cursor ();
   ly_sbdone_if sbdone ();
+  ly_harq_lookup_if lookup ();
 
   logic rst_n;
 
@@ -74,7 +78,8 @@ module sched_state_formal
       .fail(fail),
       .start_cursor(start_cursor),
       .reload_cursor(reload_cursor),
-      .sbdone(sbdone)
+      .sbdone(sbdone),
+      .lookup(lookup)
   );
 
   // No start cursors
@@ -88,6 +93,11 @@ module sched_state_formal
   assign sbdone.err = ERR_NONE;
   assign start_cursor.buffer = '0;
   assign start_cursor.cursor = '0;
+
+  // Answers of HARQ lookups are free
+  assign lookup.rsp_valid = lookup_valid;
+  assign lookup.rsp_tag = lookup_tag;
+  assign lookup.rsp_flush = lookup_flush;
 
   // Reset in the first cycle only
   logic started = 1'b0;

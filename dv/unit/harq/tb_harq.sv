@@ -32,6 +32,7 @@ module tb_harq;
   ly_wr_if sb_wr ();
   ly_load_if load ();
   ly_sbdone_if sbdone ();
+  ly_harq_lookup_if lookup ();
   ly_ctl_if ctl ();
   ly_rd_if desc_rd ();
   ly_rd_if llr_rd ();
@@ -48,6 +49,7 @@ module tb_harq;
       .wr(sb_wr),
       .load(load),
       .sbdone(sbdone),
+      .lookup(lookup),
       .ctl(ctl)
   );
 
@@ -240,6 +242,46 @@ module tb_harq;
     sbdone.room <= !rst_n || (pair_open < PAIR_ROOM && !room_closed);
   end
 
+  // Lookups at a job's start, as the scheduler makes them before the job's
+  // first block. A block handed over right after a reset has none.
+  localparam int LOOKUP_ANSWER = 3;
+  bit looked_up[JOBS];
+  int start_lookups;
+  int start_flushes;
+
+  initial lookup.req_valid = 1'b0;
+
+  task automatic start_lookup(input cb_t cb, input int unsigned exp_flush);
+    if (looked_up[cb.tag]) return;
+    looked_up[cb.tag] = 1;
+    if (!rst_n) return;
+    @(negedge clk);
+    lookup.req_valid = 1'b1;
+    lookup.req_tag = cb.tag;
+    lookup.req_ue = cb.ue;
+    lookup.req_harq = cb.harq;
+    lookup.req_shape = '{
+        ndi: cb.ndi,
+        bg2: cb.bg2,
+        zc: cb.zc,
+        c: cb.c,
+        ncb: cb.ncb,
+        sb_base: cb.sb_base[ADDR_W-1:5],
+        sb_offset: cb.sb_offset[31:5],
+        sb_format: cb.sb_format
+    };
+    @(negedge clk);
+    lookup.req_valid = 1'b0;
+    repeat (LOOKUP_ANSWER - 1) @(negedge clk);
+    if (lookup.rsp_valid !== 1'b1 || lookup.rsp_tag !== cb.tag || lookup.rsp_flush !== exp_flush[0]) begin
+      $display("FAIL: start lookup of tag %0d answered valid %0d tag %0d flush %0d, expected flush %0d", cb.tag, lookup.rsp_valid,
+               lookup.rsp_tag, lookup.rsp_flush, exp_flush);
+      failures++;
+    end
+    start_lookups++;
+    if (lookup.rsp_flush === 1'b1) start_flushes++;
+  endtask
+
   // Job ends, as the result writer gives them once the job's reports are in
   initial sbdone.end_valid = 1'b0;
 
@@ -264,6 +306,9 @@ module tb_harq;
     sbdone.end_clean = clean[0];
     @(negedge clk);
     sbdone.end_valid = 1'b0;
+    looked_up[tag] = 0;
+    // The scheduler starts the next job on the process only after this job's completion
+    repeat (4) @(negedge clk);
   endtask
 
   always @(posedge clk) begin
@@ -434,6 +479,7 @@ module tb_harq;
     void'($fscanf(fd, "%h %h %h %h %h %h %h %h %h %h", exp_err, exp_layers, exp_done, exp_report, exp_report_err, exp_combined, exp_flush,
                   exp_reloaded, exp_read_beats, exp_write_beats));
     if (exp_report != 0) expected_reports.push_back('{tag: int'(cb.tag), cb: int'(cb.cb), err: exp_report_err});
+    if (!cb.reload && field[23] == 0) start_lookup(cb, exp_flush);
 
     // Hand the block over, in the first cycle after reset when one is pending
     ctx_mem.delete();
@@ -513,6 +559,7 @@ module tb_harq;
       rst_n = 1'b0;
       repeat (4) @(negedge clk);
       expected_reports.delete();
+      for (int t = 0; t < JOBS; t++) looked_up[t] = 0;
       release_pending = 1'b1;
       void'($fscanf(fd, "%s", label));
       void'($fscanf(fd, "%h", count));
@@ -744,6 +791,11 @@ module tb_harq;
     drain_reports();
     $display("%0d blocks, %0d soft-buffer reports, %0d first loads, %0d cycles waiting for pairing room, %0d cycles in reset", blocks, report_count,
              starts, room_waits, reset_cycles);
+    $display("%0d jobs looked up at their start, %0d of them flushed", start_lookups, start_flushes);
+    if (start_lookups == 0 || start_flushes == 0) begin
+      $display("FAIL: no job, or no flushed job, was looked up at its start");
+      failures++;
+    end
     if (room_waits == 0) begin
       $display("FAIL: no first load waited for pairing room");
       failures++;

@@ -26,6 +26,7 @@ module tb_sched;
   ly_cursor_if start_cursor ();
   ly_cursor_if reload_cursor ();
   ly_sbdone_if sbdone ();
+  ly_harq_lookup_if lookup ();
 
   ly_sched dut (
       .clk(clk),
@@ -42,7 +43,8 @@ module tb_sched;
       .fail(fail),
       .start_cursor(start_cursor),
       .reload_cursor(reload_cursor),
-      .sbdone(sbdone)
+      .sbdone(sbdone),
+      .lookup(lookup)
   );
 
   // Circulants of one refill at weight 1. The share windows below are counted
@@ -229,6 +231,7 @@ module tb_sched;
 
   // First load report of each job, which carries the job's flush flag
   int reported_at[JOBS];
+  bit looked_up[JOBS];
   int flush_flagged_llr;
   int flush_flagged_deadline;
   int flush_unknown;
@@ -269,6 +272,7 @@ module tb_sched;
     j.sb_fail = (sb_fail_pct != 0) && ($urandom_range(99) < sb_fail_pct);
     jobs[tag] = j;
     tag_busy[tag] = 1;
+    looked_up[tag] = 0;
     results[tag] = 0;
     first_dispatch_at[tag] = -1;
     reported_at[tag] = -1;
@@ -324,6 +328,53 @@ module tb_sched;
     @(negedge clk);
     job.valid = 1'b0;
   endtask
+
+  // HARQ unit's lookup at a job's start. It answers three cycles after the
+  // request, as ly_harq does, with the job's flush flag. A job is looked up
+  // once, and never while an earlier job on its process is open.
+  localparam int LOOKUP_DELAY = 3;
+  logic answer_valid[LOOKUP_DELAY];
+  logic [TAG_W-1:0] answer_tag[LOOKUP_DELAY];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int k = 0; k < LOOKUP_DELAY; k++) answer_valid[k] <= 1'b0;
+    end else begin
+      answer_valid[0] <= lookup.req_valid;
+      answer_tag[0] <= lookup.req_tag;
+      for (int k = 1; k < LOOKUP_DELAY; k++) begin
+        answer_valid[k] <= answer_valid[k-1];
+        answer_tag[k] <= answer_tag[k-1];
+      end
+      if (lookup.req_valid) begin
+        tjob_t j;
+        int t;
+        t = int'(lookup.req_tag);
+        j = jobs[t];
+        if (!tag_busy[t] || looked_up[t]) begin
+          $display("FAIL: lookup of tag %0d, which is %s", t, tag_busy[t] ? "looked up already" : "free");
+          errors++;
+        end
+        if (int'(lookup.req_ue) != j.ue || int'(lookup.req_harq) != j.harq || int'(lookup.req_shape.ncb) != j.ncb || lookup.req_shape.c != C_W'(j.c)
+            || lookup.req_shape.zc != 9'd384 || lookup.req_shape.ndi != 1'b1 || lookup.req_shape.sb_format != j.sb4
+            || longint'(lookup.req_shape.sb_base) != (j.sb_base >> 5) || int'(lookup.req_shape.sb_offset) != (j.sb_offset >> 5)) begin
+          $display("FAIL: lookup of tag %0d with UE %0d, process %0d or shape other than its job's", t, lookup.req_ue, lookup.req_harq);
+          errors++;
+        end
+        for (int o = 0; o < JOBS; o++) begin
+          if (o != t && tag_busy[o] && looked_up[o] && jobs[o].ue == j.ue && jobs[o].harq == j.harq) begin
+            $display("FAIL: lookup of tag %0d while tag %0d on the same process is open", t, o);
+            errors++;
+          end
+        end
+        looked_up[t] = 1;
+      end
+    end
+  end
+
+  assign lookup.rsp_valid = answer_valid[LOOKUP_DELAY-1];
+  assign lookup.rsp_tag = answer_tag[LOOKUP_DELAY-1];
+  assign lookup.rsp_flush = jobs[answer_tag[LOOKUP_DELAY-1]].flush;
 
   // Expected record of a fresh dispatch
   task automatic check_cb(cb_t cb);
@@ -866,20 +917,17 @@ module tb_sched;
           errors++;
         end
         if (fail.result.error == ERR_DEADLINE) deadline_fails++;
-        // Once a load report of the job has given its flush flag, every record
-        // of the job formed from then on carries it. Before that the scheduler
-        // can't know it.
+        // Every record of a flushed job carries the flag, also one formed
+        // before any load report of the job
         if (jobs[fail.tag].flush) begin
+          if (!fail.result.flush_warn) begin
+            $display("FAIL: fail record of tag %0d CB %0d, error %s, without the flush flag of its job", fail.tag, fail.cb,
+                     fail.result.error.name());
+            errors++;
+          end
           if (reported_at[fail.tag] >= 0 && reported_at[fail.tag] <= pushed_at) begin
-            if (!fail.result.flush_warn) begin
-              $display("FAIL: fail record of tag %0d CB %0d, error %s, without the flush flag of its job", fail.tag, fail.cb,
-                       fail.result.error.name());
-              errors++;
-            end else if (fail.result.error == ERR_LLR_READ) begin
-              flush_flagged_llr++;
-            end else if (fail.result.error == ERR_DEADLINE) begin
-              flush_flagged_deadline++;
-            end
+            if (fail.result.error == ERR_LLR_READ) flush_flagged_llr++;
+            else if (fail.result.error == ERR_DEADLINE) flush_flagged_deadline++;
           end else begin
             flush_unknown++;
             if (!fail.result.flush_warn) flush_early_missing++;
@@ -1138,7 +1186,10 @@ module tb_sched;
   task automatic do_reset();
     rst_n = 1'b0;
     job.valid = 1'b0;
-    for (int t = 0; t < JOBS; t++) tag_busy[t] = 0;
+    for (int t = 0; t < JOBS; t++) begin
+      tag_busy[t]  = 0;
+      looked_up[t] = 0;
+    end
     for (int u = 0; u < UES; u++) begin
       weight[u] = 1;
       arrival_count[u] = 0;

@@ -24,6 +24,7 @@ module tb_sched_mut;
   ly_cursor_if start_cursor ();
   ly_cursor_if reload_cursor ();
   ly_sbdone_if sbdone ();
+  ly_harq_lookup_if lookup ();
 
   ly_sched dut (
       .clk(clk),
@@ -40,11 +41,27 @@ module tb_sched_mut;
       .fail(fail),
       .start_cursor(start_cursor),
       .reload_cursor(reload_cursor),
-      .sbdone(sbdone)
+      .sbdone(sbdone),
+      .lookup(lookup)
   );
 
   // No start cursors
   assign start_cursor.valid  = 1'b0;
+
+  // HARQ lookups at a job's start, answered three cycles later without a flush
+  logic [2:0] answer_valid;
+  logic [TAG_W-1:0] answer_tag[3];
+
+  always @(posedge clk) begin
+    answer_valid <= rst_n ? {answer_valid[1:0], lookup.req_valid} : '0;
+    answer_tag[0] <= lookup.req_tag;
+    answer_tag[1] <= answer_tag[0];
+    answer_tag[2] <= answer_tag[1];
+  end
+
+  assign lookup.rsp_valid = answer_valid[2];
+  assign lookup.rsp_tag = answer_tag[2];
+  assign lookup.rsp_flush = 1'b0;
 
   // Every soft-buffer report of a first load is clean and comes with the end of its second phase
   assign sbdone.valid = loaded.valid && loaded.ready && !loaded.cb.reload;
