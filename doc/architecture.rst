@@ -230,6 +230,13 @@ flags. Blocks of a job arrive in index order, so a gap in the indices means a
 block was lost in the first load phase. The last block stores the entry once
 every write of the job has returned OKAY and no block was missing or failed.
 
+The table has a second read port for the scheduler's lookup at a job's start.
+It is a copy of the RAM without the fill lengths, written with every store. A
+job only starts once every earlier job on its process has completed, so the
+entry read then is the one that the job's first block finds in phase 2. We
+repeat the same compare of NDI, shape and format on the copy, and the bound
+checker asserts that both lookups give the same flush.
+
 ly_harq never sees a code block that was lost before phase 2, so on its own it
 can't tell when a job that lost its last block is over. ly_wr therefore ends
 every job that was not rejected as it builds the completion entry, with the
@@ -935,14 +942,16 @@ ly_sched_share holds the credit counters and drives the hold. ly_sched connects
 them by name, and each has its own bound checker.
 
 A fail record has zero iterations, weight 0xFFFF and its pass, CRC24B,
-combined and reload bits clear. Only ly_harq looks up the job's process, so
-ly_sched_fail keeps a per-tag copy of the flush flag from the job's load
-reports and puts it into each record as the record enters the queue. The
-copy is cleared when a new job takes the tag. Records of a job none of whose
-code blocks has come back from its second load phase therefore go without the
-flag. The unloader clears the same bits as the fail records when a code block
-ends with zero iterations, for example when the deadline stop reaches it
-during its reload.
+combined and reload bits clear. At a job's first head action (a dispatch or
+a deadline step) ly_sched_jobs reads the job's shape from a small per-tag RAM
+and sends it to ly_harq, which answers with the job's flush flag five cycles
+after the action. ly_sched_fail keeps the answer per tag and clears it when a
+new job takes the tag. A deadline step can form a record in the cycle of the
+action itself, so the flag is added as a record leaves the fail queue, and a
+record whose job has no answer yet waits at the head of the queue. The
+unloader clears the same bits as the fail records when a code block ends with
+zero iterations, for example when the deadline stop reaches it during its
+reload.
 
 Counter 0x0058 is counted by ly_wr, which forms every status record one a
 cycle, once for each record whose error is DEADLINE. The scheduler's stop

@@ -1139,7 +1139,10 @@ fill length ``L``. A job is new data when its NDI differs from the stored one,
 when no valid buffer is stored, or when the shape or the format differs. A
 valid buffer with the same NDI and another shape or format is a retransmission
 that can't be combined, so it also sets the flush flag in every status record
-of the job. New data takes ``L_old = 0``. A retransmission takes ``L_old = L``
+of the job. The stored entry is compared when the job starts, after every
+earlier job on the process has completed, so the flag is also set in the
+records of code blocks that fail or reach their deadline before their second
+load phase. New data takes ``L_old = 0``. A retransmission takes ``L_old = L``
 and its combined value at position ``p`` is ``sat(soft[p] + staged[p])`` with
 saturation to -127 to 127, where ``soft[p]`` reads as zero at and beyond
 ``L_old`` and, in the 4-bit format, is the level of the stored nibble. The
