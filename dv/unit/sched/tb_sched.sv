@@ -920,7 +920,7 @@ module tb_sched;
         // Every record of a flushed job carries the flag, also one formed
         // before any load report of the job
         if (jobs[fail.tag].flush) begin
-          if (!fail.result.flush_warn) begin
+          if (fail.result.flush_warn !== 1'b1) begin
             $display("FAIL: fail record of tag %0d CB %0d, error %s, without the flush flag of its job", fail.tag, fail.cb,
                      fail.result.error.name());
             errors++;
@@ -930,9 +930,9 @@ module tb_sched;
             else if (fail.result.error == ERR_DEADLINE) flush_flagged_deadline++;
           end else begin
             flush_unknown++;
-            if (!fail.result.flush_warn) flush_early_missing++;
+            if (fail.result.flush_warn !== 1'b1) flush_early_missing++;
           end
-        end else if (fail.result.flush_warn) begin
+        end else if (fail.result.flush_warn !== 1'b0) begin
           $display("FAIL: fail record of tag %0d CB %0d carries a flush flag its job does not have", fail.tag, fail.cb);
           errors++;
         end
@@ -2955,6 +2955,14 @@ module tb_sched;
     p1_max = 3000;
     send(5, 2, 2, 500, 100, tag);
     wait_done("flush early, deadline in phase 1");
+    p1_min = 5;
+    p1_max = 30;
+    // The second job's deadline passes while it waits behind the first on the
+    // same process, so its first head action is a deadline step, whose record
+    // is formed before the lookup's answer
+    send(6, 1, 3, 400000, 3000, tag);
+    send(6, 2, 3, 200, 100, tag);
+    wait_done("flush early, deadline behind an earlier job");
     $display("flush early: %0d records of flushed jobs formed before any load report, %0d of them without the flag", flush_unknown,
              flush_early_missing);
     if (flush_unknown < 5 || flush_early_missing != 0) begin
