@@ -49,18 +49,6 @@ module ly_harq
     logic [NCB_W-1:0] fill;
   } entry_t;
 
-  // An entry without its fill, the part that the lookup at a job's start
-  // reads. The fields and their order must stay those of entry_t.
-  typedef struct packed {
-    logic ndi;
-    logic bg2;
-    logic [ZC_W-1:0] zc;
-    logic [C_W-1:0] c;
-    logic [NCB_W-1:0] ncb;
-    logic [ADDR_W-6:0] sb_start;
-    logic sb_format;
-  } key_t;
-
   typedef struct packed {
     logic last;
     logic ok;
@@ -174,8 +162,10 @@ module ly_harq
   assign table_rd = (state == LOOKUP) && first;
   assign table_clear = (state == LOOKUP_DATA) && first;
 
+  logic start_rd;
+  logic [INDEX_W-1:0] start_index;
   logic start_table_valid;
-  key_t start_table_key;
+  harq_key_t start_table_key;
 
   // Job ends from the writer
   logic end_valid;
@@ -196,7 +186,7 @@ module ly_harq
 
   ly_harq_table #(
       .ENTRY_W($bits(entry_t)),
-      .START_W($bits(key_t))
+      .START_W($bits(harq_key_t))
   ) u_table (
       .clk(clk),
       .rst_n(rst_n),
@@ -204,8 +194,8 @@ module ly_harq
       .rd_index(cb_index),
       .rd_valid(table_valid),
       .rd_entry(table_entry),
-      .start_rd_en(lookup.req_valid),
-      .start_rd_index({lookup.req_ue, lookup.req_harq}),
+      .start_rd_en(start_rd),
+      .start_rd_index(start_index),
       .start_rd_valid(start_table_valid),
       .start_rd_entry(start_table_key),
       .clear(table_clear),
@@ -242,48 +232,16 @@ module ly_harq
   assign shape_flush = stored_valid && (stored_entry.ndi == cb.ndi) && !(same_shape && same_format);
   assign lookup_old = retransmission ? stored_entry.fill : '0;
 
-  // Lookup at a job's start, the same compare over three stages: request,
-  // registered entry and start address, answer
-  logic start_valid[2];
-  logic [TAG_W-1:0] start_tag[2];
-  harq_shape_t start_shape;
-  logic start_stored_valid;
-  key_t start_stored;
-  key_t start_job;
-  logic start_flush;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      start_valid[0] <= 1'b0;
-      start_valid[1] <= 1'b0;
-      lookup.rsp_valid <= 1'b0;
-    end else begin
-      start_valid[0] <= lookup.req_valid;
-      start_valid[1] <= start_valid[0];
-      lookup.rsp_valid <= start_valid[1];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    start_tag[0] <= lookup.req_tag;
-    start_shape <= lookup.req_shape;
-    start_tag[1] <= start_tag[0];
-    start_job <= '{
-        ndi: start_shape.ndi,
-        bg2: start_shape.bg2,
-        zc: start_shape.zc,
-        c: start_shape.c,
-        ncb: start_shape.ncb,
-        sb_start: start_shape.sb_base + (ADDR_W - 5)'(start_shape.sb_offset),
-        sb_format: start_shape.sb_format
-    };
-    start_stored_valid <= start_table_valid;
-    start_stored <= start_table_key;
-    lookup.rsp_tag <= start_tag[1];
-    lookup.rsp_flush <= start_flush;
-  end
-
-  assign start_flush = start_stored_valid && (start_stored.ndi == start_job.ndi) && (start_stored != start_job);
+  // Lookup at a job's start
+  ly_harq_start u_start (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lookup(lookup),
+      .table_rd(start_rd),
+      .table_index(start_index),
+      .table_valid(start_table_valid),
+      .table_key(start_table_key)
+  );
 
   logic [NCB_W-1:0] lookup_new;
 

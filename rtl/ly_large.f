@@ -34,6 +34,7 @@ ly_top.sv
 ly_ctx.sv
 ly_fifo.sv
 ly_harq.sv
+ly_harq_start.sv
 ly_harq_combine.sv
 ly_harq_col.sv
 ly_harq_rd.sv

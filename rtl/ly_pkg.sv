@@ -245,6 +245,19 @@ package ly_pkg;
     logic sb_format;
   } harq_shape_t;
 
+  // A pointer-table entry without its fill, as the lookup at a job's start
+  // reads it. The fields and their order must stay the leading ones of the
+  // HARQ unit's table entry.
+  typedef struct packed {
+    logic ndi;
+    logic bg2;
+    logic [ZC_W-1:0] zc;
+    logic [C_W-1:0] c;
+    logic [NCB_W-1:0] ncb;
+    logic [ADDR_W-6:0] sb_start;
+    logic sb_format;
+  } harq_key_t;
+
   // One code block on its way through the load path and the engine
   typedef struct packed {
     logic [TAG_W-1:0] tag;
