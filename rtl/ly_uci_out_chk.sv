@@ -34,6 +34,8 @@ module ly_uci_out_chk
     input logic block_open,
     input logic append,
     input logic [CLASS_W-1:0] append_class,
+    input logic [CLASS_W-1:0] drain_last,
+    input logic [CLASS_W-1:0] pick_class,
     input logic [BEAT_ADDR_W-1:0] append_addr,
     input logic [BEAT_BYTES-1:0] append_strb,
     input logic buf_full,
@@ -152,6 +154,12 @@ module ly_uci_out_chk
   w_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) read_pending |-> wdata_room);
 
+  // The class tables have OUT_CLASSES rows and a wider index, whose rows past
+  // them read x in the RTL. The layout's equivalence proof relies on it.
+  class_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (drain_last < CLASS_W'(OUT_CLASSES)) && (pick_class < CLASS_W'(OUT_CLASSES)) && (append_class < CLASS_W'(OUT_CLASSES)));
+
 endmodule
 
 bind ly_uci_wr ly_uci_out_chk u_ly_uci_out_chk (
@@ -183,6 +191,8 @@ bind ly_uci_wr ly_uci_out_chk u_ly_uci_out_chk (
     .block_open(block_open),
     .append(append),
     .append_class(drain_class),
+    .drain_last(drain_last),
+    .pick_class(u_buf.pick_q),
     .append_addr(slot_beat[drain_class].addr),
     .append_strb(slot_beat[drain_class].strb),
     .buf_full(drain_any && !buf_ready),
