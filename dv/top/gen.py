@@ -3136,6 +3136,203 @@ def flush_fail_records(case):
     case.finish()
 
 
+FLUSH_SHAPE = dict(qm=2, g=3 * 1376 * 2, snr=8)
+FLUSH_NCB = 4096
+# Soft-buffer write latency, with stalled write data, that keeps the second load phases open while a failed
+# block's record forms
+FLUSH_SB_WRITE_LATENCY = 1500
+# Deadline of a job and of the one it waits behind on the same process, and the result latency that holds the
+# earlier job unfinished well past that deadline once its code blocks have decoded
+WAIT_DEADLINE = 1500
+WAIT_RESULT_LATENCY = 3000
+
+
+def check_flags(case, ue, wanted):
+    """Stop unless the model gives each job's records the combined and flush flags and the errors named."""
+    for sequence, want in wanted.items():
+        seen = [(record.combined, record.flushed, record.error) for record in case.model.records[(ue.number, sequence)]]
+        if seen != want:
+            raise RuntimeError(f"job {sequence}: records {seen}, expected {want}")
+
+
+def first_llr_line(descriptor, index):
+    """The first line of code block index's LLRs that no other block reads."""
+    start = descriptor.llr_addr + sum(descriptor.e_of(i) for i in range(index))
+    return error_line((start + LINE - 1) & ~(LINE - 1) if index else start)
+
+
+def flush_llr_errors(case):
+    """LLR read errors in flushed jobs, on code block 1 alone and on every code block, beside jobs that don't flush.
+
+    The errors sit on the first line that only the block reads, and stalled write data keeps the other blocks in
+    their second load phase, so a failed block's record forms before any block of its job has been loaded.
+    """
+    case.watchdog = 800_000
+    case.start()
+    ue = case.add_ue(5)
+    tbs = {harq: case.new_tb(1, 64, 1376, c=3) for harq in (4, 5, 6, 7)}
+    for harq, tb in tbs.items():
+        case.post(ue, tb, harq=harq, ndi=0, **FLUSH_SHAPE)
+    case.doorbell(ue)
+    case.sync()
+
+    # Another Ncb under the same NDI flushes, the same shape combines and a new NDI is new data
+    quiet_memory(case)
+    case.cmd(f"stall 0 0 0 {STOP_W_STALL} 0")
+    case.cmd(f"latid {ID_SB_WRITE} {FLUSH_SB_WRITE_LATENCY} {FLUSH_SB_WRITE_LATENCY}")
+    jobs = {
+        4: case.post(ue, tbs[4], rv=2, ncb=FLUSH_NCB, harq=4, ndi=0, **FLUSH_SHAPE),
+        5: case.post(ue, tbs[5], rv=2, ncb=FLUSH_NCB, harq=5, ndi=0, **FLUSH_SHAPE),
+        6: case.post(ue, tbs[6], rv=2, harq=6, ndi=0, **FLUSH_SHAPE),
+        7: case.post(ue, case.new_tb(1, 64, 1376, c=3), harq=7, ndi=1, **FLUSH_SHAPE),
+    }
+    failing = {4: (1,), 5: (0, 1, 2), 6: (1,), 7: (1,)}
+    events = {}
+    for position, (harq, descriptor) in enumerate(jobs.items()):
+        for index in failing[harq]:
+            response = RESP_DECERR if index == 2 else RESP_SLVERR
+            case.cmd(f"errr {first_llr_line(descriptor, index)} 1 {response} {ID_LLR} 1")
+            events[("llr_read", ue.number, 4 + position, index)] = True
+    case.doorbell(ue)
+    case.sync(events=events)
+    case.cmd("errclr")
+    case.cmd("stall 0 0 0 0 0")
+    case.cmd(f"latid {ID_SB_WRITE} -1 -1")
+    case.expect_reg(block.REG_IRQ_STATUS)
+    case.write(block.REG_IRQ_STATUS, 0x10)
+
+    # The failed job left no valid buffer, so the same NDI with the first Ncb is new data without the flag
+    case.post(ue, tbs[4], harq=4, ndi=0, **FLUSH_SHAPE)
+    case.doorbell(ue)
+    case.finish()
+
+    llr, none = block.ERR_LLR_READ, block.ERR_NONE
+    check_flags(case, ue, {
+        4: [(False, True, none), (False, True, llr), (False, True, none)],
+        5: [(False, True, llr)] * 3,
+        6: [(True, False, none), (False, False, llr), (True, False, none)],
+        7: [(False, False, none), (False, False, llr), (False, False, none)],
+        8: [(False, False, none)] * 3,
+    })
+
+
+def flush_deadline_waiting(case):
+    """Deadlines that pass while a job waits behind an earlier job of its UE and HARQ process.
+
+    A job's deadline can't be earlier than that of the unfinished job before it, so both share one deadline. The
+    earlier job decodes well before it, and slow result writes keep that job unfinished until long after it, so
+    the later job's code blocks never start and every one gets a DEADLINE record. Its flush flag follows the
+    stored buffer of the earlier job: set for another Ncb under the same NDI, clear for the same shape or a new NDI.
+    """
+    case.watchdog = 800_000
+    case.start()
+    quiet_memory(case)
+    ue = case.add_ue(9)
+    shape = dict(qm=2, g=2 * 1376 * 2, snr=10)
+    plans = ((2, dict(rv=2, ncb=FLUSH_NCB, ndi=0)), (3, dict(rv=2, ndi=0)), (8, dict(ndi=1)))
+    for harq, later in plans:
+        tb = case.new_tb(1, 64, 1376, c=2)
+        case.post(ue, tb, harq=harq, ndi=0, deadline=WAIT_DEADLINE, **shape)
+        waiting = case.post(ue, tb if later["ndi"] == 0 else case.new_tb(1, 64, 1376, c=2), harq=harq,
+                            deadline=WAIT_DEADLINE, **later, **shape)
+        sequence = case.model.ues[ue.number].fetched + 1
+        case.cmd(f"latid {ID_RESULT} {WAIT_RESULT_LATENCY} {WAIT_RESULT_LATENCY}")
+        case.cmd(f"beats {ID_LLR} {waiting.llr_addr & ~(LINE - 1):x} {ue.llr:x}")
+        case.doorbell(ue)
+        case.sync(events={("deadline", ue.number, sequence, index): "waiting" for index in range(2)})
+        case.cmd("beatcheck 0")
+        case.cmd(f"latid {ID_RESULT} -1 -1")
+    case.finish()
+
+    none, late = block.ERR_NONE, block.ERR_DEADLINE
+    check_flags(case, ue, {
+        0: [(False, False, none)] * 2,
+        1: [(False, True, late)] * 2,
+        2: [(False, False, none)] * 2,
+        3: [(False, False, late)] * 2,
+        4: [(False, False, none)] * 2,
+        5: [(False, False, late)] * 2,
+    })
+
+
+def flush_format_change(case):
+    """A flush by a changed soft-buffer format, with an LLR read error on code block 0, beside jobs that don't flush."""
+    case.watchdog = 800_000
+    case.start()
+    ue = case.add_ue(6)
+    tbs = {harq: case.new_tb(1, 64, 1376, c=3) for harq in (1, 2, 3)}
+    for harq in (1, 3):
+        case.post(ue, tbs[harq], harq=harq, ndi=0, **FLUSH_SHAPE)
+    case.doorbell(ue)
+    case.sync()
+    case.set_format(ue, FOUR)
+    case.post(ue, tbs[2], harq=2, ndi=0, **FLUSH_SHAPE)
+    case.doorbell(ue)
+    case.sync()
+
+    # 8-bit buffer read as 4-bit flushes, a 4-bit one combines, and a new NDI is new data
+    jobs = [case.post(ue, tbs[1], rv=2, harq=1, ndi=0, **FLUSH_SHAPE),
+            case.post(ue, tbs[2], rv=2, harq=2, ndi=0, **FLUSH_SHAPE),
+            case.post(ue, case.new_tb(1, 64, 1376, c=3), harq=3, ndi=1, **FLUSH_SHAPE)]
+    events = {}
+    for position, descriptor in enumerate(jobs):
+        case.cmd(f"errr {first_llr_line(descriptor, 0)} 1 {RESP_SLVERR} {ID_LLR} 1")
+        events[("llr_read", ue.number, 3 + position, 0)] = True
+    case.doorbell(ue)
+    case.sync(events=events)
+    case.cmd("errclr")
+    case.expect_reg(block.REG_IRQ_STATUS)
+    case.write(block.REG_IRQ_STATUS, 0x10)
+    case.finish()
+
+    llr, none = block.ERR_LLR_READ, block.ERR_NONE
+    check_flags(case, ue, {
+        3: [(False, True, llr), (False, True, none), (False, True, none)],
+        4: [(False, False, llr), (True, False, none), (True, False, none)],
+        5: [(False, False, llr), (False, False, none), (False, False, none)],
+    })
+
+
+def flush_window_move(case):
+    """A flush by a moved soft-buffer window, with an LLR read error on code block 0, beside jobs that don't flush.
+
+    The base moves by half a process's space. On one process the offset stays, so the buffer would start elsewhere
+    and the job flushes at the new start. On another the offset makes up for the move and the job combines.
+    """
+    case.watchdog = 800_000
+    case.start()
+    ue = case.add_ue(11)
+    home, home_limit = ue.sb_base, ue.sb_limit
+    half = HARQ_SPACE // 2
+    tbs = {harq: case.new_tb(1, 64, 1376, c=3) for harq in (1, 2, 3)}
+    for harq in tbs:
+        case.post(ue, tbs[harq], harq=harq, ndi=0, **FLUSH_SHAPE)
+    case.doorbell(ue)
+    case.sync()
+
+    move_window(case, ue, home + half, home_limit + half)
+    jobs = [case.post(ue, tbs[1], rv=2, harq=1, ndi=0, **FLUSH_SHAPE),
+            case.post(ue, tbs[2], rv=2, harq=2, ndi=0, sb_offset=2 * HARQ_SPACE - half, **FLUSH_SHAPE),
+            case.post(ue, case.new_tb(1, 64, 1376, c=3), harq=3, ndi=1, **FLUSH_SHAPE)]
+    events = {}
+    for position, descriptor in enumerate(jobs):
+        case.cmd(f"errr {first_llr_line(descriptor, 0)} 1 {RESP_DECERR} {ID_LLR} 1")
+        events[("llr_read", ue.number, 3 + position, 0)] = True
+    case.doorbell(ue)
+    case.sync(events=events)
+    case.cmd("errclr")
+    case.expect_reg(block.REG_IRQ_STATUS)
+    case.write(block.REG_IRQ_STATUS, 0x10)
+    case.finish()
+
+    llr, none = block.ERR_LLR_READ, block.ERR_NONE
+    check_flags(case, ue, {
+        3: [(False, True, llr), (False, True, none), (False, True, none)],
+        4: [(False, False, llr), (True, False, none), (True, False, none)],
+        5: [(False, False, llr), (False, False, none), (False, False, none)],
+    })
+
+
 RESIDENT_STEPS = 32
 RESIDENT_PHASE_STEP = 8
 # First deadline after the doorbell and its step, which cover the end of the write-back with the stop's lag
@@ -4320,6 +4517,10 @@ CASES = {
     "harq_stop_resume": harq_stop_resume,
     "record_stop_resident": record_stop_resident,
     "flush_fail_records": flush_fail_records,
+    "flush_llr_errors": flush_llr_errors,
+    "flush_deadline_waiting": flush_deadline_waiting,
+    "flush_format_change": flush_format_change,
+    "flush_window_move": flush_window_move,
     "deadline_count": deadline_count,
     "sb_write_evict": sb_write_evict,
     "reset_one_cycle": reset_one_cycle,
