@@ -3255,6 +3255,46 @@ def flush_deadline_waiting(case):
     })
 
 
+def flush_deadline_after_stop(case):
+    """A job with another Ncb under the same NDI waits behind a retransmission that its deadline stops in the load.
+
+    The stop leaves the process without a valid buffer, so the waiting job is new data, and its DEADLINE records
+    carry no flush flag although the buffer before the stop would have flushed it. Slow result writes keep the
+    stopped job unfinished while the waiting job's deadline passes.
+    """
+    case.watchdog = 800_000
+    case.start()
+    quiet_memory(case)
+    ue = case.add_ue(12)
+    shape = dict(qm=2, g=2 * 1376 * 2, snr=10)
+    tb = case.new_tb(1, 64, 1376, c=2)
+    case.post(ue, tb, harq=4, ndi=0, **shape)
+    case.doorbell(ue)
+    case.sync()
+
+    case.cmd(f"latid {ID_LLR} {WAIT_RESULT_LATENCY} {WAIT_RESULT_LATENCY}")
+    case.cmd(f"latid {ID_RESULT} {WAIT_RESULT_LATENCY} {WAIT_RESULT_LATENCY}")
+    case.post(ue, tb, rv=2, harq=4, ndi=0, deadline=FLUSH_DEADLINE, **shape)
+    waiting = case.post(ue, tb, rv=2, ncb=FLUSH_NCB, harq=4, ndi=0, deadline=FLUSH_DEADLINE, **shape)
+    case.cmd(f"beats {ID_LLR} {waiting.llr_addr & ~(LINE - 1):x} {ue.llr:x}")
+    case.doorbell(ue)
+    events = {("deadline", ue.number, 1, index): "loading" for index in range(2)}
+    events.update({("deadline", ue.number, 2, index): "waiting" for index in range(2)})
+    events.update({("open", ue.number, 1): [], ("open", ue.number, 2): [1]})
+    case.sync(events=events)
+    case.cmd("beatcheck 0")
+    case.cmd(f"latid {ID_LLR} -1 -1")
+    case.cmd(f"latid {ID_RESULT} -1 -1")
+    case.finish()
+
+    none, late = block.ERR_NONE, block.ERR_DEADLINE
+    check_flags(case, ue, {
+        0: [(False, False, none)] * 2,
+        1: [(False, False, late)] * 2,
+        2: [(False, False, late)] * 2,
+    })
+
+
 def flush_format_change(case):
     """A flush by a changed soft-buffer format, with an LLR read error on code block 0, beside jobs that don't flush."""
     case.watchdog = 800_000
@@ -4519,6 +4559,7 @@ CASES = {
     "flush_fail_records": flush_fail_records,
     "flush_llr_errors": flush_llr_errors,
     "flush_deadline_waiting": flush_deadline_waiting,
+    "flush_deadline_after_stop": flush_deadline_after_stop,
     "flush_format_change": flush_format_change,
     "flush_window_move": flush_window_move,
     "deadline_count": deadline_count,
