@@ -437,15 +437,12 @@ failure of a listed test fails the run.
   because it does not know which burst failed. A deadline that stops a block
   while it loads does not tell the model whether its first load phase had
   ended, so UCI complete and counter 0x0088 are left open then.
-- A flushed job whose code blocks all fail before their second load phase (an
-  LLR read error in the first phase, or a deadline before or during the load)
-  gets status records without the flush flag, against the specification's
-  "every status record of the job" (`make test`, unit-sched_flush_early and
-  top-flush_fail_records, listed). The scheduler learns a job's flush flag
-  from the load reports of its code blocks, so a record formed before any of
-  them has returned from its second load phase lacks it. Records formed later
-  carry it. A lookup of the HARQ pointer table when the job starts, on a
-  second read port, is not built.
+- The scheduler's fail records take a job's flush flag from a lookup of the
+  HARQ pointer table at the job's first head action, kept per tag until the
+  tag is taken again. That the writer frees a tag only after every fail record
+  of its job has left the scheduler's fail queue rests on reading the design,
+  not on an assertion. The lookup reads a second copy of the pointer table
+  without its fill lengths, about 72 kbit in the large build.
 - A combined code block (a retransmission) is not evicted until every
   soft-buffer write response of its load has returned clean, so an eviction
   can wait for that round trip beyond the 1,000-cycle window, as the
@@ -455,12 +452,13 @@ failure of a listed test fails the run.
   scheduler's proof harnesses send only clean write reports. A UE whose other
   contexts hold combined code blocks with a failed soft-buffer write keeps
   them until they are unloaded.
-- The top-level case of a code block evicted from a 4-bit retransmission and
-  stopped around its reload (a record with the reload flag and no iteration)
-  is not written. The engine's own test (`make test`, unit-core) checks the
-  cause, the unloader's record of a block with no iteration since its load, with
-  the combined and reload flags set on the load, and top-record_stop_resident
-  checks a resident block stopped before its first iteration.
+- The case of 4-bit code blocks evicted and stopped around their reload
+  (top-sb4_reload_stop) infers the eviction from the eviction counter and
+  from soft-buffer reads of blocks that had already loaded, because the ports
+  do not tell which block a reload read belongs to. Each of its steps reached
+  a record of an evicted block with no iteration at the simulator and
+  generator seeds run (1 to 4 and 1 to 3), and the case fails when no step
+  does. Its flushed form (flags 0x08) is not run.
 - The cases of a UCI block stopped before its walk request
   (top-uci_deadline_walk and top-uci_deadline_walk_mixed) reach the state by
   sweeping deadlines at one memory timing. Before the mend they hung or tripped
