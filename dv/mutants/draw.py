@@ -26,7 +26,7 @@ UNITS = {
     "sched": (["ly_sched", "ly_sched_build", "ly_sched_jobs", "ly_sched_dispatch", "ly_sched_ctx", "ly_sched_fail", "ly_sched_share"], "unit-sched"),
     "llrin": (["ly_llrin", "ly_llrin_rbuf"], "unit-load"),
     "ratercv": (["ly_ratercv", "ly_ratercv_setup", "ly_ratercv_lane", "ly_ratercv_bank"], "unit-load"),
-    "harq": (["ly_harq", "ly_harq_combine", "ly_harq_table", "ly_harq_rd", "ly_harq_wr", "ly_harq_col"], "unit-harq"),
+    "harq": (["ly_harq", "ly_harq_combine", "ly_harq_table", "ly_harq_start", "ly_harq_rd", "ly_harq_wr", "ly_harq_col"], "unit-harq"),
     "ctx": (["ly_ctx"], "unit-core"),
     "ldpc": (["ly_ldpc", "ly_ldpc_addr", "ly_ldpc_cnu", "ly_ldpc_stall", "ly_ldpc_wb"], "unit-core"),
     "shifter": (["ly_shifter"], "unit-core"),
