@@ -236,6 +236,7 @@ module tb_sched;
   int flush_flagged_deadline;
   int flush_unknown;
   int flush_early_missing;
+  int fail_refills;
   int fail_pushed_at[$];
 
   // Job driver
@@ -948,6 +949,25 @@ module tb_sched;
         end
         take_result(int'(fail.tag), int'(fail.cb), "fail");
       end
+    end
+  end
+
+  // Fail output refill
+  // A record at the head of the fail queue whose job has its flush answer
+  // must enter the output register in the cycle that register is free or
+  // taken, so records of a deadline burst leave at one a cycle.
+  logic fail_head_moves;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fail_head_moves <= 1'b0;
+    end else begin
+      if (fail_head_moves && !fail.valid) begin
+        $display("FAIL: fail record at the queue head with its flush answer did not enter the free output register (cycle %0d)",
+                 cycle_count);
+        errors++;
+      end
+      if (fail.valid && fail.ready && dut.u_fail.fail_out_valid && dut.u_fail.job_known[dut.u_fail.fail_out.tag]) fail_refills++;
+      fail_head_moves <= dut.u_fail.fail_out_valid && dut.u_fail.job_known[dut.u_fail.fail_out.tag] && (!fail.valid || fail.ready);
     end
   end
 
@@ -2915,6 +2935,7 @@ module tb_sched;
     flush_flagged_llr = 0;
     flush_flagged_deadline = 0;
     flush_unknown = 0;
+    fail_refills = 0;
     // Rounds until both kinds of record have been checked
     for (int round = 0; round < 6 && (flush_flagged_llr == 0 || flush_flagged_deadline == 0); round++) begin
       for (int n = 0; n < 6; n++) begin
@@ -2931,6 +2952,11 @@ module tb_sched;
              flush_flagged_llr, flush_flagged_deadline, flush_unknown);
     if (flush_flagged_llr == 0 || flush_flagged_deadline == 0) begin
       $display("FAIL: flush: no LLR_READ or no DEADLINE record of a flushed job after its first report, so the case tests too little");
+      errors++;
+    end
+    $display("flush: %0d fail records entered the output register as the one before left", fail_refills);
+    if (fail_refills == 0) begin
+      $display("FAIL: flush: no fail record followed another back to back, so the refill check was not exercised");
       errors++;
     end
     flush_pct = 0;
