@@ -7,6 +7,7 @@ Usage: gen.py OUTDIR BUILD CASE [SEED] (writes OUTDIR/CASE/).
 import copy
 import json
 import pathlib
+import struct
 import sys
 import types
 import zlib
@@ -16,6 +17,7 @@ import numpy as np
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent / "model"))
 
 from lymodel import block, decoder, load, transmit, uci  # noqa: E402
+import uci_standard  # noqa: E402
 
 LINE = 32
 UE_SPACE = 0x400_0000
@@ -4228,6 +4230,211 @@ def uci_load_rate(case):
     uci_all_clean(case)
 
 
+# UCI stress: UEs, rounds, jobs of a UE in a round, E of a code block, and transport blocks (graph, Zc, K')
+STRESS_UES = 4
+STRESS_ROUNDS = 5
+STRESS_JOBS = (2, 4)
+STRESS_E = (480, 1200)
+# Share of a code block's REs that HARQ-ACK may puncture, so that every block still decodes
+STRESS_PUNCTURED = 0.12
+STRESS_TBS = ((2, 24, 224), (2, 16, 152), (1, 12, 240))
+# (Qm, layers): pi/2-BPSK on one layer, and every other modulation on one to four layers
+STRESS_SHAPES = ((1, 1),) + tuple((qm, layers) for layers in range(1, 5) for qm in (2, 4, 6, 8))
+
+
+def stress_dmrs(rng, symbols, hopping):
+    """DMRS symbols of a drawn record: one symbol, a double symbol, two groups, or none at all."""
+    kind = rng.choice(["single", "double", "groups", "none"], p=[0.35, 0.2, 0.35, 0.1])
+    first = int(rng.integers(0, 3))
+    if kind == "none":
+        return set(), kind
+    if kind == "single":
+        return {first}, kind
+    if kind == "double":
+        return {first, first + 1}, kind
+    # With hopping the second group usually opens hop 1, as a configured grid would place it
+    if hopping and rng.random() < 0.7:
+        second = symbols // 2 + int(rng.integers(0, 2))
+    else:
+        second = int(rng.integers(first + 2, max(symbols, first + 3)))
+    width = 1 + int(rng.random() < 0.25)
+    return {first, second} | ({first + 1, second + 1} if width == 2 else set()), kind
+
+
+def stress_split(rng, total, hopping):
+    """Hop counts of one class: half and half as the standard splits them, hop 0 heavy enough to spill, or any."""
+    if not hopping:
+        return [total, 0]
+    mode = rng.choice(["even", "spill", "any"])
+    if mode == "even":
+        hop0 = total // 2
+    elif mode == "spill":
+        hop0 = int(total * rng.uniform(0.7, 1.0))
+    else:
+        hop0 = int(rng.integers(0, total + 1))
+    return [hop0, total - hop0]
+
+
+def stress_spills(record):
+    """Whether a hop-0 count places an RE in a symbol of hop 1."""
+    if not record.hopping:
+        return False
+    _, _, owner = uci._placement(record)
+    return any(symbol >= record.symbols // 2 and 0 in hops.values() for (symbol, _), hops in owner.items())
+
+
+def same_as_standard(record):
+    """The model's placement against the separate transcription of the standard, RE by RE."""
+    words = struct.unpack("<16I", uci.pack_record(record))
+    return [list(row) for row in uci.place(record)] == uci_standard.place(uci_standard.decode(words))
+
+
+def stress_record(rng, q, c, spill=False):
+    """A legal record at Q = q whose UL-SCH REs give c code blocks with E inside STRESS_E, with a count that
+    spills past hop 0 when spill is set."""
+    for _ in range(2000):
+        symbols = int(rng.integers(4, uci.SYMBOLS_MAX + 1))
+        hopping = spill or bool(rng.random() < 0.5)
+        dmrs, kind = stress_dmrs(rng, symbols, hopping)
+        dmrs = {l for l in dmrs if l < symbols}
+        share = rng.uniform(0.08, 0.65)
+        e_target = rng.uniform(*STRESS_E)
+        data_symbols = symbols - len(dmrs)
+        if data_symbols < 1:
+            continue
+        base = max(1, round(c * e_target / q / (1 - share) / data_symbols))
+        dmrs_data = bool(dmrs) and rng.random() < 0.3
+        ptrs = rng.random() < 0.5
+        data_res = []
+        for l in range(symbols):
+            if l in dmrs:
+                data_res.append(base // 2 if dmrs_data else 0)
+            elif ptrs:
+                data_res.append(max(1, base - int(rng.integers(0, base // 6 + 2))))
+            else:
+                data_res.append(base)
+
+        # Class sizes out of the UCI share of the capable REs
+        capable = sum(data_res[l] for l in range(symbols) if l not in dmrs)
+        weights = rng.dirichlet([1.0, 1.0, 1.0])
+        present = rng.random(3) < (0.8, 0.85, 0.7)
+        if not dmrs:
+            present[0] = False
+        totals = [int(capable * share * w) if p else 0 for w, p in zip(weights, present)]
+        counts = [stress_split(rng, total, hopping) for total in totals]
+
+        # A spill: one class's hop-0 count near or past what hop 0 can hold
+        if hopping and present.any() and (spill or rng.random() < 0.5):
+            hop0 = sum(data_res[l] for l in range(symbols // 2) if l not in dmrs)
+            name = int(rng.choice(np.flatnonzero(present)))
+            counts[name] = [int(hop0 * rng.uniform(0.6, 1.3)), int(rng.integers(0, hop0 // 4 + 1))]
+
+        small_ack = bool(rng.random() < 0.5)
+        reserved = counts[0]
+        ack = [0, 0]
+        if small_ack:
+            for hop in range(2):
+                ack[hop] = int(rng.choice([0, reserved[hop], rng.integers(0, reserved[hop] + 1)]))
+        record = uci_record(data_res, sorted(dmrs), hopping=hopping, small_ack=small_ack, reserved=reserved, ack=ack,
+                            csi1=counts[1], csi2=counts[2])
+        if uci.fits(record) != uci.placement_fits(record):
+            raise RuntimeError(f"the fit conditions and the placement disagree on {record}")
+        if not uci.fits(record) or not record.uci_res() or spill and not stress_spills(record):
+            continue
+        ulsch = uci.ulsch_res(record)
+        if not STRESS_E[0] <= q * (ulsch // c) <= 2 * STRESS_E[1]:
+            continue
+
+        # E values as the descriptor will carry them
+        sizes = [ulsch // c] * (c - ulsch % c) + [-(-ulsch // c)] * (ulsch % c)
+        punctured = [0] * c
+        for entry in uci.walk(record, q, [q * size for size in sizes]):
+            if entry.label == uci.ACK_ON_ULSCH:
+                punctured[entry.block] += 1
+        if any(count > STRESS_PUNCTURED * size for count, size in zip(punctured, sizes)):
+            continue
+        expect(same_as_standard(record), f"the model's placement differs from the standard's on {record}")
+        return record, dict(kind=kind, dmrs_data=dmrs_data, ptrs=ptrs)
+    raise RuntimeError(f"no legal record drawn at Q {q} with {c} code blocks")
+
+
+def stress_memory(case):
+    """Memory latency and stalls of one round, with slow UCI write responses now and then."""
+    rng = case.rng
+    low = int(rng.integers(0, 40))
+    case.cmd(f"lat {low} {low + int(rng.integers(20, 560))}")
+    case.cmd("stall " + " ".join(str(int(value)) for value in rng.integers(0, 35, 5)))
+    if rng.random() < 0.4:
+        slow = int(rng.integers(100, 400))
+        case.cmd(f"latid {ID_UCI} {slow} {slow + int(rng.integers(0, 300))}")
+    else:
+        case.cmd(f"latid {ID_UCI} -1 -1")
+
+
+def uci_stress(case):
+    """UCI jobs of several UEs with records drawn over the legal range, several code blocks a job, under random
+    memory latency and stalls."""
+    case.show_uci_counter()
+    case.watchdog = 4_000_000
+    case.start()
+    rng = case.rng
+    numbers = sorted(int(n) for n in rng.choice(case.ue_count, STRESS_UES, replace=False))
+    ues = [case.add_ue(number, ring=16, cpl=16, scale=int(rng.integers(0, 3))) for number in numbers]
+    low = min(ue.base for ue in ues) + LLR_OFFSET
+    case.cmd(f"beats {ID_LLR} {low:010x} {max(ue.base for ue in ues) + LLR_OFFSET + 0x80_0000:010x}")
+
+    drawn = []
+    for _ in range(STRESS_ROUNDS):
+        stress_memory(case)
+        for ue in ues:
+            for _ in range(int(rng.integers(STRESS_JOBS[0], STRESS_JOBS[1] + 1))):
+                qm, layers = STRESS_SHAPES[int(rng.integers(0, len(STRESS_SHAPES)))]
+                c = int(rng.integers(2, 5))
+                graph, zc, kp = STRESS_TBS[int(rng.integers(0, len(STRESS_TBS)))]
+                record, traits = stress_record(rng, qm * layers, c, spill=len(drawn) % 5 == 0)
+                descriptor = case.post(ue, case.new_tb(graph, zc, kp, c=c), qm=qm, layers=layers, record=record,
+                                       snr=UCI_SNR)
+                drawn.append((descriptor, traits))
+        for index in rng.permutation(len(ues)):
+            case.doorbell(ues[index])
+        case.sync()
+    case.finish()
+
+    # Beats of every first load, each read once
+    count = 0
+    boundaries = []
+    for descriptor, _ in drawn:
+        q = descriptor.layers * descriptor.qm
+        es = uci.e_list(descriptor)
+        ranges = uci.block_ranges(descriptor.record, q, es, descriptor.llr_addr)
+        count += sum(len(item.beats) for item in ranges)
+        entries = {entry.offset: entry for entry in uci.walk(descriptor.record, q, es)}
+        for item in ranges[:-1]:
+            after = entries[item.end]
+            row = uci.place(descriptor.record)[after.symbol]
+            boundaries.append((after.label, len(set(row)) > 1))
+    case.cmd(f"beatcheck {count}")
+    uci_all_clean(case)
+
+    # What the draw must have reached
+    records = [descriptor.record for descriptor, _ in drawn]
+    labels = set().union(*[labels_of(record) for record in records])
+    shapes = {(descriptor.qm, descriptor.layers) for descriptor, _ in drawn}
+    kinds = {traits["kind"] for _, traits in drawn}
+    expect({True, False} <= {record.hopping for record in records}, "hopping is not drawn both ways")
+    expect({True, False} <= {record.small_ack for record in records}, "HARQ-ACK is not drawn in both sizes")
+    expect(set(uci.ACK_LABELS) | {uci.CSI1, uci.CSI2} <= labels, f"labels {sorted(labels)}")
+    expect(sum(stress_spills(record) for record in records) >= 3, "fewer than three records spill past hop 0")
+    expect({"single", "double", "groups"} <= kinds, f"DMRS patterns {sorted(kinds)}")
+    expect(any(traits["dmrs_data"] for _, traits in drawn), "no DMRS symbol with data REs")
+    expect(any(traits["ptrs"] for _, traits in drawn), "no PT-RS counts")
+    expect(len(shapes) >= 10, f"only {len(shapes)} modulation and layer shapes")
+    expect(any(label not in uci.BLOCK_LABELS and mixed for label, mixed in boundaries),
+           "no code block starts on a UCI RE of a mixed symbol")
+    expect(any(label in uci.BLOCK_LABELS and mixed for label, mixed in boundaries),
+           "no code block starts on a UL-SCH RE of a mixed symbol")
+
+
 CASES = {
     "registers": registers,
     "bg2_single": bg2_single,
@@ -4349,6 +4556,7 @@ CASES = {
     "uci_isolation": uci_isolation,
     "uci_load_rate": uci_load_rate,
     "uci_throughput": uci_throughput,
+    "uci_stress": uci_stress,
 }
 
 
