@@ -4232,7 +4232,8 @@ def uci_load_rate(case):
 
 # UCI stress: UEs, rounds, jobs of a UE in a round, E of a code block, and transport blocks (graph, Zc, K')
 STRESS_UES = 4
-STRESS_ROUNDS = 5
+# The large build simulates much slower, so it runs fewer rounds to stay near five minutes
+STRESS_ROUNDS = {"large": 3, "small": 5, "large_one": 3}
 STRESS_JOBS = (2, 4)
 STRESS_E = (480, 1200)
 # Share of a code block's REs that HARQ-ACK may puncture, so that every block still decodes
@@ -4283,15 +4284,26 @@ def stress_spills(record):
     return any(symbol >= record.symbols // 2 and 0 in hops.values() for (symbol, _), hops in owner.items())
 
 
+def stress_boundaries(record, q, es):
+    """For each code block after the first, the label of the RE its range starts on and whether that RE's
+    symbol holds both UL-SCH and UCI."""
+    grid = uci.place(record)
+    entries = {entry.offset: entry for entry in uci.walk(record, q, es, grid)}
+    starts = [entries[item.end] for item in uci.block_ranges(record, q, es)[:-1]]
+    return [(entry.label, len(set(grid[entry.symbol])) > 1) for entry in starts]
+
+
 def same_as_standard(record):
     """The model's placement against the separate transcription of the standard, RE by RE."""
     words = struct.unpack("<16I", uci.pack_record(record))
     return [list(row) for row in uci.place(record)] == uci_standard.place(uci_standard.decode(words))
 
 
-def stress_record(rng, q, c, spill=False):
-    """A legal record at Q = q whose UL-SCH REs give c code blocks with E inside STRESS_E, with a count that
-    spills past hop 0 when spill is set."""
+def stress_record(rng, q, c, want=None):
+    """A legal record at Q = q whose UL-SCH REs give c code blocks with E inside STRESS_E. With want at "spill"
+    a hop-0 count spills into hop 1, at "punctured" HARQ-ACK punctures CSI part 2, and at "boundary" a code
+    block's range starts on a UCI RE of a symbol that also holds UL-SCH."""
+    spill = want == "spill"
     for _ in range(2000):
         symbols = int(rng.integers(4, uci.SYMBOLS_MAX + 1))
         hopping = spill or bool(rng.random() < 0.5)
@@ -4318,6 +4330,8 @@ def stress_record(rng, q, c, spill=False):
         capable = sum(data_res[l] for l in range(symbols) if l not in dmrs)
         weights = rng.dirichlet([1.0, 1.0, 1.0])
         present = rng.random(3) < (0.8, 0.85, 0.7)
+        if want == "punctured":
+            present[0] = present[2] = True
         if not dmrs:
             present[0] = False
         totals = [int(capable * share * w) if p else 0 for w, p in zip(weights, present)]
@@ -4329,7 +4343,7 @@ def stress_record(rng, q, c, spill=False):
             name = int(rng.choice(np.flatnonzero(present)))
             counts[name] = [int(hop0 * rng.uniform(0.6, 1.3)), int(rng.integers(0, hop0 // 4 + 1))]
 
-        small_ack = bool(rng.random() < 0.5)
+        small_ack = want == "punctured" or bool(rng.random() < 0.5)
         reserved = counts[0]
         ack = [0, 0]
         if small_ack:
@@ -4340,6 +4354,8 @@ def stress_record(rng, q, c, spill=False):
         if uci.fits(record) != uci.placement_fits(record):
             raise RuntimeError(f"the fit conditions and the placement disagree on {record}")
         if not uci.fits(record) or not record.uci_res() or spill and not stress_spills(record):
+            continue
+        if want == "punctured" and uci.ACK_ON_CSI2 not in labels_of(record):
             continue
         ulsch = uci.ulsch_res(record)
         if not STRESS_E[0] <= q * (ulsch // c) <= 2 * STRESS_E[1]:
@@ -4352,6 +4368,9 @@ def stress_record(rng, q, c, spill=False):
             if entry.label == uci.ACK_ON_ULSCH:
                 punctured[entry.block] += 1
         if any(count > STRESS_PUNCTURED * size for count, size in zip(punctured, sizes)):
+            continue
+        if want == "boundary" and not any(label not in uci.BLOCK_LABELS and mixed
+                                          for label, mixed in stress_boundaries(record, q, [q * s for s in sizes])):
             continue
         expect(same_as_standard(record), f"the model's placement differs from the standard's on {record}")
         return record, dict(kind=kind, dmrs_data=dmrs_data, ptrs=ptrs)
@@ -4384,14 +4403,15 @@ def uci_stress(case):
     case.cmd(f"beats {ID_LLR} {low:010x} {max(ue.base for ue in ues) + LLR_OFFSET + 0x80_0000:010x}")
 
     drawn = []
-    for _ in range(STRESS_ROUNDS):
+    for _ in range(STRESS_ROUNDS[case.build]):
         stress_memory(case)
         for ue in ues:
             for _ in range(int(rng.integers(STRESS_JOBS[0], STRESS_JOBS[1] + 1))):
                 qm, layers = STRESS_SHAPES[int(rng.integers(0, len(STRESS_SHAPES)))]
                 c = int(rng.integers(2, 5))
                 graph, zc, kp = STRESS_TBS[int(rng.integers(0, len(STRESS_TBS)))]
-                record, traits = stress_record(rng, qm * layers, c, spill=len(drawn) % 5 == 0)
+                want = {0: "spill", 2: "punctured", 4: "boundary"}.get(len(drawn) % 5)
+                record, traits = stress_record(rng, qm * layers, c, want)
                 descriptor = case.post(ue, case.new_tb(graph, zc, kp, c=c), qm=qm, layers=layers, record=record,
                                        snr=UCI_SNR)
                 drawn.append((descriptor, traits))
@@ -4408,11 +4428,7 @@ def uci_stress(case):
         es = uci.e_list(descriptor)
         ranges = uci.block_ranges(descriptor.record, q, es, descriptor.llr_addr)
         count += sum(len(item.beats) for item in ranges)
-        entries = {entry.offset: entry for entry in uci.walk(descriptor.record, q, es)}
-        for item in ranges[:-1]:
-            after = entries[item.end]
-            row = uci.place(descriptor.record)[after.symbol]
-            boundaries.append((after.label, len(set(row)) > 1))
+        boundaries += stress_boundaries(descriptor.record, q, es)
     case.cmd(f"beatcheck {count}")
     uci_all_clean(case)
 
