@@ -4230,7 +4230,7 @@ def uci_load_rate(case):
     uci_all_clean(case)
 
 
-# UCI stress: UEs, rounds, jobs of a UE in a round, E of a code block, and transport blocks (graph, Zc, K')
+# UCI stress: UEs, rounds, jobs of a UE in a round, the range E is drawn from, and transport blocks (graph, Zc, K')
 STRESS_UES = 4
 # The large build simulates much slower, so it runs fewer rounds to stay near five minutes
 STRESS_ROUNDS = {"large": 3, "small": 5, "large_one": 3}
@@ -4290,7 +4290,8 @@ def stress_boundaries(record, q, es):
     grid = uci.place(record)
     entries = {entry.offset: entry for entry in uci.walk(record, q, es, grid)}
     starts = [entries[item.end] for item in uci.block_ranges(record, q, es)[:-1]]
-    return [(entry.label, len(set(grid[entry.symbol])) > 1) for entry in starts]
+    mixed = [bool(set(row) & set(uci.BLOCK_LABELS) and set(row) - {uci.ULSCH}) for row in grid]
+    return [(entry.label, mixed[entry.symbol]) for entry in starts]
 
 
 def same_as_standard(record):
@@ -4300,9 +4301,10 @@ def same_as_standard(record):
 
 
 def stress_record(rng, q, c, want=None):
-    """A legal record at Q = q whose UL-SCH REs give c code blocks with E inside STRESS_E. With want at "spill"
-    a hop-0 count spills into hop 1, at "punctured" HARQ-ACK punctures CSI part 2, and at "boundary" a code
-    block's range starts on a UCI RE of a symbol that also holds UL-SCH."""
+    """A legal record at Q = q whose UL-SCH REs give c code blocks with E from STRESS_E[0] to twice STRESS_E[1],
+    because the symbol sizes are rounded. With want at "spill" a hop-0 count spills into hop 1, at "punctured"
+    HARQ-ACK punctures CSI part 2, and at "boundary" a code block's range starts on a UCI RE of a symbol that also
+    holds UL-SCH."""
     spill = want == "spill"
     for _ in range(2000):
         symbols = int(rng.integers(4, uci.SYMBOLS_MAX + 1))
