@@ -59,11 +59,15 @@ LAYOUT_DIE = $(LAYOUT_DIE_$(DESIGN_NAME))
 # hold gets less credit than its tree gives. Hold is repaired with a margin of 100 ps,
 # because the routed tree comes out about 80 ps earlier than its estimate at
 # global routing, and outputs repaired to the usual 20 ps missed hold by 57 ps at
-# the fast corner once routed.
+# the fast corner once routed. Setup is repaired with a margin of 80 ps, because
+# the inputs' hold buffers cost the slow corner's input paths about 40 ps more
+# once routed (-40.2 ps with the usual 20 ps). A hold margin of 120 ps ran out of
+# buffers in clock-tree synthesis.
 LAYOUT_DIE_SIZE_ly_ctx = 895 312
 LAYOUT_PORT_LATENCY_ly_ctx = 525
 LAYOUT_PORT_LATENCY_EARLY_ly_ctx = 250
 LAYOUT_HOLD_MARGIN_ly_ctx = 100
+LAYOUT_SETUP_MARGIN_ly_ctx = 80
 export LAYOUT_PORT_LATENCY = $(LAYOUT_PORT_LATENCY_$(DESIGN_NAME))
 export LAYOUT_PORT_LATENCY_EARLY = $(LAYOUT_PORT_LATENCY_EARLY_$(DESIGN_NAME))
 LAYOUT_MACRO_COLUMNS = ly_ctx
@@ -98,10 +102,13 @@ export GPL_TIMING_DRIVEN = 0
 export GPL_ROUTABILITY_DRIVEN = 0
 endif
 
-# Timing repair
+# Timing repair. The HARQ unit's reset tree to its registers missed setup by
+# 1.4 ps at the slow corner once routed with the usual 20 ps, so its setup is
+# repaired with 50 ps in hand.
+LAYOUT_SETUP_MARGIN_ly_harq = 50
 export TNS_END_PERCENT = 100
 export HOLD_SLACK_MARGIN = $(or $(LAYOUT_HOLD_MARGIN_$(DESIGN_NAME)),20)
-export SETUP_SLACK_MARGIN = 20
+export SETUP_SLACK_MARGIN = $(or $(LAYOUT_SETUP_MARGIN_$(DESIGN_NAME)),20)
 
 # Settings in the router's own options
 include $(LAYOUT_DIR)/../tools/layout.mk
