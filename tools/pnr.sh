@@ -56,11 +56,11 @@ if [ "$stage" = all ] || [ "$stage" = equiv ]; then
   cp -r "$out/synth/stages" "$out/equiv/in/stages"
   # An x of the RTL may take any value in the netlist only where the RAM
   # wrappers read x words, with HOLD_READ and READ_OLD off (ly_tbcrc, ly_wr,
-  # ly_uci and the top that holds them), and in ly_uci also where a class
+  # ly_uci, ly_sched and the top that holds them), and in ly_uci also where a class
   # table of six rows is read at an index that its checker keeps below six.
   # Every other unit must match whatever an x holds.
   case $top in
-    ly_tbcrc | ly_wr | ly_uci | ly_top) golden_x=dont_care ;;
+    ly_tbcrc | ly_wr | ly_uci | ly_sched | ly_top) golden_x=dont_care ;;
     *) golden_x=free ;;
   esac
   if [ "$golden_x" = free ] && grep -Eq '^(x|undriven|full_case|parallel_case) ' "$out/synth/ref.found"; then
