@@ -103,8 +103,8 @@ export GPL_ROUTABILITY_DRIVEN = 0
 endif
 
 # Timing repair. The HARQ unit's reset tree to its registers missed setup by
-# 1.4 ps at the slow corner once routed with the usual 20 ps, so its setup is
-# repaired with 50 ps in hand.
+# 1.4 ps at the slow corner once routed with the usual 20 ps. With 50 ps in hand
+# it still missed by 0.8 ps.
 LAYOUT_SETUP_MARGIN_ly_harq = 50
 export TNS_END_PERCENT = 100
 export HOLD_SLACK_MARGIN = $(or $(LAYOUT_HOLD_MARGIN_$(DESIGN_NAME)),20)

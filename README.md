@@ -11,7 +11,8 @@ engine with its own context banks, behind one scheduler, load path and result
 path. A UE can keep its soft buffers in 4 bits a position instead of 8, and
 can send HARQ-ACK and CSI on its PUSCH, which the load path separates from the
 UL-SCH and writes out for a UCI decoder outside the block. The
-layout of the whole top still fails, and the second slice misses its
+layout of the whole top still fails, synthesis of three of the six build
+forms misses 3.0 ns inside the UCI unit, and the second slice misses its
 throughput ratio (see Known issues).
 
 ```
@@ -328,17 +329,17 @@ built from the platform's macros) and with the RAM wrappers as black boxes.
 Nets that reach 16 or more data pins are buffered in synthesis, as layout
 does. The ports have the drive and load of a fabric flip-flop and its wire,
 and the reset is timed to the port handshakes it holds low. The runs are of
-a65e5b9, whose RTL is this release's. Every run misses 3.0 ns, and only
-inside ly_uci's walker (see Known issues):
+4dcb8e1, whose RTL is this release's. Three runs meet 3.0 ns and three miss
+it, each on a path inside ly_uci (see Known issues):
 
 | Build | RAM wrappers | Cells | Registers | Area | Worst setup slack | Worst path | Worst path outside ly_uci |
 |---|---|---|---|---|---|---|---|
-| large | macros (1,897) | 1,952,981 | 341,826 | 1,168,411 um2 | **-355.1 ps** | UCI walker, one class stage's free REs into the next | +158.1 ps, writer's completion address |
-| large | black boxes | 1,931,866 | 336,781 | 265,808 um2 | **-377.5 ps** | the same | +226.2 ps, rate recovery's lane distance |
-| large, one slice | macros (1,099) | 1,361,919 | 258,029 | 674,017 um2 | **-290.2 ps** | the same | +21.6 ps, writer's completion address |
-| large, one slice | black boxes | 1,337,202 | 252,977 | 186,681 um2 | **-352.8 ps** | the same | +249.6 ps, writer's completion address |
-| small | macros (452) | 728,198 | 155,289 | 295,489 um2 | **-326.5 ps** | the same | +319.6 ps, engine share's credits |
-| small | black boxes | 672,329 | 143,863 | 95,678 um2 | **-247.2 ps** | the same | +359.2 ps, engine share's credits |
+| large | macros (1,933) | 1,951,603 | 342,131 | 1,176,760 um2 | +15.2 ps | UCI walker, one count stage's chunk into the next stage's space | +149.6 ps, writer's completion address |
+| large | black boxes | 1,922,061 | 337,091 | 265,338 um2 | **-26.1 ps** | UCI walker's cut stage, the record into the UL-SCH REs left | +266.8 ps, writer's completion address |
+| large, one slice | macros (1,135) | 1,364,475 | 258,326 | 682,344 um2 | **-118.4 ps** | UCI writer, the round-robin drain into a class's packing slots | +232.9 ps, writer's completion address |
+| large, one slice | black boxes | 1,338,648 | 253,276 | 186,844 um2 | +110.3 ps | UCI writer, the drain into the extractor's class | +148.1 ps, rate recovery's input pointer |
+| small | macros (460) | 736,130 | 158,469 | 298,839 um2 | **-115.5 ps** | UCI writer, the drain into the write buffer's tail links | +316.6 ps, rate recovery's lane distance |
+| small | black boxes | 672,845 | 144,150 | 95,779 um2 | +115.4 ps | the same | +379.5 ps, engine share's credits |
 
 The area with macros includes them, and the macro count is in parentheses.
 
@@ -347,10 +348,12 @@ one config and SDC, at the slow (WC) and fast (BC) corners, with each routed
 netlist proved equal to its RTL. An engine slice is laid out as ly_ldpc, its
 context banks (ly_ctx) and its unloader (ly_term). The figures, with the
 commit each was measured on, are in [pnr/README.rst](pnr/README.rst). Every
-unit was laid out with this release's constraints, each has every net routed,
-no router DRC violation and positive setup and hold slack at both corners,
-and every routed netlist but ly_uci's was proved equal. The whole top (`make
-pnr-top`) is a known issue.
+unit was laid out with this release's constraints and RTL, each has every net
+routed and no router DRC violation, and every routed netlist was proved equal.
+Every unit has positive setup and hold slack at both corners but two: the
+context banks miss hold at the fast corner by 11.9 ps, and the HARQ unit
+misses setup at the slow corner by 0.8 ps (see Known issues). The whole top
+(`make pnr-top`) is a known issue.
 
 ## Known issues
 
@@ -387,24 +390,41 @@ failure of a listed test fails the run.
   symbols, were not measured and can load more slowly. The walker spends about 25 cycles planning at each code
   block's start, and the UCI writes of the three dense symbols wait on four
   write slots. This is the first attempt at this target.
-- `make synth` misses 3.0 ns in every build, by 247.2 to 377.5 ps, on paths
-  inside ly_uci's walker that run from one class stage's count of free REs
-  into the next stage's (`make synth`, a65e5b9). The walker now places each
-  class's hop-0 and hop-1 counts in stages of their own, eight in all, and the
-  count of REs that a stage leaves free ripples into the next stage in the
-  same cycle. ly_uci alone met timing in the small build's layout (+60.1 ps at
-  WC), so the miss grows with the top's wire estimates. Every path outside
-  ly_uci meets 3.0 ns, the closest by 21.6 ps (the writer's completion address,
-  one-slice large build with macros). This is the first attempt at the
-  walker's new timing, and the stages need a register between them.
-- The equivalence proof of ly_uci's routed netlist ends inconclusive at its
-  budget of 3,600 s, with 8,349 registers that it could not pair, so that
-  unit's layout is not proved equal to its RTL (pnr/README.rst). The context
-  banks and rate recovery were laid out with the code-block record one bit
-  narrower than in this release (before `sb_lost`), because their runs on this
-  release's RTL ended when the machine's disk filled up. `make pnr` was not
-  run whole, so the test list on the macro models and the gate-level checks of
-  the small top were not run on this release's RTL.
+- `make synth` misses 3.0 ns in three of its six runs, all inside ly_uci
+  (`make synth`, 4dcb8e1): by 118.4 ps in the one-slice large build with
+  macros and by 115.5 ps in the small build with macros, from the UCI
+  writer's round-robin drain (`drain_last`) into the packing slots and the
+  write buffer's tail links, and by 26.1 ps in the large build with black
+  boxes, in the walker's cut stage from the UCI record to the count of UL-SCH
+  REs left. The walker's count stages now select each RE's mark by its rank
+  from a vector worked out beside the ranking, with the same cycles, which
+  took the chain of class stages from -377.5 ps to within the clock. This was
+  the second attempt at this timing. The drain's decision would need a
+  register of its own ahead of the write buffer. ly_uci alone met timing in
+  the small build's layout (+59.7 ps at WC), so the misses grow with the
+  whole design's synthesis. Every path outside ly_uci meets 3.0 ns, the
+  closest by 148.1 ps.
+- The context banks (ly_ctx) miss hold at the fast corner by 11.9 ps on the
+  unloader's read-data outputs (pnr/README.rst, unit step of `make pnr`). The
+  SDC times the fast corner's output hold against the slow corner's late port
+  latency of 525 ps, about 245 ps more than a neighbour's tree gives at that
+  corner, because one SDC serves both corners and the flow has no timing mode
+  per corner. This was the second run on this RTL. The first missed setup at
+  the slow corner by 40.2 ps and hold at the fast corner by 10.1 ps.
+- The HARQ unit (ly_harq) misses setup at the slow corner by 0.8 ps on the
+  paths from the reset port through its buffer tree to the unit's registers
+  (pnr/README.rst, unit step of `make pnr`). This was the second run on this
+  RTL, with 50 ps of setup in hand, and the first missed by 1.4 ps. A reset
+  register at the unit's edge was not tried, because it delays the reset by a
+  cycle.
+- `make pnr` was not run whole, so the test list on the macro models and the
+  gate-level checks of the small top were not run on this release's RTL. Its
+  units were laid out one to three at a time with its unit step.
+- The layout proof of ly_uci takes the x's of its RTL as values that do not
+  matter, as those of ly_tbcrc, ly_wr and the top. They come from its
+  flip-flop RAM wrappers and from class tables of six rows read at three-bit
+  indices, which an assertion keeps below six in simulation. The other x's
+  that synthesis finds in its reference were not traced.
 - ly_uci has three weaknesses found by reading it, listed in
   dv/known_failures.txt. A fresh code block whose UE holds no cursor of its
   tag and index (only after a deadline stop of the UE's block ahead) is not
