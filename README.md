@@ -292,8 +292,8 @@ Proofs run by `make formal`, in the small build except the two-slice proof:
 | a walk of one code block over a whole grid that validation accepts marks Q bytes for every RE of each UCI class (HARQ-ACK over the reserved set counted in the punctured CSI part 2 and UL-SCH bytes) and Q bytes of UL-SCH for every other data RE, sends its beats in order up to the grid's last beat and none after, and ends within the depth (one or two symbols with up to 4 data REs in one of them, Q of 1, 2, 3 or 6, the grid starting at byte 0 or 30 of a beat, both HARQ-ACK forms, hopping on and off, no backpressure) | ly_uci_walk | bounded, depth 30 |
 | such walks end with each HARQ-ACK form, with hopping and across a beat boundary | ly_uci_walk | covers reached within depth 30 |
 
-The 67 deliberate test faults of `dv/mutants/mutants.tsv` (`make mutants`):
-63 are killed by their unit test, three are proved equivalent, and one of the
+The 73 deliberate test faults of `dv/mutants/mutants.tsv` (`make mutants`):
+69 are killed by their unit test, three are proved equivalent, and one of the
 two waived rows survives, with its reason in the table (the other is now
 killed). Four rows of the first draw left the table because their lines are
 gone (the engine's write-back credit check, a scheduler line rewritten in the
@@ -306,7 +306,7 @@ twelve rows from the lines that the 4-bit soft buffers changed, and a sixth
 took six from the lines of the engine's stall prediction. Two scheduler rows of
 the fifth draw survived the existing tests at first and were killed by new
 scheduler cases. Of the sixth, two that survived at first are killed by new
-assertions in the engine's checker, and one is proved equivalent. This
+assertions in the engine's checker, and one is proved equivalent. The previous
 release drew five rows from the register unit's interrupt and ring-size
 lines, all of them control because the change has no datapath line
 (`draw.py --data-rows`), six from the planner and walker of ly_uci, and six
@@ -317,10 +317,14 @@ equivalence checker did not decide it within its budget. The pointer row
 survived the scheduler's cases at first and is killed by the new round-robin
 case, and an older scheduler row whose line now guards only the staged order
 is killed by a new assertion in the staging buffers' checker.
-This release removed two more rows whose lines are gone: the HARQ unit's
-choice of a load from LLRs, rewritten for code blocks whose soft-buffer writes
-failed, and a line of the UCI planner, rewritten for counts that pass the hop
-boundary.
+Two more rows left because their lines are gone: the HARQ unit's choice of a
+load from LLRs, rewritten for code blocks whose soft-buffer writes failed, and
+a line of the UCI planner, rewritten for counts that pass the hop boundary.
+This release drew two rows from the UCI count stage's marks and four from the
+HARQ lookup at a job's start. The fault that slows the scheduler's fail queue
+to a record every other cycle survived the scheduler's cases at first and is
+killed by a new check that a record whose flush answer is in leaves the queue
+in the next free cycle.
 
 Synthesis of the whole design at the ASAP7 slow corner (RVT cells, 3.0 ns)
 with `make synth`, for the large build with two slices, the one-slice large
