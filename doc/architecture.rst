@@ -233,9 +233,10 @@ every write of the job has returned OKAY and no block was missing or failed.
 The table has a second read port for the scheduler's lookup at a job's start.
 It is a copy of the RAM without the fill lengths, written with every store. A
 job only starts once every earlier job on its process has completed, so the
-entry read then is the one that the job's first block finds in phase 2. We
-repeat the same compare of NDI, shape and format on the copy, and the bound
-checker asserts that both lookups give the same flush.
+entry read then is the one that the job's first block finds in phase 2.
+ly_harq_start repeats the same compare of NDI, shape and format on the copy in
+three stages, and the bound checker asserts that both lookups give the same
+flush.
 
 ly_harq never sees a code block that was lost before phase 2, so on its own it
 can't tell when a job that lost its last block is over. ly_wr therefore ends
