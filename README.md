@@ -164,20 +164,15 @@ coverage` 2,891 s, with `make formal` 2,959 s beside them on one core
 248 minutes of CPU time, so CI does not yet finish within 90 minutes on two
 cores (see Known issues). No run on eight cores was made of this commit.
 
-A clean clone of 9a271af with an empty HOME ran `.ci/run` on eight cores
-shared with layout and synthesis runs: `make lint` took 112 s, `make elab`
-5 s and `make test` 3,391 s (320 tests, 307 passed and 13 known failures),
-with `make formal` 899 s beside them (22 tasks, all passed). `make mutants`
-then failed after 470 s: two rows whose lines are gone were still in the
-table, and the equivalence proof of m055 stopped when the machine's disk
-filled up, so `make coverage` did not run in that pass. The two rows left the
-table, m055 was proved again with the disk freed (`dv/mutants/run.py --only
-m055`), and `make coverage` ran on the same clone afterwards in 1,449 s: 97.4%
-of lines and 97.3% of branches (large), 97.8% and 97.4% (small), 61 of 62
-cover points. It failed only on six listed cases, whose closing $fatal the
-coverage simulator reports in two lines. The known-failure check now reads
-only the lines before a testbench's closing line, and it excuses those six
-logs. The release's CI run is the one that judges it.
+A clean clone of 021c2e7 with an empty HOME ran `.ci/run` on eight cores
+shared with layout and synthesis runs for its first 35 minutes, and passed in
+76 minutes: `make lint` took 125 s, `make elab` 6 s, `make test` 2,643 s (334
+tests, 325 passed and 9 known failures), `make mutants` 304 s (73 rows, 69
+killed, 3 equivalent and one waived survivor) and `make coverage` 1,422 s
+(97.4% of lines and 97.4% of branches in the large build, 97.9% and 97.4% in
+the small, 61 of 62 cover points), with `make formal` 1,152 s beside them (22
+tasks, all passed). The later commits of this release change only documents
+and the layout flow, which CI does not run.
 
 ## Measured results
 
