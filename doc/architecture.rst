@@ -515,7 +515,9 @@ address in the output area. A beat goes into the write buffer when it is full,
 and the partial beat at the end of a code block's range goes in with strobes on
 its own bytes. No UCI data therefore stays on chip between code blocks, and the
 cursor needs only the six write offsets. The next block's first bytes of that
-region go to the same beat later, under their own strobes. The write buffer is a
+region go to the same beat later, under their own strobes. Finished beats leave
+the six region packers one a cycle in round-robin order, and each passes
+through a register on its way into the buffer. The write buffer is a
 64-entry RAM of beats with strobes (2 KB, the quota's four bursts of 16 beats),
 kept as one linked list per region, with an arrival stamp on each entry.
 

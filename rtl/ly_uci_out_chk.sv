@@ -31,14 +31,23 @@ module ly_uci_out_chk
     input logic [CREDIT_W-1:0] burst_pushed,
     input logic [PUSH_W-1:0] pushes,
     input logic take,
+    input logic packers_fit,
+    input logic [OUT_CLASSES-1:0][SLOT_W-1:0] packer_held,
     input logic block_open,
-    input logic append,
-    input logic [CLASS_W-1:0] append_class,
+    input logic drain_any,
+    input logic drain,
+    input logic [CLASS_W-1:0] drain_class,
     input logic [CLASS_W-1:0] drain_last,
     input logic [CLASS_W-1:0] pick_class,
-    input logic [BEAT_ADDR_W-1:0] append_addr,
-    input logic [BEAT_BYTES-1:0] append_strb,
-    input logic buf_full,
+    input uci_out_beat_t drain_beat,
+    input logic stage_valid,
+    input logic [CLASS_W-1:0] stage_class,
+    input logic [HELD_W-1:0] stage_held,
+    input logic buf_ready,
+    input logic append,
+    input logic [CLASS_W-1:0] append_class,
+    input logic [TAG_W-1:0] append_tag,
+    input uci_out_beat_t append_beat,
     input logic [$clog2(UCI_QUOTA+1)-1:0] outstanding,
     input logic wdata_room,
     input logic read_pending,
@@ -68,7 +77,9 @@ module ly_uci_out_chk
     end
   end
 
-  // Strobed bytes of a beat going into the buffer
+  // Strobed bytes of a beat leaving its packer. The checks below look at the
+  // beat there rather than at the buffer, because the next block's bounds can
+  // load while the beat waits in the stage register.
   logic [ADDR_W-1:0] low_byte;
   logic [ADDR_W-1:0] high_byte;
   logic [ADDR_W-1:0] region_base;
@@ -80,12 +91,12 @@ module ly_uci_out_chk
     low_byte  = '0;
     high_byte = '0;
     for (int b = BEAT_BYTES - 1; b >= 0; b--) begin
-      if (append_strb[b]) low_byte = {append_addr, BYTE_W'(b)};
+      if (drain_beat.strb[b]) low_byte = {drain_beat.addr, BYTE_W'(b)};
     end
     for (int b = 0; b < BEAT_BYTES; b++) begin
-      if (append_strb[b]) high_byte = {append_addr, BYTE_W'(b)};
+      if (drain_beat.strb[b]) high_byte = {drain_beat.addr, BYTE_W'(b)};
     end
-    region_base = (append_class == CLASS_W'(OUT_ACK)) ? block_base : block_limit[append_class-1'b1];
+    region_base = (drain_class == CLASS_W'(OUT_ACK)) ? block_base : block_limit[drain_class-1'b1];
   end
 
   // A tag's marks go when the tag is cleared for its next job
@@ -96,10 +107,40 @@ module ly_uci_out_chk
       for (int c = 0; c < OUT_CLASSES; c++) begin
         if (clear_valid && (mark_tag[c] == clear_tag)) mark_valid[c] <= 1'b0;
       end
-      if (append) begin
-        mark_valid[append_class] <= 1'b1;
-        mark[append_class] <= high_byte + 1'b1;
-        mark_tag[append_class] <= block_tag;
+      if (drain) begin
+        mark_valid[drain_class] <= 1'b1;
+        mark[drain_class] <= high_byte + 1'b1;
+        mark_tag[drain_class] <= block_tag;
+      end
+    end
+  end
+
+  // A packer holding two beats
+  logic packer_pair;
+
+  always_comb begin
+    packer_pair = 1'b0;
+    for (int c = 0; c < OUT_CLASSES; c++) begin
+      if (packer_held[c] > SLOT_W'(1)) packer_pair = 1'b1;
+    end
+  end
+
+  // One-deep copy of the stage register
+  logic staged;
+  logic [CLASS_W-1:0] staged_class;
+  logic [TAG_W-1:0] staged_tag;
+  uci_out_beat_t staged_beat;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      staged <= 1'b0;
+    end else begin
+      if (append) staged <= 1'b0;
+      if (drain) begin
+        staged <= 1'b1;
+        staged_class <= drain_class;
+        staged_tag <= block_tag;
+        staged_beat <= drain_beat;
       end
     end
   end
@@ -113,14 +154,18 @@ module ly_uci_out_chk
   assert property (@(posedge clk) disable iff (!rst_n || !settled) aw_valid && !aw_ready |=> aw_valid && $stable({aw_addr, aw_len}));
   w_held :
   assert property (@(posedge clk) disable iff (!rst_n || !settled) w_valid && !w_ready |=> w_valid && $stable({w_strb, w_data, w_last}));
+  ready_as_packers :
+  assert property (@(posedge clk) disable iff (!rst_n) in_ready == (block_open && packers_fit));
+  open_block_one_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) block_open |-> !packer_pair);
   no_beat_without_block :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> block_open);
 
   // Room and credit
   buffer_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) (occupied + reserved) <= (ROOM_W + 1)'(BUFFER_BEATS));
-  buffer_never_full_on_drain :
-  assert property (@(posedge clk) disable iff (!rst_n) !buf_full);
+  buffer_never_full_on_append :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_valid |-> buf_ready);
   reserve_fits :
   assert property (@(posedge clk) disable iff (!rst_n) reserve_valid |-> (reserve_entries <= room));
   reservation_covers_beat :
@@ -133,14 +178,26 @@ module ly_uci_out_chk
   // Output area: inside the job's area and the class's own region, and each
   // class's bytes in increasing order, never twice
   beat_has_bytes :
-  assert property (@(posedge clk) disable iff (!rst_n) append |-> (append_strb != '0));
+  assert property (@(posedge clk) disable iff (!rst_n) drain |-> (drain_beat.strb != '0));
   beat_in_area :
-  assert property (@(posedge clk) disable iff (!rst_n) append |-> (low_byte >= block_base) && (high_byte < block_end));
+  assert property (@(posedge clk) disable iff (!rst_n) drain |-> (low_byte >= block_base) && (high_byte < block_end));
   beat_in_region :
-  assert property (@(posedge clk) disable iff (!rst_n) append |-> (low_byte >= region_base) && (high_byte < block_limit[append_class]));
+  assert property (@(posedge clk) disable iff (!rst_n) drain |-> (low_byte >= region_base) && (high_byte < block_limit[drain_class]));
   class_bytes_once :
-  assert property (@(posedge clk) disable iff (!rst_n) append && mark_valid[append_class] && (mark_tag[append_class] == block_tag) |->
-      (low_byte >= mark[append_class]));
+  assert property (@(posedge clk) disable iff (!rst_n) drain && mark_valid[drain_class] && (mark_tag[drain_class] == block_tag) |->
+      (low_byte >= mark[drain_class]));
+
+  // Stage register. The buffer must take exactly the beats that left the
+  // packers, in order and each once, with the tag of the block they left.
+  stage_not_overwritten :
+  assert property (@(posedge clk) disable iff (!rst_n) drain |-> !staged || append);
+  append_takes_stage :
+  assert property (@(posedge clk) disable iff (!rst_n) append |->
+      staged && (append_class == staged_class) && (append_tag == staged_tag) && (append_beat == staged_beat));
+  stage_full_rate :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_any && buf_ready |-> drain);
+  stage_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_valid |-> (stage_held != '0));
 
   // Requester
   burst_shape :
@@ -158,7 +215,8 @@ module ly_uci_out_chk
   // them read x in the RTL. The layout's equivalence proof relies on it.
   class_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (drain_last < CLASS_W'(OUT_CLASSES)) && (pick_class < CLASS_W'(OUT_CLASSES)) && (append_class < CLASS_W'(OUT_CLASSES)));
+      (drain_last < CLASS_W'(OUT_CLASSES)) && (pick_class < CLASS_W'(OUT_CLASSES)) && (drain_class < CLASS_W'(OUT_CLASSES)) &&
+      (stage_class < CLASS_W'(OUT_CLASSES)));
 
 endmodule
 
@@ -188,14 +246,23 @@ bind ly_uci_wr ly_uci_out_chk u_ly_uci_out_chk (
     .burst_pushed(burst_pushed),
     .pushes(pushes),
     .take(take),
+    .packers_fit(&fits),
+    .packer_held(slot_held),
     .block_open(block_open),
-    .append(append),
-    .append_class(drain_class),
+    .drain_any(drain_any),
+    .drain(drain),
+    .drain_class(drain_class),
     .drain_last(drain_last),
     .pick_class(u_buf.pick_q),
-    .append_addr(slot_beat[drain_class].addr),
-    .append_strb(slot_beat[drain_class].strb),
-    .buf_full(drain_any && !buf_ready),
+    .drain_beat(slot_beat[drain_class]),
+    .stage_valid(stage_valid),
+    .stage_class(stage_class),
+    .stage_held(held[stage_tag]),
+    .buf_ready(buf_ready),
+    .append(u_buf.append),
+    .append_class(u_buf.in_class),
+    .append_tag(u_buf.in_tag),
+    .append_beat(u_buf.in_beat),
     .outstanding(u_buf.outstanding),
     .wdata_room(u_buf.wdata_room_unused),
     .read_pending(u_buf.read_pending),

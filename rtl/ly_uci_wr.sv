@@ -1,10 +1,10 @@
 // UCI writer: packs the extractor's six region streams into beats of the
 // output area and writes them through the UCI requester. A code block's place
 // in the area comes in on the block port ahead of its first beat, and once its
-// last bytes are in the buffer the writer hands back where each class goes on.
-// The room left in the buffer after the fetch's reservations is the fetch's
-// credit, and each job tag counts its beats from the buffer to their write
-// responses, with flags for lost and failed writes.
+// last bytes have left the class packers the writer hands back where each class
+// goes on. The room left in the buffer after the fetch's reservations is the
+// fetch's credit, and each job tag counts its beats from the packers to their
+// write responses, with flags for lost and failed writes.
 module ly_uci_wr
   import ly_pkg::TAG_W;
   import ly_pkg::JOBS;
@@ -55,7 +55,11 @@ module ly_uci_wr
 
   // Class packers
   logic [OUT_CLASSES-1:0][SLOT_W-1:0] need;
+  // Only the checker reads the packers' own rule for taking a beat
+  // verilator lint_off UNUSEDSIGNAL
   logic [OUT_CLASSES-1:0] fits;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [OUT_CLASSES-1:0] holding;
   logic [OUT_CLASSES-1:0] slot_valid;
   logic [OUT_CLASSES-1:0] slot_ready;
   uci_out_beat_t [OUT_CLASSES-1:0] slot_beat;
@@ -63,12 +67,17 @@ module ly_uci_wr
   logic [OUT_CLASSES-1:0][SLOT_W-1:0] slot_held;
   logic [PUSH_W-1:0] pushes;
 
-  // Drain into the buffer
+  // Drain into the stage register, and from there into the buffer
   logic [CLASS_W-1:0] drain_last;
   logic [CLASS_W-1:0] drain_class;
   logic drain_any;
+  logic drain;
+  logic stage_valid;
+  logic stage_free;
+  logic [CLASS_W-1:0] stage_class;
+  logic [TAG_W-1:0] stage_tag;
+  uci_out_beat_t stage_beat;
   logic buf_ready;
-  logic append;
   logic freed;
 
   // Credit
@@ -86,11 +95,23 @@ module ly_uci_wr
   logic [JOBS-1:0] lost;
   logic [JOBS-1:0] write_err;
 
-  // Block port. A block loads once the one ahead has left every byte in the
-  // buffer, so the per-tag counts never see two blocks' beats mixed.
+  // Block port. A block loads once the one ahead has left its packers, so the
+  // per-tag counts never see two blocks' beats mixed. Its last beat can still
+  // wait in the stage register, which keeps its own tag for the buffer.
   assign blk_ready = rst_n && !block_open && !closing;
-  assign in_ready = rst_n && block_open && (&fits);
   assign take = in_valid && in_ready;
+
+  // A beat is taken only when every packer is empty after this cycle's drain.
+  // We decide that from the counts, not from each packer's fits, to keep the
+  // round-robin pick off the path to the extractor. A drain empties at most
+  // one packer, and a packer that alone holds a beat is the one picked. Only a
+  // block's last beat can leave two in a packer, so while a block is open no
+  // packer holds two.
+  always_comb begin
+    for (int c = 0; c < OUT_CLASSES; c++) holding[c] = (slot_held[c] != '0);
+  end
+
+  assign in_ready = rst_n && block_open && ((holding & (holding - OUT_CLASSES'(1))) == '0) && ((holding == '0) || stage_free);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -151,24 +172,45 @@ module ly_uci_wr
         drain_class = candidate[CLASS_W-1:0];
       end
     end
-    for (int c = 0; c < OUT_CLASSES; c++) slot_ready[c] = buf_ready && drain_any && (drain_class == CLASS_W'(c));
+    for (int c = 0; c < OUT_CLASSES; c++) slot_ready[c] = stage_free && drain_any && (drain_class == CLASS_W'(c));
   end
 
-  assign append = drain_any && buf_ready;
+  assign drain = drain_any && stage_free;
 
   always_ff @(posedge clk) begin
     if (!rst_n) drain_last <= CLASS_W'(OUT_CLASSES - 1);
-    else if (append) drain_last <= drain_class;
+    else if (drain) drain_last <= drain_class;
+  end
+
+  // Stage register. The pick and the beat mux end here, to keep them off the
+  // buffer's tail compares.
+  assign stage_free = !stage_valid || buf_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid <= 1'b0;
+      stage_class <= '0;
+    end else begin
+      if (stage_free) stage_valid <= drain_any;
+      if (drain) stage_class <= drain_class;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (drain) begin
+      stage_tag <= block_tag;
+      stage_beat <= slot_beat[drain_class];
+    end
   end
 
   ly_uci_wr_buf u_buf (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(drain_any),
+      .in_valid(stage_valid),
       .in_ready(buf_ready),
-      .in_class(drain_class),
-      .in_tag(block_tag),
-      .in_beat(slot_beat[drain_class]),
+      .in_class(stage_class),
+      .in_tag(stage_tag),
+      .in_beat(stage_beat),
       .wr(wr),
       .freed(freed),
       .done_valid(done_valid),
@@ -195,7 +237,9 @@ module ly_uci_wr
 
   assign room = ROOM_W'(COUNT_SUM_W'(BUFFER_BEATS) - occupied - reserved);
 
-  // Per-tag counts and flags
+  // Per-tag counts and flags. A beat counts for its tag from the cycle it
+  // leaves its packer, because the block can close and look drained while the
+  // beat still waits in the stage register.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int t = 0; t < JOBS; t++) held[t] <= '0;
@@ -203,7 +247,7 @@ module ly_uci_wr
       write_err <= '0;
     end else begin
       for (int t = 0; t < JOBS; t++) begin
-        held[t] <= held[t] + HELD_W'(append && (block_tag == TAG_W'(t))) - ((done_valid && (done_tag == TAG_W'(t))) ? HELD_W'(done_beats) : '0);
+        held[t] <= held[t] + HELD_W'(drain && (block_tag == TAG_W'(t))) - ((done_valid && (done_tag == TAG_W'(t))) ? HELD_W'(done_beats) : '0);
         if (clear_valid && (clear_tag == TAG_W'(t))) begin
           lost[t] <= 1'b0;
           write_err[t] <= 1'b0;
