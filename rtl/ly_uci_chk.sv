@@ -46,7 +46,7 @@ module ly_uci_chk
     input logic [RANK_W-1:0] kept_res,
     input logic block_end,
     input logic [COUNT_W-1:0] ulsch_left,
-    input logic [RANK_W-1:0] ulsch_count
+    input logic [RANK_W-1:0] cut_count
 );
 
   // Low in the cycle after an edge that saw rst_n low. A reset can last a
@@ -83,7 +83,7 @@ module ly_uci_chk
   // UL-SCH REs of the block: the last block uses them up at the grid's end,
   // and no other block reaches the grid's end
   ulsch_used_at_end :
-  assert property (@(posedge clk) disable iff (!rst_n) cut_take && cut_chunk.grid_last && last_block |-> (COUNT_W'(ulsch_count) == ulsch_left));
+  assert property (@(posedge clk) disable iff (!rst_n) cut_take && cut_chunk.grid_last && last_block |-> (COUNT_W'(cut_count) == ulsch_left));
   block_ends_inside_grid :
   assert property (@(posedge clk) disable iff (!rst_n) cut_take && cut_chunk.grid_last && !last_block |-> block_end);
 
@@ -292,5 +292,5 @@ bind ly_uci_walk ly_uci_chk u_ly_uci_chk (
     .kept_res(kept_res),
     .block_end(block_end),
     .ulsch_left(ulsch_left),
-    .ulsch_count(ulsch_count)
+    .cut_count(cut_count)
 );

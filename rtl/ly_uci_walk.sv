@@ -6,8 +6,9 @@
 // symbol that start in one beat, so a beat takes one cycle for NL*Qm of 2 or
 // more and two at NL*Qm = 1, plus a cycle for every further symbol it holds.
 // Eight count stages mark the hop-0 and hop-1 counts of R, CSI part 1, CSI
-// part 2 and HARQ-ACK in the standard's order, the cut stage counts UL-SCH
-// REs, and the beat stage spreads the RE classes over bytes.
+// part 2 and HARQ-ACK in the standard's order, the rank stage classes each RE
+// and ranks the UL-SCH REs, the cut stage ends the block at them, and the beat
+// stage spreads the RE classes over bytes.
 module ly_uci_walk
   import ly_uci_pkg::*;
 (
@@ -89,15 +90,28 @@ module ly_uci_walk
   count_index_t [STAGES:0] stage_index;
   count_index_t [STAGES:0] stage_phase;
 
-  // Cut stage
-  uci_chunk_t cut_chunk;
-  count_marks_t cut_marks;
+  // Rank stage
   logic [CLASSES-1:0][CHUNK_RES-1:0] class_marks;
   byte_class_e [CHUNK_RES-1:0] re_class;
   logic [CHUNK_RES-1:0] present;
   logic [CHUNK_RES-1:0] ulsch;
   logic [CHUNK_RES-1:0][RANK_W-1:0] ulsch_rank;
   logic [RANK_W-1:0] ulsch_count;
+
+  // Cut stage
+  logic cut_full;
+  uci_chunk_t cut_chunk;
+  // The marks travel on for the checkers alone
+  /* verilator lint_off UNUSEDSIGNAL */
+  count_marks_t cut_marks;
+  /* verilator lint_on UNUSEDSIGNAL */
+  count_marks_t cut_space;
+  count_index_t cut_index;
+  count_index_t cut_phase;
+  byte_class_e [CHUNK_RES-1:0] cut_class;
+  logic [CHUNK_RES-1:0] cut_ulsch;
+  logic [CHUNK_RES-1:0][RANK_W-1:0] cut_rank;
+  logic [RANK_W-1:0] cut_count;
   logic [COUNT_W-1:0] ulsch_left;
   logic block_end;
   logic [RANK_W-2:0] end_re;
@@ -282,20 +296,18 @@ module ly_uci_walk
   end
 
   // Class of each RE
-  assign cut_chunk = stage_chunk[STAGES];
-  assign cut_marks = stage_marks[STAGES];
-  assign present   = res_below(cut_chunk.res);
+  assign present = res_below(stage_chunk[STAGES].res);
 
   always_comb begin
-    for (int c = 0; c < CLASSES; c++) class_marks[c] = cut_marks[c][0] | cut_marks[c][1];
+    for (int c = 0; c < CLASSES; c++) class_marks[c] = stage_marks[STAGES][c][0] | stage_marks[STAGES][c][1];
   end
 
   always_comb begin
     logic ack_late;
     logic csi2_late;
     for (int j = 0; j < CHUNK_RES; j++) begin
-      ack_late  = cut_marks[CLASS_ACK][1][j];
-      csi2_late = cut_marks[CLASS_CSI2][1][j];
+      ack_late  = stage_marks[STAGES][CLASS_ACK][1][j];
+      csi2_late = stage_marks[STAGES][CLASS_CSI2][1][j];
       if (!present[j]) begin
         re_class[j] = BYTE_NONE;
       end else if (record.ack_small && class_marks[CLASS_ACK][j]) begin
@@ -303,9 +315,9 @@ module ly_uci_walk
         else if (ack_late) re_class[j] = csi2_late ? BYTE_PUNCT_ACK1_CSI2_1 : BYTE_PUNCT_ACK1_CSI2_0;
         else re_class[j] = csi2_late ? BYTE_PUNCT_ACK0_CSI2_1 : BYTE_CSI2_PUNCT;
       end else if (!record.ack_small && class_marks[CLASS_R][j]) begin
-        re_class[j] = cut_marks[CLASS_R][1][j] ? BYTE_ACK1 : BYTE_ACK;
+        re_class[j] = stage_marks[STAGES][CLASS_R][1][j] ? BYTE_ACK1 : BYTE_ACK;
       end else if (class_marks[CLASS_CSI1][j]) begin
-        re_class[j] = cut_marks[CLASS_CSI1][1][j] ? BYTE_CSI1_HOP1 : BYTE_CSI1;
+        re_class[j] = stage_marks[STAGES][CLASS_CSI1][1][j] ? BYTE_CSI1_HOP1 : BYTE_CSI1;
       end else if (class_marks[CLASS_CSI2][j]) begin
         re_class[j] = csi2_late ? BYTE_CSI2_HOP1 : BYTE_CSI2;
       end else begin
@@ -315,21 +327,45 @@ module ly_uci_walk
     end
   end
 
-  // The block ends at its last UL-SCH RE. Every block but the last stops there.
+  // UL-SCH REs and their ranks
   always_comb begin
     for (int j = 0; j < CHUNK_RES; j++) ulsch_rank[j] = count_res(ulsch & res_below(RANK_W'(j)));
   end
   assign ulsch_count = count_res(ulsch);
-  assign block_end   = (ulsch_left != '0) && (COUNT_W'(ulsch_count) >= ulsch_left);
+
+  // Register ahead of the cut stage. The classes and ranks are worked out a
+  // stage early to leave only the compares with ulsch_left on its loop.
+  always_ff @(posedge clk) begin
+    if (!rst_n) cut_full <= 1'b0;
+    else if (flush) cut_full <= 1'b0;
+    else if (advance) cut_full <= stage_valid[STAGES];
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      cut_chunk <= stage_chunk[STAGES];
+      cut_marks <= stage_marks[STAGES];
+      cut_space <= stage_space[STAGES];
+      cut_index <= stage_index[STAGES];
+      cut_phase <= stage_phase[STAGES];
+      cut_class <= re_class;
+      cut_ulsch <= ulsch;
+      cut_rank  <= ulsch_rank;
+      cut_count <= ulsch_count;
+    end
+  end
+
+  // The block ends at its last UL-SCH RE. Every block but the last stops there.
+  assign block_end = (ulsch_left != '0) && (COUNT_W'(cut_count) >= ulsch_left);
 
   always_comb begin
     end_re = '0;
     for (int j = 0; j < CHUNK_RES; j++) begin
-      if (ulsch[j] && (COUNT_W'(ulsch_rank[j]) == ulsch_left - 1'b1)) end_re = (RANK_W - 1)'(j);
+      if (cut_ulsch[j] && (COUNT_W'(cut_rank[j]) == ulsch_left - 1'b1)) end_re = (RANK_W - 1)'(j);
     end
   end
 
-  assign cut_valid = stage_valid[STAGES] && !finished;
+  assign cut_valid = cut_full && !finished;
   assign cut_take = advance && cut_valid;
   assign cut = cut_take && block_end && !last_block;
   assign kept_res = (block_end && !last_block) ? RANK_W'(end_re) + 1'b1 : cut_chunk.res;
@@ -342,7 +378,7 @@ module ly_uci_walk
       ulsch_left <= req_ulsch;
       finished   <= 1'b0;
     end else if (cut_take) begin
-      ulsch_left <= block_end ? '0 : ulsch_left - COUNT_W'(ulsch_count);
+      ulsch_left <= block_end ? '0 : ulsch_left - COUNT_W'(cut_count);
       if (cut) finished <= 1'b1;
     end
   end
@@ -364,9 +400,9 @@ module ly_uci_walk
     if (cut) begin
       end_chunk <= cut_chunk;
       end_res   <= kept_res;
-      end_space <= stage_space[STAGES];
-      end_index <= stage_index[STAGES];
-      end_phase <= stage_phase[STAGES];
+      end_space <= cut_space;
+      end_index <= cut_index;
+      end_phase <= cut_phase;
     end
   end
 
@@ -408,7 +444,7 @@ module ly_uci_walk
       out_beat <= cut_chunk.beat;
       out_offset <= cut_chunk.offset;
       out_res <= kept_res;
-      out_class <= re_class;
+      out_class <= cut_class;
       out_beat_done <= cut_chunk.beat_done;
       out_walk_last <= (block_end && !last_block) || cut_chunk.grid_last;
       out_grid_last <= cut_chunk.grid_last && !(block_end && !last_block);
@@ -447,6 +483,6 @@ module ly_uci_walk
       .beat_grid_end(beat_grid_end)
   );
 
-  assign pipe_busy = (|stage_valid) || out_valid || beat_busy;
+  assign pipe_busy = (|stage_valid) || cut_full || out_valid || beat_busy;
 
 endmodule
