@@ -133,6 +133,7 @@ module ly_uci
   logic [OUT_CLASSES-1:0][BYTES_W-1:0] region_bytes;
   logic [OUT_CLASSES-1:0][ADDR_W-1:0] area_start;
   logic [ADDR_W-1:0] area_end;
+  logic [OUT_CLASSES:0] area_step;
   logic set_first;
   logic set_fresh;
   logic set_matched;
@@ -398,14 +399,19 @@ module ly_uci
           if (q_bits[0]) region_bytes[r] <= region_bytes[r] + region_res[r];
         end
       end
-      if (set_step == STEP_W'(QBYTES_W + 1)) area_start[0] <= set_record.out_addr;
-      for (int r = 1; r < OUT_CLASSES; r++) begin
-        if (set_step == STEP_W'(QBYTES_W + 1 + r)) area_start[r] <= area_start[r-1] + ADDR_W'(region_bytes[r-1]);
-      end
-      if (set_step == STEP_W'(QBYTES_W + 1 + OUT_CLASSES)) begin
-        area_end <= area_start[OUT_CLASSES-1] + ADDR_W'(region_bytes[OUT_CLASSES-1]);
-      end
     end
+    if (area_step[0]) area_start[0] <= set_record.out_addr;
+    for (int r = 1; r < OUT_CLASSES; r++) begin
+      if (area_step[r]) area_start[r] <= area_start[r-1] + ADDR_W'(region_bytes[r-1]);
+    end
+    if (area_step[OUT_CLASSES]) area_end <= area_start[OUT_CLASSES-1] + ADDR_W'(region_bytes[OUT_CLASSES-1]);
+  end
+
+  // The area's steps run from a one-hot register of their own, because a
+  // decode of the step count on every start's enable missed 3.0 ns.
+  always_ff @(posedge clk) begin
+    if (!rst_n) area_step <= '0;
+    else area_step <= {area_step[OUT_CLASSES-1:0], (set_state == SET_MATH) && (set_step == STEP_W'(QBYTES_W))};
   end
 
   // Start of the walk. A fresh block after the first takes its UE's saved
