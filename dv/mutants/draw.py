@@ -41,6 +41,9 @@ UNITS = {
     "pkg": (["ly_pkg"], "unit-harq"),
     # UCI demultiplexing, with the functions of its package
     "uci": (["ly_uci_pkg", "ly_uci_plan", "ly_uci_class", "ly_uci_beat", "ly_uci_walk"], "unit-uci"),
+    # The UCI extractor and writer, and the UCI area's own control with its LLR fetch
+    "uci_out": (["ly_uci_extract", "ly_uci_wr_pack", "ly_uci_wr_buf", "ly_uci_wr"], "unit-uci_out"),
+    "uci_top": (["ly_uci_fetch", "ly_uci"], "unit-uci_top"),
 }
 # The first draw took every unit then in the table, and still does by default
 FIRST_UNITS = ("reg", "mem", "jobq", "sched", "llrin", "ratercv", "harq", "ctx", "ldpc", "shifter", "term", "tbcrc", "wr")
