@@ -260,11 +260,44 @@ module tb_top;
   longint  llr_rate_last = -1;
   real     llr_rate_kept[string];
 
+  // Cycles from each LLR request of the window to its first beat. The window opens at the first request, so
+  // that burst's latency is part of the window's length.
+  longint  llr_requests[$];
+  bit      llr_burst_open = 0;
+  longint  llr_rate_bursts = 0;
+  longint  llr_rate_first_beat = -1;
+  longint  llr_latency_sum = 0;
+  longint  llr_latency_max = 0;
+  real     llr_rate_tail_kept[string];
+
+  // Keep this in one process with the window's counters. Every added static process draws a seed and shifts
+  // those of the processes after it, which moves the memory timing of every seed.
   always @(posedge clk) begin
+    longint requested;
     if (m_axi_arvalid && m_axi_arready && m_axi_arid == 1 && llr_rate_first < 0) llr_rate_first <= cycle;
     if (m_axi_rvalid && m_axi_rready && m_axi_rid == 1 && llr_rate_first >= 0) begin
       llr_rate_beats <= llr_rate_beats + 1;
       llr_rate_last  <= cycle;
+    end
+
+    // Request to first beat
+    if (!rst_n) begin
+      llr_requests.delete();
+      llr_burst_open = 0;
+    end else begin
+      if (m_axi_arvalid && m_axi_arready && m_axi_arid == 1) llr_requests.push_back(cycle);
+      if (m_axi_rvalid && m_axi_rready && m_axi_rid == 1) begin
+        if (!llr_burst_open && llr_requests.size() > 0) begin
+          requested = llr_requests.pop_front();
+          if (llr_rate_first >= 0 && requested >= llr_rate_first) begin
+            if (llr_rate_first_beat < 0) llr_rate_first_beat = cycle;
+            llr_rate_bursts++;
+            llr_latency_sum += cycle - requested;
+            if (cycle - requested > llr_latency_max) llr_latency_max = cycle - requested;
+          end
+        end
+        llr_burst_open = !m_axi_rlast;
+      end
     end
   end
 
@@ -278,6 +311,12 @@ module tb_top;
     llr_rate_kept[label] = rate;
     $display("LLR load %s: %0d beats in %0d cycles, %0.3f beats a cycle", label, llr_rate_beats, llr_rate_last - llr_rate_first + 1, rate);
     $display("figure load_rate_%s %0.3f beats_per_cycle", label, rate);
+    if (llr_rate_bursts > 0 && llr_rate_last >= llr_rate_first_beat) begin
+      llr_rate_tail_kept[label] = real'(llr_rate_beats) / (llr_rate_last - llr_rate_first_beat + 1);
+      $display("LLR load %s: %0d bursts, first beat after %0d cycles, then %0.3f beats a cycle, latency %0.1f cycles on average and %0d at most",
+               label, llr_rate_bursts, llr_rate_first_beat - llr_rate_first, llr_rate_tail_kept[label],
+               real'(llr_latency_sum) / llr_rate_bursts, llr_latency_max);
+    end
   endfunction
 
   function automatic void report_llr_ratio(string with_uci, string without_uci, int minimum, int line_no);
@@ -289,6 +328,10 @@ module tb_top;
     percent = 100.0 * llr_rate_kept[with_uci] / llr_rate_kept[without_uci];
     $display("load rate %s: %0.1f%% of %s (target at least %0d%%)", with_uci, percent, without_uci, minimum);
     $display("figure load_ratio_%s %0.1f %%", with_uci, percent);
+    // Printed only, to show how much of the figure is the first burst's latency
+    if (llr_rate_tail_kept.exists(with_uci) && llr_rate_tail_kept.exists(without_uci))
+      $display("load rate %s from the first beat: %0.1f%% of %s", with_uci,
+               100.0 * llr_rate_tail_kept[with_uci] / llr_rate_tail_kept[without_uci], without_uci);
     if (percent < minimum) fail($sformatf("program line %0d: load rate of %s below its target", line_no, with_uci));
   endfunction
 
@@ -2138,6 +2181,10 @@ module tb_top;
           llr_rate_beats = 0;
           llr_rate_first = -1;
           llr_rate_last  = -1;
+          llr_rate_bursts = 0;
+          llr_rate_first_beat = -1;
+          llr_latency_sum = 0;
+          llr_latency_max = 0;
         end
         "llrrate": begin
           string label;
