@@ -185,7 +185,7 @@ channel.
 |---|---|---|---|---|
 | decoded throughput, BG1, Zc 384, rate near 0.9 | 5250.5 Mb/s (one slice: **5369.1 Mb/s, ratio 0.978**) | 2448.8 Mb/s | 2300 and 450 Mb/s, and two slices not below one | `make test` (top-throughput, ratio-throughput) |
 | decoded throughput with UCI on about 15% of every grid's REs, 256QAM, four layers | 3801.2 Mb/s | 2507.1 Mb/s | 2300 and 450 Mb/s | `make test` (top-uci_throughput) |
-| UCI grid's load rate against the same job without UCI, NL·Qm 2 and 18, in the case's grid: 14 symbols of 64 beats, two of them DMRS, UCI on 60% of the REs of symbols 0, 3 and 7 (15% of the grid) | **61.5% and 71.7%** | **65.3% and 70.7%** | 85% | `make test` (top-uci_load_rate) |
+| UCI grid's load rate against the same job without UCI, NL·Qm 2 and 18, in the case's grid: 14 symbols of 64 beats, two of them DMRS, UCI on 60% of the REs of symbols 0, 3 and 7 (15% of the grid), over memory seeds 1 to 16, as the rate moves with the memory's timing | **63.1% to 76.0% and 67.2% to 83.0%** | **59.5% to 79.0% and 63.1% to 81.7%** | 85% | `make test SEED=n`, n from 1 to 16 (top-uci_load_rate) |
 | code blocks a second at the cap of 8, two slices over one, four UEs | **1.40** | | 1.7 | `make test` (ratio-cap8) |
 | the same, eight UEs | **1.45** | | 1.7 | `make test` (ratio-cap8_wide) |
 | decoded throughput, a quarter of the jobs retransmissions at RV 1 to 3 with combining, 8-bit soft buffers | 2732.4 Mb/s | 892.1 Mb/s | none | `make test` (top-throughput_retx) |
@@ -377,18 +377,20 @@ failure of a listed test fails the run.
   its 34 testbench builds (2,637 s of its 2,891 s here). Shorter top-level
   cases, compiled objects kept across runs and a cheaper compile of the unit
   testbenches' coverage builds are not done.
-- The UCI load-rate target is missed. At NL·Qm 2 and 18, in the grid of
-  top-uci_load_rate (14 symbols of 64 beats, two of them DMRS, UCI on 60% of
-  the REs of symbols 0, 3 and 7, 15% of the grid), a UCI job's grid loads at
-  61.5% and 71.7% of the beats a cycle of the same job without UCI in the
-  large build, and at 65.3% and 70.7% in the small build, against 85% (`make
-  test`, top-uci_load_rate). The walker now places each class's two hop
-  counts in stages of their own, which adds about four cycles to the start
-  of every walk. These figures belong to that grid only. Other
-  grids with 15% UCI in three symbols, such as three consecutive dense
-  symbols, were not measured and can load more slowly. The walker spends about 25 cycles planning at each code
-  block's start, and the UCI writes of the three dense symbols wait on four
-  write slots. This is the first attempt at this target.
+- The UCI load-rate target is missed. In the grid of top-uci_load_rate (14
+  symbols of 64 beats, two of them DMRS, UCI on 60% of the REs of symbols 0,
+  3 and 7, 15% of the grid), a UCI job's grid loads at 63.1% to 76.0%
+  (NL·Qm 2) and 67.2% to 83.0% (NL·Qm 18) of the beats a cycle of the same
+  job without UCI in the large build, and at 59.5% to 79.0% and 63.1% to
+  81.7% in the small build, against 85% (`make test SEED=n` for n from 1 to
+  16, top-uci_load_rate). The rate moves with the memory's timing, which the
+  seed draws, by 13 to 20 points from one seed to another. These figures
+  belong to that grid only. Other grids with 15% UCI in three symbols, such as
+  three consecutive dense symbols, were not measured and can load more
+  slowly. The walker spends about 25 cycles planning at each code block's
+  start and its stages take about a dozen more to fill, and the UCI writes of
+  the three dense symbols wait on four write slots. This is the first attempt
+  at this target.
 - `make synth` misses 3.0 ns in three of its six runs, all inside ly_uci
   (`make synth`, 4dcb8e1): by 118.4 ps in the one-slice large build with
   macros and by 115.5 ps in the small build with macros, from the UCI
