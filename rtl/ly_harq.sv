@@ -76,6 +76,10 @@ module ly_harq
 
   state_e state;
   cb_t cb;
+
+  // The block is taken inside on phase2_take, which leaves out the reset gate of
+  // phase2.ready, so that the reset port reaches only the registers that reset
+  logic phase2_take;
   logic [BUF_W-1:0] buffer;
   logic [GCTX_W-1:0] ctx;
   err_e err;
@@ -484,7 +488,7 @@ module ly_harq
 
       case (state)
         IDLE: begin
-          if (phase2.valid && phase2.ready) begin
+          if (phase2_take) begin
             state <= LOOKUP;
             err   <= phase2.err;
           end
@@ -495,19 +499,9 @@ module ly_harq
         LOOKUP_HOLD: state <= LOOKUP_DATA;
 
         LOOKUP_DATA: begin
-          if (first) begin
-            job_ok[cb.tag] <= !gap;
-            job_old[cb.tag] <= lookup_old;
-            job_new[cb.tag] <= lookup_new;
-            job_combined[cb.tag] <= (lookup_old != '0);
-            job_flush[cb.tag] <= shape_flush;
-          end else if (gap) begin
-            job_ok[cb.tag] <= 1'b0;
-          end
-          if (!cb.reload) begin
-            job_open[cb.tag] <= !cb.last;
-            job_next[cb.tag] <= cb.cb + 1'b1;
-          end
+          if (first) job_ok[cb.tag] <= !gap;
+          else if (gap) job_ok[cb.tag] <= 1'b0;
+          if (!cb.reload) job_open[cb.tag] <= !cb.last;
           state <= (err != ERR_NONE) ? DONE : SIZE;
         end
 
@@ -561,6 +555,7 @@ module ly_harq
   // A first load waits for room in the writer's pairing table, a reload never does.
   // Every first load opens a pairing entry, and the entry's report is sent from the
   // same bit (paired), so an error carried in from phase 1 can't leave it open.
+  assign phase2_take = phase2.valid && (state == IDLE) && (phase2.cb.reload || sbdone.room);
   assign phase2.ready = rst_n && (state == IDLE) && (phase2.cb.reload || sbdone.room);
   assign sbdone.start = phase2.valid && phase2.ready && !phase2.cb.reload;
   assign sbdone.start_tag = phase2.cb.tag;
@@ -575,13 +570,26 @@ module ly_harq
   assign arrive_first = !job_open[phase2.cb.tag];
 
   always_ff @(posedge clk) begin
-    if (state == IDLE && phase2.valid && phase2.ready) begin
+    if (phase2_take) begin
       cb <= phase2.cb;
       buffer <= phase2.buffer;
       ctx <= phase2.ctx;
       first <= arrive_first && !phase2.cb.reload;
       gap <= !phase2.cb.reload && (phase2.cb.cb != (arrive_first ? '0 : job_next[phase2.cb.tag]));
-      paired <= sbdone.start;
+      paired <= !phase2.cb.reload;
+    end
+  end
+
+  // Job fields are read only while the tag's job is open, or after its first block wrote them
+  always_ff @(posedge clk) begin
+    if (state == LOOKUP_DATA) begin
+      if (first) begin
+        job_old[cb.tag] <= lookup_old;
+        job_new[cb.tag] <= lookup_new;
+        job_combined[cb.tag] <= (lookup_old != '0);
+        job_flush[cb.tag] <= shape_flush;
+      end
+      if (!cb.reload) job_next[cb.tag] <= cb.cb + 1'b1;
     end
   end
 

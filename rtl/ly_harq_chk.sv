@@ -75,6 +75,8 @@ module ly_harq_chk
     input logic pair_room,
     input logic arrive_open,
     input logic [C_W-1:0] arrive_next,
+    input logic job_read,
+    input logic [2*NCB_W+1:0] job_fields,
     input logic block_busy,
     input logic table_rd,
     input logic [UE_W+HARQ_W-1:0] lookup_index,
@@ -312,6 +314,12 @@ module ly_harq_chk
   job_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) first_load && arrive_open |-> phase2_cb.cb >= arrive_next);
 
+  // The job fields have no reset, so a block may read them only after its job's first block wrote them
+  job_next_written :
+  assert property (@(posedge clk) disable iff (!rst_n) first_load && arrive_open |-> !$isunknown(arrive_next));
+  job_fields_written :
+  assert property (@(posedge clk) disable iff (!rst_n) job_read |-> !$isunknown(job_fields));
+
   // A job ends after its last block left phase 2, and before another job can use its process
   end_after_phase2 :
   assert property (@(posedge clk) disable iff (!rst_n) end_valid |-> !(block_busy && block_tag == end_tag));
@@ -451,6 +459,8 @@ bind ly_harq ly_harq_chk u_ly_harq_chk (
     .pair_room(sbdone.room),
     .arrive_open(job_open[phase2.cb.tag]),
     .arrive_next(job_next[phase2.cb.tag]),
+    .job_read(state == LOOKUP_DATA && !first && err == ERR_NONE),
+    .job_fields({job_old[cb.tag], job_new[cb.tag], job_combined[cb.tag], job_flush[cb.tag]}),
     .block_busy(state != IDLE && !cb.reload),
     .table_rd(table_rd),
     .lookup_index(cb_index),

@@ -209,7 +209,8 @@ module ly_harq_wr
   logic sends_room_unused;
   logic discard;
 
-  assign aw_take = wr.aw_valid && wr.aw_ready;
+  // Taken without the reset gate of aw_valid, so that the reset reaches the list's valid bits only
+  assign aw_take = aw_pending && wr.aw_ready;
   assign sends_full = (sends_level >= 3'd3);
 
   ly_fifo #(
@@ -280,9 +281,6 @@ module ly_harq_wr
     end else begin
       if (aw_take) begin
         list_valid[tail] <= 1'b1;
-        list_group[tail] <= group;
-        list_lo[tail] <= wr.aw_addr[ADDR_W-1:5];
-        list_hi[tail] <= aw_last;
         tail <= tail + 1'b1;
       end
       if (wr.b_valid) begin
@@ -297,6 +295,14 @@ module ly_harq_wr
         group <= group + 1'b1;
         group_err[group+1'b1] <= 1'b0;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_take) begin
+      list_group[tail] <= group;
+      list_lo[tail] <= wr.aw_addr[ADDR_W-1:5];
+      list_hi[tail] <= aw_last;
     end
   end
 
@@ -358,7 +364,7 @@ module ly_harq_wr
     end
   end
 
-  assign done_valid = rst_n && marks_valid && !head_waits;
+  assign done_valid = marks_valid && !head_waits;
   assign done_data = marks_head.data;
   assign done_write_err = group_err[marks_head.group];
   assign decided = (left == '0) && !aw_pending;
