@@ -102,10 +102,7 @@ export GPL_TIMING_DRIVEN = 0
 export GPL_ROUTABILITY_DRIVEN = 0
 endif
 
-# Timing repair. The HARQ unit's reset tree to its registers missed setup by
-# 1.4 ps at the slow corner once routed with the usual 20 ps. With 50 ps in hand
-# it still missed by 0.8 ps.
-LAYOUT_SETUP_MARGIN_ly_harq = 50
+# Timing repair
 export TNS_END_PERCENT = 100
 export HOLD_SLACK_MARGIN = $(or $(LAYOUT_HOLD_MARGIN_$(DESIGN_NAME)),20)
 export SETUP_SLACK_MARGIN = $(or $(LAYOUT_SETUP_MARGIN_$(DESIGN_NAME)),20)
