@@ -53,20 +53,30 @@ LAYOUT_DIE = $(LAYOUT_DIE_$(DESIGN_NAME))
 # without moving the few cells, so they are off. The clock tree is built
 # balanced (tools/layout.mk), and the ports see the clock latency of a neighbour
 # on the slice's tree at each corner (see the SDC). The fast corner's 250 ps is
-# the slow corner's soonest arrival (475 ps) scaled by the ratio of the clock
-# buffers' delays at the two corners (0.52). The routed tree reaches its
-# registers after 326 to 393 ps at the fast corner, so the fast corner's input
-# hold gets less credit than its tree gives. Hold is repaired with a margin of 100 ps,
-# because the routed tree comes out about 80 ps earlier than its estimate at
-# global routing, and outputs repaired to the usual 20 ps missed hold by 57 ps at
-# the fast corner once routed. Setup is repaired with a margin of 80 ps, because
-# the inputs' hold buffers cost the slow corner's input paths about 40 ps more
-# once routed (-40.2 ps with the usual 20 ps). A hold margin of 120 ps ran out of
-# buffers in clock-tree synthesis.
+# the slow corner's soonest arrival in an earlier layout (475 ps) scaled by the
+# ratio of the clock buffers' delays at the two corners (0.52). The present
+# routed tree reaches its registers after 400 to 470 ps at the slow corner and
+# 237 to 276 ps at the fast corner, so the fast corner's input hold gets up to
+# 13 ps more credit than its tree gives, against 169 ps of slack there.
+# Hold is repaired with a margin of 100 ps, because the routed tree comes out
+# about 80 ps earlier than its estimate at global routing, and outputs repaired
+# to the usual 20 ps missed hold by 57 ps at the fast corner once routed. Setup
+# is repaired with a margin of 80 ps, because the inputs' hold buffers cost the
+# slow corner's input paths about 40 ps more once routed (-40.2 ps with the
+# usual 20 ps). A hold margin of 120 ps ran out of buffers in clock-tree
+# synthesis.
+#
+# Output hold at the fast corner is timed against the late latency, and lost up
+# to 136 ps from global to detailed routing (82 ps of it in the clock tree), so
+# the outputs missed by 11.9 ps with 100 ps alone. After global routing they are
+# repaired again with 80 ps more (LAYOUT_OUTPUT_HOLD_MARGIN, output_hold.tcl).
+# The same repair with 100 ps more after clock-tree synthesis instead was undone
+# by the repairs at global routing.
 LAYOUT_DIE_SIZE_ly_ctx = 895 312
 LAYOUT_PORT_LATENCY_ly_ctx = 525
 LAYOUT_PORT_LATENCY_EARLY_ly_ctx = 250
 LAYOUT_HOLD_MARGIN_ly_ctx = 100
+LAYOUT_OUTPUT_HOLD_MARGIN_ly_ctx = 80
 LAYOUT_SETUP_MARGIN_ly_ctx = 80
 export LAYOUT_PORT_LATENCY = $(LAYOUT_PORT_LATENCY_$(DESIGN_NAME))
 export LAYOUT_PORT_LATENCY_EARLY = $(LAYOUT_PORT_LATENCY_EARLY_$(DESIGN_NAME))
@@ -116,4 +126,8 @@ include $(LAYOUT_DIR)/../tools/layout.mk
 # Hooks
 export PRE_CTS_TCL = $(LAYOUT_DIR)/timing_reset.tcl
 export POST_CTS_TCL = $(LAYOUT_DIR)/repair_hold.tcl
+export LAYOUT_OUTPUT_HOLD_MARGIN = $(LAYOUT_OUTPUT_HOLD_MARGIN_$(DESIGN_NAME))
+ifneq ($(LAYOUT_OUTPUT_HOLD_MARGIN),)
+export POST_GLOBAL_ROUTE_TCL = $(LAYOUT_DIR)/output_hold.tcl
+endif
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/final_report.tcl
