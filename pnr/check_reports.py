@@ -20,7 +20,6 @@ DRC_LINE = re.compile(r"^(\s+(srcs|bbox|congestion|comment|layer|type)\b.*|\s*)$
 KNOWN_ISSUES = {
     "ly_top-small": "setup misses by about 1 ns after clock-tree synthesis and global routing stays over capacity, on dies of 740 and 1,000 um",
     "ly_harq": "misses setup at the slow corner by 0.8 ps on the reset port's tree to its registers",
-    "ly_ctx": "misses hold at the fast corner by 11.9 ps on the unloader's read data, which the SDC times against the slow corner's late port latency of 525 ps at both corners",
     "ly_top-reduced": "global routing ends 196,100 tracks over capacity on a die of 800 um, and setup misses by 234 ps on the reset port",
 }
 
