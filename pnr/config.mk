@@ -57,7 +57,11 @@ LAYOUT_DIE = $(LAYOUT_DIE_$(DESIGN_NAME))
 # ratio of the clock buffers' delays at the two corners (0.52). The present
 # routed tree reaches its registers after 400 to 470 ps at the slow corner and
 # 237 to 276 ps at the fast corner, so the fast corner's input hold gets up to
-# 13 ps more credit than its tree gives, against 169 ps of slack there.
+# 13 ps more credit than its tree gives, against 169 ps of slack there. An early
+# latency of 235 or 200 ps (with hold margins of 60 and 20 ps for the inputs)
+# ran hold repair out of buffers in clock-tree synthesis, because the slow
+# corner's input hold is timed with the same early latency, against a tree of
+# over 400 ps. The flow keeps one SDC for every corner from stage to stage.
 # Hold is repaired with a margin of 100 ps, because the routed tree comes out
 # about 80 ps earlier than its estimate at global routing, and outputs repaired
 # to the usual 20 ps missed hold by 57 ps at the fast corner once routed. Setup
