@@ -8,14 +8,15 @@ create_clock -name clk -period $clock_period [get_ports clk]
 #
 # The ports are timed against a virtual clock that stands for the neighbours'
 # flip-flops, with the clock-tree latency that they see. That is zero for most
-# units. The context banks' own tree reaches its registers after about 475 to
-# 620 ps at the slow corner once routed, and a neighbour on the same tree in the
+# units. The context banks' own tree reaches its registers after about 400 to
+# 470 ps at the slow corner once routed, and a neighbour on the same tree in the
 # slice would see about as much, so config.mk gives that unit 525 ps as the late
 # latency (LAYOUT_PORT_LATENCY). At the fast corner the same tree takes about
 # 0.6 times as long, and the early latency (LAYOUT_PORT_LATENCY_EARLY) stands
 # for it. One SDC serves both corners, so the early value also times
-# the slow corner's input hold and output setup, which is pessimistic there,
-# and no check of either corner gets more credit than its own tree gives.
+# the slow corner's input hold and output setup, which is pessimistic there.
+# The early value lies up to 13 ps above the fast corner's soonest arrival in
+# the banks' present layout (see config.mk).
 # The latency is a source latency, because the flow drops any other latency of a
 # virtual clock once the clock tree is built.
 set port_latency 0
