@@ -240,6 +240,22 @@ module ly_harq_chk
   no_read_over_open_write :
   assert property (@(posedge clk) disable iff (!rst_n) (ar_valid && ar_ready) |-> !read_overlaps);
 
+  // The writer's list entries have no reset and are written on AW take. A
+  // wrong entry widens or narrows the overlap answer in ways the reads seldom
+  // meet, so we compare each entry with the bursts seen on the AW port.
+  logic list_differs;
+
+  always_comb begin
+    list_differs = 1'b0;
+    for (int unsigned i = 0; i < OPEN_MAX; i++) begin
+      if (list_valid[i] != open_valid[i]) list_differs = 1'b1;
+      if (open_valid[i] && (list_lo[i] != open_lo[i] || list_hi[i] != open_hi[i])) list_differs = 1'b1;
+    end
+  end
+
+  list_as_open_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) !list_differs);
+
   // The writer's overlap answer, split into a compare per possible last beat, against the whole compare
   // with the reader's planned last beat
   logic overlap_whole;
