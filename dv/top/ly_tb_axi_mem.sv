@@ -281,6 +281,24 @@ module ly_tb_axi_mem (
     rdata   <= '0;
   endtask
 
+  // A read beat and a write response that belong to no burst, which the
+  // testbench presents in the last cycle of a reset; an ID below zero leaves
+  // that channel out. The next clock edge in reset drops them.
+  task automatic present_stray(int read_id, int write_id);
+    if (read_id >= 0) begin
+      rvalid <= 1'b1;
+      rid    <= 4'(read_id);
+      rdata  <= {8{$urandom()}};
+      rresp  <= 2'b00;
+      rlast  <= 1'b1;
+    end
+    if (write_id >= 0) begin
+      bvalid <= 1'b1;
+      bid    <= 4'(write_id);
+      bresp  <= 2'b00;
+    end
+  endtask
+
   task automatic commit_write(burst_t burst);
     longint           first;
     logic       [1:0] resp;

@@ -6,6 +6,7 @@ module tb_top;
   localparam int UE_MAX = 64;
   localparam int REG_ID = 'h0000;
   localparam int REG_BUILD = 'h0004;
+  localparam int REG_CTRL = 'h0008;
   localparam int REG_STATUS = 'h000C;
   localparam int REG_CYCLE_LO = 'h0010;
   localparam int REG_CYCLE_HI = 'h0014;
@@ -516,8 +517,9 @@ module tb_top;
 
   // Expected lines: bytes the block may write (touch), and the bits of
   // those that must match (mask). The cycle word and whatever the stimulus
-  // leaves open carry a zero mask.
-  task automatic check_regions();
+  // leaves open carry a zero mask. A part file holds what the jobs finished so
+  // far have written, and only its bytes are compared.
+  task automatic check_regions(string name = "expect.txt", bit whole = 1);
     int             fd;
     string          kind;
     logic   [ 39:0] addr;
@@ -532,23 +534,25 @@ module tb_top;
     int             outside;
     int             twice;
     logic   [ 31:0] uci_strobes[longint];
-    fd = $fopen(path("expect.txt"), "r");
+    fd = $fopen(path(name), "r");
     if (fd == 0) begin
-      fail("cannot open expect.txt");
+      fail($sformatf("cannot open %s", name));
       return;
     end
     compared   = 0;
     mismatches = 0;
     unwritten  = 0;
-    load_reloads();
+    if (whole) load_reloads();
     while ($fscanf(
         fd, "%s %h %h %h %h", kind, addr, touch, mask, data
     ) == 5) begin
-      if (kind != "c") fail($sformatf("expect.txt: unknown line kind %s", kind));
+      if (kind != "c") fail($sformatf("%s: unknown line kind %s", name, kind));
       line = longint'(addr) / 32;
-      allowed[line] = touch;
       seen = u_mem.peek_line(line);
-      take_reloads(line, mask, data);
+      if (whole) begin
+        allowed[line] = touch;
+        take_reloads(line, mask, data);
+      end
       for (int b = 0; b < 32; b++) begin
         if (!touch[b] || mask[8*b+:8] == 8'h00) continue;
         compared++;
@@ -562,9 +566,13 @@ module tb_top;
         end
       end
     end
-    if (!$feof(fd)) fail("expect.txt: a line does not parse");
+    if (!$feof(fd)) fail($sformatf("%s: a line does not parse", name));
     $fclose(fd);
     if (mismatches + unwritten > 0) fail($sformatf("%0d bytes differ and %0d were never written", mismatches, unwritten));
+    if (!whole) begin
+      $display("%0d: regions of %s: %0d bytes compared, %0d differ, %0d never written", cycle, name, compared, mismatches, unwritten);
+      return;
+    end
 
     outside = 0;
     foreach (u_mem.line_written[l]) begin
@@ -766,12 +774,17 @@ module tb_top;
   int      writes_open         [REQUESTERS];
   bit      result_write_is_ring[         $];
   longint  phase_bursts        [string];
-  longint  fence_lo = 0;
-  longint  fence_hi = 0;
+  longint  fence_lo            [         $];
+  longint  fence_hi            [         $];
   realtime released_at = -1;
 
   function automatic bit in_ring(longint addr);
     for (int ue = 0; ue < UE_MAX; ue++) if (cpl_size[ue] != 0 && addr >= cpl_base[ue] && addr < cpl_base[ue] + 32 * cpl_size[ue]) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit fenced(longint addr);
+    foreach (fence_lo[i]) if (addr >= fence_lo[i] && addr < fence_hi[i]) return 1;
     return 0;
   endfunction
 
@@ -782,7 +795,7 @@ module tb_top;
       result_write_is_ring.delete();
     end else begin
       if (m_axi_arvalid && m_axi_arready) begin
-        if (longint'(m_axi_araddr) >= fence_lo && longint'(m_axi_araddr) < fence_hi)
+        if (fenced(longint'(m_axi_araddr)))
           fail($sformatf("read of 0x%010h, an address of the traffic before reset", m_axi_araddr));
         if (m_axi_arid < REQUESTERS) reads_open[m_axi_arid]++;
         if (m_axi_arid == DESC_ID) phase_bursts["desc"]++;
@@ -790,7 +803,7 @@ module tb_top;
       end
       if (m_axi_rvalid && m_axi_rready && m_axi_rlast && m_axi_rid < REQUESTERS) reads_open[m_axi_rid]--;
       if (m_axi_awvalid && m_axi_awready) begin
-        if (longint'(m_axi_awaddr) >= fence_lo && longint'(m_axi_awaddr) < fence_hi)
+        if (fenced(longint'(m_axi_awaddr)))
           fail($sformatf("write to 0x%010h, an address of the traffic before reset", m_axi_awaddr));
         if (m_axi_awid < REQUESTERS) writes_open[m_axi_awid]++;
         if (m_axi_awid == SB_WRITE_ID) phase_bursts["load2"]++;
@@ -806,6 +819,37 @@ module tb_top;
       end
     end
   end
+
+  // Stimulus of the last cycle of the next reset: a register write and read,
+  // and a read beat and a write response of no burst on the memory port. None
+  // of them may be taken. An ID below zero leaves that memory channel out.
+  bit          edge_armed = 0;
+  int          edge_write_addr;
+  logic [31:0] edge_write_data;
+  int          edge_read_addr;
+  int          edge_read_id;
+  int          edge_write_id;
+
+  task automatic edge_stimulus();
+    @(negedge clk);
+    s_axil_awaddr  <= 16'(edge_write_addr);
+    s_axil_wdata   <= edge_write_data;
+    s_axil_wstrb   <= 4'hF;
+    s_axil_awvalid <= 1'b1;
+    s_axil_wvalid  <= 1'b1;
+    s_axil_araddr  <= 16'(edge_read_addr);
+    s_axil_arvalid <= 1'b1;
+    u_mem.present_stray(edge_read_id, edge_write_id);
+  endtask
+
+  // The block has nothing to fetch after a reset until CTRL.enable is written,
+  // so a request on the memory port before the response of that write can only
+  // come from the traffic before the reset
+  bit          quiet_until_enable = 0;
+  longint      released_cycle = -1;
+  bit          fetch_seen = 1;
+  logic [15:0] axil_aw_seen        [$];
+  logic [31:0] axil_w_seen         [$];
 
   task automatic do_reset(int cycles);
     axil_lock();
@@ -825,7 +869,8 @@ module tb_top;
     s_axil_bready <= 1'b0;
     s_axil_rready <= 1'b0;
     loud = 0;
-    repeat (cycles) begin
+    for (int held = 0; held < cycles; held++) begin
+      if (edge_armed && held == cycles - 1) edge_stimulus();
       @(posedge clk);
       if ({s_axil_awready, s_axil_wready, s_axil_arready, s_axil_bvalid, s_axil_rvalid, m_axi_arvalid, m_axi_awvalid, m_axi_wvalid, m_axi_rready, m_axi_bready} != '0) begin
         loud++;
@@ -846,6 +891,17 @@ module tb_top;
       end
     end
     $display("%0d: reset held %0d cycles, %0d of them with a valid or ready output high", cycle, cycles, loud);
+    if (edge_armed) begin
+      $display("%0d: in the last cycle of the reset, a write of %08h to 0x%04h, a read of 0x%04h, a read beat of ID %0d and a write response of ID %0d",
+               cycle, edge_write_data, edge_write_addr, edge_read_addr, edge_read_id, edge_write_id);
+      s_axil_awvalid <= 1'b0;
+      s_axil_wvalid  <= 1'b0;
+      s_axil_arvalid <= 1'b0;
+      edge_armed = 0;
+    end
+    quiet_until_enable = 1;
+    released_cycle = cycle;
+    fetch_seen = 0;
     epoch++;
     released_at = $time;
     for (int ue = 0; ue < UE_MAX; ue++) begin
@@ -923,6 +979,79 @@ module tb_top;
     $display("%0d: reset in phase %s (burst %0d, delay %0d) with %s", cycle, phase, count, delay, open_bursts());
     reset_now(cycles);
     axil_unlock();
+  endtask
+
+  // Reset a set number of cycles after the count-th handshake from now on one
+  // memory channel (ar, aw, r with RLAST, b, or bidle for a write response
+  // that leaves no write of its ID open), of one ID or of any (-1). A handshake
+  // is seen before the clock edge that takes it, so with no delay the first
+  // cycle of the reset is the cycle after that edge.
+  function automatic bit handshake_now(string channel, int id);
+    case (channel)
+      "ar": return m_axi_arvalid && m_axi_arready && (id < 0 || int'(m_axi_arid) == id);
+      "aw": return m_axi_awvalid && m_axi_awready && (id < 0 || int'(m_axi_awid) == id);
+      "r": return m_axi_rvalid && m_axi_rready && m_axi_rlast && (id < 0 || int'(m_axi_rid) == id);
+      "b": return m_axi_bvalid && m_axi_bready && (id < 0 || int'(m_axi_bid) == id);
+      "bidle":
+      return m_axi_bvalid && m_axi_bready && int'(m_axi_bid) == id && id >= 0 && id < REQUESTERS && writes_open[id] == 1 &&
+          !(m_axi_awvalid && m_axi_awready && int'(m_axi_awid) == id);
+      default: return 0;
+    endcase
+  endfunction
+
+  task automatic reset_after(string channel, int id, int count, int delay, int cycles, int limit, int line_no);
+    longint start;
+    int     seen;
+    axil_lock();
+    leave_pending();
+    start = cycle;
+    seen  = 0;
+    while (seen < count && cycle - start < limit) begin
+      @(negedge clk);
+      #1;
+      if (handshake_now(channel, id)) seen++;
+    end
+    if (seen < count) fail($sformatf("program line %0d: %0d handshakes of %s ID %0d within %0d cycles, %0d wanted", line_no, seen, channel, id, limit, count));
+    @(posedge clk);
+    repeat (delay) @(posedge clk);
+    $display("%0d: reset %0d cycles after handshake %0d of %s ID %0d, with %s", cycle, delay, count, channel, id, open_bursts());
+    reset_now(cycles);
+    axil_unlock();
+  endtask
+
+  // A register write with AW, W and BREADY raised together, which takes as
+  // few cycles as the block allows
+  task automatic axil_write_quick(int addr, logic [31:0] data);
+    bit aw_done;
+    bit w_done;
+    bit b_done;
+    int step;
+    s_axil_awaddr  <= 16'(addr);
+    s_axil_wdata   <= data;
+    s_axil_wstrb   <= 4'hF;
+    s_axil_awvalid <= 1'b1;
+    s_axil_wvalid  <= 1'b1;
+    s_axil_bready  <= 1'b1;
+    {aw_done, w_done, b_done} = '0;
+    step = 0;
+    while (!(aw_done && w_done && b_done) && step < 200) begin
+      @(posedge clk);
+      if (s_axil_awvalid && s_axil_awready) begin
+        aw_done = 1;
+        s_axil_awvalid <= 1'b0;
+      end
+      if (s_axil_wvalid && s_axil_wready) begin
+        w_done = 1;
+        s_axil_wvalid <= 1'b0;
+      end
+      if (s_axil_bvalid && s_axil_bready) begin
+        b_done = 1;
+        s_axil_bready <= 1'b0;
+        if (s_axil_bresp != 2'b00) fail($sformatf("register write 0x%04h: response %0d", addr, s_axil_bresp));
+      end
+      step++;
+    end
+    if (!b_done) fail($sformatf("register write 0x%04h: no response within 200 cycles", addr));
   endtask
 
   // A register read and write taken but not answered, so that the reset also
@@ -2005,14 +2134,38 @@ module tb_top;
           need($sscanf(text, "%s %s %d %d %d %d", command, phase, count, delay, cycles, limit), 6, line_no);
           reset_in_phase(phase, count, delay, cycles, limit, line_no);
         end
+        "resetafter": begin
+          string channel;
+          int id, count, delay, cycles, limit;
+          need($sscanf(text, "%s %s %d %d %d %d %d", command, channel, id, count, delay, cycles, limit), 7, line_no);
+          if (!(channel inside {"ar", "aw", "r", "b", "bidle"})) fail($sformatf("program line %0d: unknown channel %s", line_no, channel));
+          reset_after(channel, id, count, delay, cycles, limit, line_no);
+        end
+        "edge": begin
+          longint read_id, write_id;
+          need($sscanf(text, "%s %h %h %h %d %d", command, a, b, c, read_id, write_id), 6, line_no);
+          edge_armed      = 1;
+          edge_write_addr = int'(a);
+          edge_write_data = 32'(b);
+          edge_read_addr  = int'(c);
+          edge_read_id    = int'(read_id);
+          edge_write_id   = int'(write_id);
+        end
+        "quick": begin
+          need($sscanf(text, "%s %h %h", command, a, b), 3, line_no);
+          axil_lock();
+          axil_write_quick(int'(a), 32'(b));
+          note_write(int'(a), 32'(b));
+          axil_unlock();
+        end
         "first": begin
           need($sscanf(text, "%s %h %h %h %h %h", command, a, b, c, d, other), 6, line_no);
           first_access(int'(a), 32'(b), 32'(c), int'(d), other, line_no);
         end
         "fence": begin
           need($sscanf(text, "%s %h %h", command, a, b), 3, line_no);
-          fence_lo = a;
-          fence_hi = b;
+          fence_lo.push_back(a);
+          fence_hi.push_back(b);
         end
         "watchdog": begin
           need($sscanf(text, "%s %d", command, a), 2, line_no);
@@ -2096,6 +2249,11 @@ module tb_top;
           bound_per_latency = b;
         end
         "check":  check_regions();
+        "checkpart": begin
+          string name;
+          need($sscanf(text, "%s %s", command, name), 2, line_no);
+          check_regions(name, 0);
+        end
         "reloads": begin
           need($sscanf(text, "%s %d", command, a), 2, line_no);
           if (reloads_seen < a)
@@ -2223,6 +2381,34 @@ module tb_top;
     end else begin
       $display("FAIL: %0d errors", errors);
       $fatal(1, "errors");
+    end
+  end
+
+  // Requests of the memory port after a reset and before CTRL.enable. This
+  // process comes last in the module, so that the random streams of the
+  // processes above it stay as they were.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      axil_aw_seen.delete();
+      axil_w_seen.delete();
+    end else begin
+      if (s_axil_awvalid && s_axil_awready) axil_aw_seen.push_back(s_axil_awaddr);
+      if (s_axil_wvalid && s_axil_wready) axil_w_seen.push_back(s_axil_wstrb[0] ? s_axil_wdata : 32'h0);
+      if (s_axil_bvalid && axil_aw_seen.size() > 0 && axil_w_seen.size() > 0 && int'(axil_aw_seen[0]) == REG_CTRL && axil_w_seen[0][0])
+        quiet_until_enable = 0;
+      if (quiet_until_enable && (m_axi_arvalid || m_axi_awvalid || m_axi_wvalid)) begin
+        fail($sformatf("memory request after reset before CTRL.enable was written: arvalid %b (ID %0d, 0x%010h) awvalid %b (ID %0d, 0x%010h) wvalid %b",
+                       m_axi_arvalid, m_axi_arid, m_axi_araddr, m_axi_awvalid, m_axi_awid, m_axi_awaddr, m_axi_wvalid));
+        quiet_until_enable = 0;
+      end
+      if (!fetch_seen && m_axi_arvalid && m_axi_arid == DESC_ID) begin
+        $display("%0d: first descriptor read request %0d cycles after the reset", cycle, cycle - released_cycle);
+        fetch_seen = 1;
+      end
+      if (s_axil_bvalid && s_axil_bready && axil_aw_seen.size() > 0 && axil_w_seen.size() > 0) begin
+        void'(axil_aw_seen.pop_front());
+        void'(axil_w_seen.pop_front());
+      end
     end
   end
 
