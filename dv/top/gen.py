@@ -137,6 +137,7 @@ class Case:
         self.watchdog = 400_000
         self.uci_counter = None
         self.uci_posted = []
+        self.parts = []
 
     def show_uci_counter(self):
         """Expect counter 0x0088 in the register map, before anything is programmed."""
@@ -174,8 +175,10 @@ class Case:
         self.write(block.REG_IRQ_ENABLE, irq_enable)
         self.write(block.REG_CTRL, 1)
 
-    def add_ue(self, number, ring=16, cpl=16, scale=0, weight=1, form=0):
+    def add_ue(self, number, ring=16, cpl=16, scale=0, weight=1, form=0, sb_base=None):
         ue = Ue(number, self.epoch, ring, cpl)
+        if sb_base is not None:
+            ue.sb_base, ue.sb_limit = sb_base, sb_base + SB_SIZE
         self.ues[number] = ue
         ue.cfg = scale | weight << 8 | form << 16
         self.write(ue_reg(number, 0x04), ue.cfg)
@@ -210,10 +213,11 @@ class Case:
     def post(self, ue, tb, qm=2, rv=0, layers=1, e=None, g=None, ncb=None, harq=None, ndi=None, iter_cap=8,
              snr=12.0, amplitude=10.0, llr_mode="awgn", sw_tag=None, sb_offset=None, deadline=FAR_DEADLINE,
              bound=False, out=None, status=None, overrides=None, scale=None, cb_snr=None, record=None, record_edit=None,
-             uci_out=None, phase=None):
+             uci_out=None, phase=None, poke_deadline=True):
         """Write one descriptor and its LLRs; the doorbell comes separately. With a UCI record the LLRs are the
         PUSCH grid it places, the E values follow from its UL-SCH REs unless given, and record_edit may change the
-        record that goes to memory after the grid is made."""
+        record that goes to memory after the grid is made. Without poke_deadline the deadline word is taken as it
+        stands, as a count of CYCLE_LO, and the program spends no register read on it."""
         graph, zc, kp, c = tb.graph, tb.zc, tb.kp, tb.c
         # Unrelated jobs spread over the processes, so their soft buffers don't overlap
         if harq is None:
@@ -322,7 +326,8 @@ class Case:
             self.desc_slots.add(address)
         bound_ue, bound_tag = (ue.number, sw_tag) if bound else (-1, 0)
         relative = descriptor.deadline if descriptor.deadline < 1 << 31 else descriptor.deadline - (1 << 32)
-        self.cmd(f"deadline {address + 20:010x} {relative} {bound_ue} {bound_tag}")
+        if poke_deadline:
+            self.cmd(f"deadline {address + 20:010x} {relative} {bound_ue} {bound_tag}")
         self.tb_bits[(ue.number, sw_tag)] = c * payload_bytes * 8 - (24 if tb.tbcrc24 else 16)
         descriptor.record = record
         if record is not None:
@@ -370,6 +375,12 @@ class Case:
                 self.cmd(f"wait {number} {total}")
                 ue.consumed = total
         self.cmd(f"poll {block.REG_STATUS:04x} 00000001 00000001 200000")
+
+    def check_epoch(self):
+        """Compare now what the finished jobs of this epoch wrote, which a later reset would leave open."""
+        name = f"expect_part{len(self.parts)}.txt"
+        self.parts.append((name, self.model.expected.regions()))
+        self.cmd(f"checkpart {name}")
 
     def hold(self, ue, held):
         ue.held = held
@@ -428,6 +439,8 @@ class Case:
                 out.write(f"{epoch} {ue} {stale} {bits} {entry} {entry_mask}\n")
         self._save_expected(folder / "expect.txt")
         self._save_reloads(folder / "reload.txt")
+        for name, regions in self.parts:
+            self._save_regions(folder / name, regions, [])
 
     def _save_reloads(self, path):
         with open(path, "w") as out:
@@ -440,11 +453,13 @@ class Case:
                               f"{bytes(reversed(line_data)).hex()}\n")
 
     def _save_expected(self, path):
-        expected = self.model.expected
+        self._save_regions(path, self.model.expected.regions(), self.unknown)
+
+    def _save_regions(self, path, regions, unknown):
         touched = {}
-        for address, (data, mask) in expected.regions().items():
+        for address, (data, mask) in regions.items():
             self._add_lines(touched, address, data, mask)
-        for address, length in self.unknown:
+        for address, length in unknown:
             self._add_lines(touched, address, bytes(length), bytes(length), keep=True)
         with open(path, "w") as out:
             for line in sorted(touched):
@@ -4264,6 +4279,288 @@ def uci_reset(case):
     uci_all_clean(case)
 
 
+# Short resets. The traffic of every epoch uses the same soft-buffer windows, below 4 GB, so that a job after a
+# reset can repeat the shape of a job before it, soft-buffer start included, and differ from it only in that the
+# HARQ pointer table was cleared in between. A UE set up in a hurry keeps its rings and results below 4 GB as well,
+# so that none of its high address registers needs a write.
+SHARED_SB = 0x8000_0000
+LOW_BASE = 0x4000_0000
+LOW_EPOCH = 0x400_0000
+# Anchors of the resets of reset_short: channel and ID of a handshake on the memory port, and the range the count
+# of handshakes is drawn from, which every round's traffic reaches well before its end
+SHORT_ANCHORS = (
+    ("b", ID_SB_WRITE, (1, 30)),
+    ("b", ID_RESULT, (1, 20)),
+    ("r", ID_DESC, (1, 4)),
+    ("r", ID_LLR, (1, 30)),
+    ("r", ID_SB_READ, (1, 10)),
+    ("aw", ID_UCI, (1, 1)),
+    ("b", ID_UCI, (1, 1)),
+    ("ar", ID_LLR, (1, 30)),
+)
+SHORT_LENGTHS = (1, 2, 3)
+SHORT_DELAY = 5
+SHORT_SHAPE = dict(qm=2, g=2 * 680 * 2)
+SHORT_FIRST_SNR = 3
+SHORT_RETX_SNR = 8
+# Rounds of reset_harq_table: reset length and the cycles from the last soft-buffer write response to the reset
+TABLE_ROUNDS = ((1, 0), (2, 0), (3, 0), (1, 1), (2, 1), (3, 1), (1, 2), (2, 2), (3, 2), (1, 3), (2, 3), (1, 4), (1, 5),
+                (1, 6))
+TABLE_SB_LATENCY = 250
+TABLE_SHAPE = dict(qm=2, g=752)
+# A read of CYCLE_LO this soon after the reset must still show it
+FRESH_CYCLES = 512
+
+
+def shared_sb(number):
+    return SHARED_SB + SB_SIZE * number
+
+
+def shared_ue(case, number, prefilled):
+    """A UE set up as usual, with the soft-buffer window it has in every epoch."""
+    ue = case.add_ue(number, sb_base=shared_sb(number))
+    ue.used_harq = prefilled[number]
+    return ue
+
+
+def hurried_ue(case, number, prefilled):
+    """A UE set up with the fewest register writes, each as quick as the port allows: ring and window bases
+    below 4 GB leave the high halves at their reset value of zero, and UE_CFG stays zero."""
+    ue = Ue(number, case.epoch, 16, 16)
+    ue.base = LOW_BASE + LOW_EPOCH * case.epoch
+    ue.llr = ue.base + LLR_OFFSET
+    ue.res = ue.res_base = ue.base + RES_OFFSET
+    ue.res_limit = ue.res_base + RES_SIZE
+    ue.record = ue.base + RECORD_OFFSET
+    ue.sb_base = shared_sb(number)
+    ue.sb_limit = ue.sb_base + SB_SIZE
+    ue.used_harq = prefilled[number]
+    case.ues[number] = ue
+    for offset, value in ((0x08, ue.base + DESC_OFFSET), (0x10, ue.ring), (0x20, ue.base + CPL_OFFSET), (0x28, ue.cpl),
+                          (0x38, ue.sb_base), (0x40, ue.sb_limit), (0x48, ue.res_base), (0x50, ue.res_limit),
+                          (0x00, 1)):
+        quick(case, ue_reg(number, offset), value)
+    quick(case, block.REG_CTRL, 1)
+    case.put(ue.base + CPL_OFFSET, bytes(32 * ue.cpl))
+    return ue
+
+
+def quick(case, address, value):
+    case.cmd(f"quick {address:04x} {value:08x}")
+    case.model.write_reg(address, value)
+
+
+def edge_stimulus(case, numbers, memory=False):
+    """A register write that must not be taken in the last cycle of the reset, to a register whose reset value is
+    read afterwards, a read of BUILD, and with memory set a stray read beat and write response on the memory port."""
+    targets = [(block.REG_HORIZON, 0x0000_1234)]
+    for number in numbers:
+        targets += [(ue_reg(number, 0x00), 1), (ue_reg(number, 0x10), 8), (ue_reg(number, 0x38), 0xFFFF_FFE0)]
+    address, value = targets[int(case.rng.integers(len(targets)))]
+    read_id = int(case.rng.choice((ID_DESC, ID_LLR, ID_SB_READ)))
+    write_id = int(case.rng.choice((ID_SB_WRITE, ID_RESULT, ID_UCI)))
+    if not memory:
+        read_id = write_id = -1
+    return address, value, block.REG_BUILD, read_id, write_id
+
+
+def short_reset(case, anchor, count, delay, cycles, edge, limit=300_000):
+    """Reset after a handshake on the memory port, with the edge stimulus in its last cycle, then the first access
+    of the register port in the first cycle after it."""
+    case.cmd("edge {:04x} {:08x} {:04x} {} {}".format(*edge))
+    case.reset(cycles, f"resetafter {anchor[0]} {anchor[1]} {count} {delay} {cycles} {limit}")
+    case.cmd(f"first {block.REG_ID:04x} {block.ID_VALUE:08x} ffffffff {block.REG_IRQ_ENABLE:04x} 00000001")
+    case.model.write_reg(block.REG_IRQ_ENABLE, 1)
+
+
+def fresh_counter(case):
+    """CYCLE_LO counts from zero again, and CYCLE_HI reads zero."""
+    case.cmd(f"rd {block.REG_CYCLE_LO:04x} 00000000 {~(FRESH_CYCLES - 1) & 0xFFFFFFFF:08x}")
+    case.cmd(f"rd {block.REG_CYCLE_HI:04x} 00000000 ffffffff")
+
+
+def fences(case):
+    """No burst may reach what an earlier epoch used, apart from the shared soft-buffer windows."""
+    case.cmd(f"fence {SPACE_BASE:010x} {SPACE_BASE + EPOCH_SPACE * case.epoch:010x}")
+    case.cmd(f"fence {LOW_BASE:010x} {LOW_BASE + LOW_EPOCH * case.epoch:010x}")
+
+
+def records_of(case, number, descriptor):
+    for entry in case.model.completions:
+        if entry.ue == number and entry.sw_tag == descriptor.sw_tag:
+            return case.model.records[(number, entry.sequence)]
+    raise RuntimeError(f"UE {number}: no completion of tag {descriptor.sw_tag:#x}")
+
+
+def expect_new_data(case, number, descriptor, text):
+    expect(all(not record.combined and not record.flushed for record in records_of(case, number, descriptor)),
+           f"UE {number} tag {descriptor.sw_tag:#x}: {text} is not new data")
+
+
+def expect_combined(case, number, descriptor, text):
+    expect(all(record.combined for record in records_of(case, number, descriptor)),
+           f"UE {number} tag {descriptor.sw_tag:#x}: {text} does not combine")
+
+
+def reset_short(case):
+    short_resets(case, 3)
+
+
+def reset_edge(case):
+    short_resets(case, 1, memory=True)
+
+
+def short_resets(case, repeats, memory=False):
+    """Resets of one, two and three cycles, each length repeats times, at points of busy traffic, each a few
+    cycles after a handshake of one requester. After each reset come retransmissions that repeat the shape and
+    NDI of the last job on a process before it, which run to their completion before the next traffic starts.
+    With memory set, the last cycle of every reset also carries a read beat and a write response that belong to
+    no burst."""
+    case.show_uci_counter()
+    case.watchdog = 3_000_000
+    case.start()
+    case.cmd("lat 0 100")
+    numbers = (1, 6, case.ue_count - 1)
+    prefilled = {number: set() for number in numbers}
+    record = uci_record([0, 40, 40, 40, 40], dmrs=[0], small_ack=True, reserved=(20, 0), ack=(6, 0), csi1=(25, 0),
+                        csi2=(30, 0))
+    lengths = [int(cycles) for cycles in case.rng.permutation(SHORT_LENGTHS * repeats)]
+    others = [SHORT_ANCHORS[int(index)] for index in 1 + case.rng.permutation(len(SHORT_ANCHORS) - 1)]
+    anchors = ([SHORT_ANCHORS[0]] + others) * repeats
+    anchors = anchors[:len(lengths)]
+    anchors = [anchors[int(index)] for index in case.rng.permutation(len(anchors))]
+    history = {}
+    for round_number in range(len(lengths) + 1):
+        ues = [shared_ue(case, number, prefilled) for number in numbers]
+
+        # The last transmission on each process of the epoch before, and one more that combines with it
+        if history:
+            repeated, follows = [], []
+            for ue in ues:
+                for tb, harq, ndi in history[ue.number]:
+                    repeated.append((ue.number, case.post(ue, tb, rv=2, harq=harq, ndi=ndi, snr=SHORT_RETX_SNR,
+                                                          **SHORT_SHAPE)))
+                tb, harq, ndi = history[ue.number][0]
+                follows.append((ue.number, case.post(ue, tb, rv=3, harq=harq, ndi=ndi, snr=SHORT_RETX_SNR,
+                                                     **SHORT_SHAPE)))
+                case.doorbell(ue)
+            case.sync()
+            case.check_epoch()
+            for number, descriptor in repeated:
+                expect_new_data(case, number, descriptor, "the first retransmission after the reset")
+            for number, descriptor in follows:
+                expect_combined(case, number, descriptor, "the retransmission after it")
+        if round_number == len(lengths):
+            break
+
+        # Busy traffic: a UCI job, a first transmission with its combining retransmission, and one more first
+        # transmission on a process of its own
+        harq = 4 * round_number % block.HARQ_PROCESSES
+        follows, history = [], {}
+        for index, ue in enumerate(ues):
+            if index == round_number % len(ues):
+                uci_job(case, ue, record, q=6, tb=case.new_tb(1, 32, 680, c=2), res=2 * 680 * 2 // 6, harq=harq + 2,
+                        snr=8)
+            tb = case.new_tb(1, 32, 680, c=2)
+            first = case.post(ue, tb, rv=0, harq=harq, snr=SHORT_FIRST_SNR, **SHORT_SHAPE)
+            follows.append((ue.number, case.post(ue, tb, rv=2, harq=harq, ndi=first.ndi, snr=SHORT_RETX_SNR,
+                                                 **SHORT_SHAPE)))
+            other_tb = case.new_tb(1, 32, 680, c=2)
+            other = case.post(ue, other_tb, rv=0, harq=harq + 1, snr=SHORT_RETX_SNR, **SHORT_SHAPE)
+            history[ue.number] = [(tb, harq, first.ndi), (other_tb, harq + 1, other.ndi)]
+        # Every doorbell after every descriptor, so that the anchor's count starts with the traffic
+        for ue in ues:
+            case.doorbell(ue)
+        case.sync(wait=False)
+        for number, descriptor in follows:
+            expect_combined(case, number, descriptor, "a retransmission before the reset")
+
+        channel, requester, counts = anchors[round_number]
+        count = int(case.rng.integers(counts[0], counts[1] + 1))
+        short_reset(case, (channel, requester), count, int(case.rng.integers(0, SHORT_DELAY)), lengths[round_number],
+                    edge_stimulus(case, numbers, memory))
+        fresh_counter(case)
+        fences(case)
+        for address in (block.REG_CTRL, block.REG_STATUS, block.REG_HORIZON, block.REG_IRQ_STATUS, block.REG_CPL_ERR,
+                        block.REG_CPL_PENDING_0, block.REG_CPL_PENDING_1):
+            case.expect_reg(address)
+        for address in case.model.counter_map:
+            case.cmd(f"rd {address:04x} 00000000 ffffffff")
+        for number in numbers:
+            for offset in block.UE_FIELDS:
+                case.expect_reg(ue_reg(number, offset))
+        case.write(block.REG_CTRL, 1)
+    case.finish()
+
+
+def reset_harq_table(case):
+    """A reset of one to three cycles just after the last soft-buffer write response of a retransmission, whose
+    process then gets the same transport block, NDI and shape again, first in a job whose UE is set up right
+    after the reset and then in one that follows. Both must be new data."""
+    case.watchdog = 2_000_000
+    case.start()
+    case.cmd("lat 0 40")
+    numbers = (case.ue_count - 1, 0)
+    prefilled = {number: set() for number in numbers}
+    processes = (block.HARQ_PROCESSES - 1, 0, 9, block.HARQ_PROCESSES - 1, 6)
+    ue = shared_ue(case, numbers[0], prefilled)
+    before = []
+    for round_number, (cycles, delay) in enumerate(TABLE_ROUNDS):
+        number = numbers[round_number % 2]
+        harq = processes[round_number % len(processes)]
+        other = harq ^ 1
+
+        # Valid entries on both processes, then a retransmission that combines
+        tb = case.new_tb(2, 40, 376)
+        first = case.post(ue, tb, rv=0, harq=harq, snr=1, **TABLE_SHAPE)
+        other_tb = case.new_tb(2, 40, 376)
+        other_first = case.post(ue, other_tb, rv=0, harq=other, snr=10, **TABLE_SHAPE)
+        case.doorbell(ue)
+        case.sync()
+        case.check_epoch()
+        for address in case.model.counter_map:
+            case.expect_reg(address)
+        case.cmd(f"latid {ID_SB_WRITE} {TABLE_SB_LATENCY} {TABLE_SB_LATENCY}")
+        combined = case.post(ue, tb, rv=2, harq=harq, ndi=first.ndi, snr=4, **TABLE_SHAPE)
+        case.doorbell(ue)
+        case.sync(wait=False)
+        expect_combined(case, number, combined, "the retransmission before the reset")
+
+        # The entry is written a few cycles after the last soft-buffer write response
+        others = [previous for previous in before if previous != number]
+        short_reset(case, ("bidle", ID_SB_WRITE), 1, delay, cycles, edge_stimulus(case, others))
+        case.cmd(f"latid {ID_SB_WRITE} -1 -1")
+        case.cmd(f"latid {ID_DESC} 1 2")
+        case.cmd(f"latid {ID_LLR} 1 2")
+        ue = hurried_ue(case, number, prefilled)
+        early = case.post(ue, tb, rv=3, harq=harq, ndi=first.ndi, snr=10, poke_deadline=False, **TABLE_SHAPE)
+        quick(case, ue_reg(number, 0x14), ue.slot)
+        fresh_counter(case)
+        case.cmd(f"latid {ID_DESC} -1 -1")
+        case.cmd(f"latid {ID_LLR} -1 -1")
+        fences(case)
+        for address in (block.REG_HORIZON, block.REG_CPL_ERR):
+            case.expect_reg(address)
+        case.cmd(f"rd {block.REG_IRQ_STATUS:04x} 00000000 0000001e")
+        for previous in others:
+            for offset in block.UE_FIELDS:
+                case.expect_reg(ue_reg(previous, offset))
+
+        # A job after the restart, and one that combines with the first after the reset
+        later = case.post(ue, other_tb, rv=2, harq=other, ndi=other_first.ndi, snr=10, **TABLE_SHAPE)
+        again = case.post(ue, tb, rv=2, harq=harq, ndi=first.ndi, snr=10, **TABLE_SHAPE)
+        case.doorbell(ue)
+        case.sync()
+        expect_new_data(case, number, early, "the job right after the reset")
+        expect_new_data(case, number, later, "the job after the restart")
+        expect_combined(case, number, again, "the retransmission after the first job of the epoch")
+        before = [number]
+        if round_number + 1 < len(TABLE_ROUNDS):
+            ue = shared_ue(case, numbers[(round_number + 1) % 2], prefilled)
+            before.append(ue.number)
+    case.finish()
+
+
 # Deadline bound a + b * T of a job with UCI in each build
 UCI_DEADLINE_BOUND = {"large": (4000, 25), "large_one": (4000, 18), "small": (4000, 18)}
 # Deadlines of the walk cases, 150 + 20 i cycles after a job's doorbell for i from WALK_FIRST on. The first
@@ -4901,6 +5198,9 @@ CASES = {
     "uci_validation": uci_validation,
     "uci_scale_change": uci_scale_change,
     "uci_reset": uci_reset,
+    "reset_short": reset_short,
+    "reset_harq_table": reset_harq_table,
+    "reset_edge": reset_edge,
     "uci_deadline_walk": uci_deadline_walk,
     "uci_deadline_walk_mixed": uci_deadline_walk_mixed,
     "uci_hop_spill": uci_hop_spill,
