@@ -94,9 +94,11 @@ module ly_ctx_fv_chk
     assert property (@(posedge clk) disable iff (!rst_n) holder[b] != OWN_LOADER |-> unload_cfg[b] == saved_cfg[b]);
   end
 
-  // Each load starts the engine once and each release is passed on once
+  // Each load starts the engine once and each release is passed on once. A
+  // load done sampled at the edge that ends a one-cycle reset is dropped by the
+  // reset of the start register, so the sampled rst_n skips that edge.
   start_after_load :
-  assert property (@(posedge clk) disable iff (!rst_n) load_done |=> engine_start && engine_start_ctx == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && load_done |=> engine_start && engine_start_ctx == $past(
       load_ctx
   ) && engine_start_cfg == $past(
       load_cfg

@@ -125,8 +125,12 @@ module ly_ldpc_chk
     end
   end
 
+  // The edge that ends a one-cycle reset samples an issue of the pipeline
+  // register that this edge clears, whose record never comes. The sampled
+  // rst_n in the antecedent skips that edge alone.
   record_after_last_edge :
-  assert property (@(posedge clk) disable iff (!rst_n) issue && !d_tag.readonly && d_tag.edge_last |-> ##RECORD_LATENCY record_push);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && issue && !d_tag.readonly && d_tag.edge_last |->
+      ##RECORD_LATENCY record_push);
   record_only_after_last_edge :
   assert property (@(posedge clk) disable iff (!rst_n) record_push |-> $past(
       issue && !d_tag.readonly && d_tag.edge_last, RECORD_LATENCY

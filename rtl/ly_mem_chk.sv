@@ -120,13 +120,16 @@ module ly_mem_chk
                    || uci_aw_ready || sb_w_ready || res_w_ready || uci_w_ready || desc_r_valid
                    || llr_r_valid || sb_r_valid || sb_b_valid || res_b_valid || uci_b_valid));
 
-  // Each port valid is its own flag, which follows its FIFO
+  // Each port valid is its own flag, which follows its FIFO. The port valids
+  // are gated by rst_n and the flags are not, and the edge that ends a reset of
+  // one cycle samples flags still set from before it. The sampled rst_n in the
+  // antecedent skips that edge alone, because disable iff reads the current one.
   ar_valid_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid == ar_fifo_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> m_axi_arvalid == ar_fifo_valid);
   aw_valid_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid == aw_fifo_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> m_axi_awvalid == aw_fifo_valid);
   w_valid_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid == w_fifo_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> m_axi_wvalid == w_fifo_valid);
 
   responses_always_taken :
   assert property (@(posedge clk) rst_n |-> (m_axi_rready && m_axi_bready));

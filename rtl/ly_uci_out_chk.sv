@@ -154,8 +154,10 @@ module ly_uci_out_chk
   assert property (@(posedge clk) disable iff (!rst_n || !settled) aw_valid && !aw_ready |=> aw_valid && $stable({aw_addr, aw_len}));
   w_held :
   assert property (@(posedge clk) disable iff (!rst_n || !settled) w_valid && !w_ready |=> w_valid && $stable({w_strb, w_data, w_last}));
+  // in_ready is gated by rst_n and block_open is not, which the edge that ends
+  // a one-cycle reset samples. The sampled rst_n skips that edge alone.
   ready_as_packers :
-  assert property (@(posedge clk) disable iff (!rst_n) in_ready == (block_open && packers_fit));
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> in_ready == (block_open && packers_fit));
   open_block_one_beat :
   assert property (@(posedge clk) disable iff (!rst_n) block_open |-> !packer_pair);
   no_beat_without_block :
