@@ -4350,18 +4350,15 @@ def quick(case, address, value):
     case.model.write_reg(address, value)
 
 
-def edge_stimulus(case, numbers, memory=False):
+def edge_stimulus(case, numbers):
     """A register write that must not be taken in the last cycle of the reset, to a register whose reset value is
-    read afterwards, a read of BUILD, and with memory set a stray read beat and write response on the memory port."""
+    read afterwards, and a read of BUILD. The memory port carries no response then, because the memory subsystem
+    is reset with the block."""
     targets = [(block.REG_HORIZON, 0x0000_1234)]
     for number in numbers:
         targets += [(ue_reg(number, 0x00), 1), (ue_reg(number, 0x10), 8), (ue_reg(number, 0x38), 0xFFFF_FFE0)]
     address, value = targets[int(case.rng.integers(len(targets)))]
-    read_id = int(case.rng.choice((ID_DESC, ID_LLR, ID_SB_READ)))
-    write_id = int(case.rng.choice((ID_SB_WRITE, ID_RESULT, ID_UCI)))
-    if not memory:
-        read_id = write_id = -1
-    return address, value, block.REG_BUILD, read_id, write_id
+    return address, value, block.REG_BUILD, -1, -1
 
 
 def short_reset(case, anchor, count, delay, cycles, edge, limit=300_000):
@@ -4407,15 +4404,13 @@ def reset_short(case):
 
 
 def reset_edge(case):
-    short_resets(case, 1, memory=True)
+    short_resets(case, 1)
 
 
-def short_resets(case, repeats, memory=False):
+def short_resets(case, repeats):
     """Resets of one, two and three cycles, each length repeats times, at points of busy traffic, each a few
     cycles after a handshake of one requester. After each reset come retransmissions that repeat the shape and
-    NDI of the last job on a process before it, which run to their completion before the next traffic starts.
-    With memory set, the last cycle of every reset also carries a read beat and a write response that belong to
-    no burst."""
+    NDI of the last job on a process before it, which run to their completion before the next traffic starts."""
     case.show_uci_counter()
     case.watchdog = 3_000_000
     case.start()
@@ -4478,7 +4473,7 @@ def short_resets(case, repeats, memory=False):
         channel, requester, counts = anchors[round_number]
         count = int(case.rng.integers(counts[0], counts[1] + 1))
         short_reset(case, (channel, requester), count, int(case.rng.integers(0, SHORT_DELAY)), lengths[round_number],
-                    edge_stimulus(case, numbers, memory))
+                    edge_stimulus(case, numbers))
         fresh_counter(case)
         fences(case)
         for address in (block.REG_CTRL, block.REG_STATUS, block.REG_HORIZON, block.REG_IRQ_STATUS, block.REG_CPL_ERR,
