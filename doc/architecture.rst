@@ -398,7 +398,9 @@ The walker counts the UL-SCH REs of the current code block. At the block's
 ``E_c / Q``-th UL-SCH RE it saves the cursor and ends the block's range, except
 in the job's last block, whose range runs on to the grid's end so that trailing
 UCI is extracted. It also counts the UCI bytes of each class in every beat, for
-the fetch credit below.
+the fetch credit below. The class of each RE and the rank of each UL-SCH RE
+are registered after the eight count stages, and a last stage compares them
+with the REs left in the block, so a walk takes ten stages.
 
 Each classified beat becomes an entry of the classification queue: a class for
 each of up to 32 REs, the phase of the first RE, and where the block's range
