@@ -2207,8 +2207,13 @@ module tb_top;
         end
         "fence": begin
           need($sscanf(text, "%s %h %h", command, a, b), 3, line_no);
-          fence_lo.push_back(a);
-          fence_hi.push_back(b);
+          if (a == b) begin
+            fence_lo.delete();
+            fence_hi.delete();
+          end else begin
+            fence_lo.push_back(a);
+            fence_hi.push_back(b);
+          end
         end
         "watchdog": begin
           need($sscanf(text, "%s %d", command, a), 2, line_no);
