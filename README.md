@@ -11,9 +11,8 @@ engine with its own context banks, behind one scheduler, load path and result
 path. A UE can keep its soft buffers in 4 bits a position instead of 8, and
 can send HARQ-ACK and CSI on its PUSCH, which the load path separates from the
 UL-SCH and writes out for a UCI decoder outside the block. The
-layout of the whole top still fails, synthesis of three of the six build
-forms misses 3.0 ns inside the UCI unit, and the second slice misses its
-throughput ratio (see Known issues).
+layout of the whole top still fails, the UCI load rate is below its target,
+and the second slice misses its throughput ratio (see Known issues).
 
 ```
  AXI4-Lite --> ly_reg ---- settings, doorbells, counters, irq ----------------+
@@ -184,7 +183,7 @@ channel.
 | Figure | Large build | Small build | Target | Measured by |
 |---|---|---|---|---|
 | decoded throughput, BG1, Zc 384, rate near 0.9 | 5250.5 Mb/s (one slice: **5369.1 Mb/s, ratio 0.978**) | 2448.8 Mb/s | 2300 and 450 Mb/s, and two slices not below one | `make test` (top-throughput, ratio-throughput) |
-| decoded throughput with UCI on about 15% of every grid's REs, 256QAM, four layers | 3801.2 Mb/s | 2507.1 Mb/s | 2300 and 450 Mb/s | `make test` (top-uci_throughput) |
+| decoded throughput with UCI on about 15% of every grid's REs, 256QAM, four layers | 3783.0 Mb/s | 2515.6 Mb/s | 2300 and 450 Mb/s | `make test` (top-uci_throughput) |
 | UCI grid's load rate against the same job without UCI, NL·Qm 2 and 18, in the case's grid: 14 symbols of 64 beats, two of them DMRS, UCI on 60% of the REs of symbols 0, 3 and 7 (15% of the grid), over memory seeds 1 to 16, as the rate moves with the memory's timing | **63.1% to 76.0% and 67.2% to 83.0%** | **59.5% to 79.0% and 63.1% to 81.7%** | 85% | `make test SEED=n`, n from 1 to 16 (top-uci_load_rate) |
 | code blocks a second at the cap of 8, two slices over one, four UEs | **1.40** | | 1.7 | `make test` (ratio-cap8) |
 | the same, eight UEs | **1.45** | | 1.7 | `make test` (ratio-cap8_wide) |
@@ -287,8 +286,8 @@ Proofs run by `make formal`, in the small build except the two-slice proof:
 | a walk of one code block over a whole grid that validation accepts marks Q bytes for every RE of each UCI class (HARQ-ACK over the reserved set counted in the punctured CSI part 2 and UL-SCH bytes) and Q bytes of UL-SCH for every other data RE, sends its beats in order up to the grid's last beat and none after, and ends within the depth (one or two symbols with up to 4 data REs in one of them, Q of 1, 2, 3 or 6, the grid starting at byte 0 or 30 of a beat, both HARQ-ACK forms, hopping on and off, no backpressure) | ly_uci_walk | bounded, depth 30 |
 | such walks end with each HARQ-ACK form, with hopping and across a beat boundary | ly_uci_walk | covers reached within depth 30 |
 
-The 73 deliberate test faults of `dv/mutants/mutants.tsv` (`make mutants`):
-69 are killed by their unit test, three are proved equivalent, and one of the
+The 84 deliberate test faults of `dv/mutants/mutants.tsv` (`make mutants`):
+80 are killed by their unit test, three are proved equivalent, and one of the
 two waived rows survives, with its reason in the table (the other is now
 killed). Four rows of the first draw left the table because their lines are
 gone (the engine's write-back credit check, a scheduler line rewritten in the
@@ -315,11 +314,16 @@ is killed by a new assertion in the staging buffers' checker.
 Two more rows left because their lines are gone: the HARQ unit's choice of a
 load from LLRs, rewritten for code blocks whose soft-buffer writes failed, and
 a line of the UCI planner, rewritten for counts that pass the hop boundary.
-This release drew two rows from the UCI count stage's marks and four from the
-HARQ lookup at a job's start. The fault that slows the scheduler's fail queue
-to a record every other cycle survived the scheduler's cases at first and is
-killed by a new check that a record whose flush answer is in leaves the queue
-in the next free cycle.
+The draw after it took two rows from the UCI count stage's marks and four from
+the HARQ lookup at a job's start. The fault that slows the scheduler's fail
+queue to a record every other cycle survived the scheduler's cases at first
+and is killed by a new check that a record whose flush answer is in leaves
+the queue in the next free cycle. This release drew six rows from the UCI
+walker's cut stage and the UCI writer's drain, two from the one-hot steps of
+the UCI area's starts and three from the HARQ unit's registers that left the
+reset net. The fault that writes an entry of the HARQ writer's list of open
+writes on every cycle survived the HARQ unit's test at first and is killed by
+a new assertion that compares the list with the writes taken on the AW port.
 
 Synthesis of the whole design at the ASAP7 slow corner (RVT cells, 3.0 ns)
 with `make synth`, for the large build with two slices, the one-slice large
@@ -328,17 +332,16 @@ built from the platform's macros) and with the RAM wrappers as black boxes.
 Nets that reach 16 or more data pins are buffered in synthesis, as layout
 does. The ports have the drive and load of a fabric flip-flop and its wire,
 and the reset is timed to the port handshakes it holds low. The runs are of
-4dcb8e1, whose RTL is this release's. Three runs meet 3.0 ns and three miss
-it, each on a path inside ly_uci (see Known issues):
+53e95d0, whose RTL is this release's, and all six meet 3.0 ns:
 
-| Build | RAM wrappers | Cells | Registers | Area | Worst setup slack | Worst path | Worst path outside ly_uci |
-|---|---|---|---|---|---|---|---|
-| large | macros (1,933) | 1,951,603 | 342,131 | 1,176,760 um2 | +15.2 ps | UCI walker, one count stage's chunk into the next stage's space | +149.6 ps, writer's completion address |
-| large | black boxes | 1,922,061 | 337,091 | 265,338 um2 | **-26.1 ps** | UCI walker's cut stage, the record into the UL-SCH REs left | +266.8 ps, writer's completion address |
-| large, one slice | macros (1,135) | 1,364,475 | 258,326 | 682,344 um2 | **-118.4 ps** | UCI writer, the round-robin drain into a class's packing slots | +232.9 ps, writer's completion address |
-| large, one slice | black boxes | 1,338,648 | 253,276 | 186,844 um2 | +110.3 ps | UCI writer, the drain into the extractor's class | +148.1 ps, rate recovery's input pointer |
-| small | macros (460) | 736,130 | 158,469 | 298,839 um2 | **-115.5 ps** | UCI writer, the drain into the write buffer's tail links | +316.6 ps, rate recovery's lane distance |
-| small | black boxes | 672,845 | 144,150 | 95,779 um2 | +115.4 ps | the same | +379.5 ps, engine share's credits |
+| Build | RAM wrappers | Cells | Registers | Area | Worst setup slack | Worst path |
+|---|---|---|---|---|---|---|
+| large | macros (1,933) | 1,947,087 | 343,216 | 1,177,082 um2 | +134.1 ps | writer's completion address |
+| large | black boxes | 1,926,052 | 338,152 | 265,576 um2 | +133.3 ps | UCI walker, one count stage's chunk into the next stage's marks |
+| large, one slice | macros (1,135) | 1,368,980 | 259,403 | 682,976 um2 | +97.5 ps | HARQ unit's open write into the result writer's write address |
+| large, one slice | black boxes | 1,337,214 | 254,327 | 187,212 um2 | +90.2 ps | UCI walker, one count stage's chunk into the next stage's space |
+| small | macros (460) | 742,935 | 159,536 | 299,415 um2 | +220.8 ps | the same |
+| small | black boxes | 675,113 | 145,203 | 96,201 um2 | +380.8 ps | scheduler's share steps into its credits |
 
 The area with macros includes them, and the macro count is in parentheses.
 
@@ -391,20 +394,6 @@ failure of a listed test fails the run.
   start and its stages take about a dozen more to fill, and the UCI writes of
   the three dense symbols wait on four write slots. This is the first attempt
   at this target.
-- `make synth` misses 3.0 ns in three of its six runs, all inside ly_uci
-  (`make synth`, 4dcb8e1): by 118.4 ps in the one-slice large build with
-  macros and by 115.5 ps in the small build with macros, from the UCI
-  writer's round-robin drain (`drain_last`) into the packing slots and the
-  write buffer's tail links, and by 26.1 ps in the large build with black
-  boxes, in the walker's cut stage from the UCI record to the count of UL-SCH
-  REs left. The walker's count stages now select each RE's mark by its rank
-  from a vector worked out beside the ranking, with the same cycles, which
-  took the chain of class stages from -377.5 ps to within the clock. This was
-  the second attempt at this timing. The drain's decision would need a
-  register of its own ahead of the write buffer. ly_uci alone met timing in
-  the small build's layout (+59.7 ps at WC), so the misses grow with the
-  whole design's synthesis. Every path outside ly_uci meets 3.0 ns, the
-  closest by 148.1 ps.
 - The context banks' early port latency of 250 ps, which times their input
   hold at the fast corner, lies up to 13 ps above the soonest arrival of their
   routed tree at that corner (237 ps), so that check gets a little more credit
