@@ -348,14 +348,14 @@ The area with macros includes them, and the macro count is in parentheses.
 `make pnr` lays out every unit below the top at the small build's sizes from
 one config and SDC, at the slow (WC) and fast (BC) corners, with each routed
 netlist proved equal to its RTL. An engine slice is laid out as ly_ldpc, its
-context banks (ly_ctx) and its unloader (ly_term). The figures, with the
-commit each was measured on, are in [pnr/README.rst](pnr/README.rst). Every
-unit was laid out with this release's constraints and RTL, each has every net
-routed and no router DRC violation, and every routed netlist was proved equal.
-Every unit has positive setup and hold slack at both corners but two: the
-context banks miss hold at the fast corner by 11.9 ps, and the HARQ unit
-misses setup at the slow corner by 0.8 ps (see Known issues). The whole top
-(`make pnr-top`) is a known issue.
+context banks (ly_ctx) and its unloader (ly_term). The figures are in
+[pnr/README.rst](pnr/README.rst). The whole `make pnr` ran on 149a273, whose
+RTL is this release's, and passed: the test list on the RAM macros' models
+(334 tests, 325 passed and 9 known failures), every unit routed with positive
+setup and hold slack at both corners, no router DRC violation and no unrouted
+net, every routed netlist proved equal, and the synthesized small top brought
+its control outputs to known values after reset and passed bg2_single at gate
+level. The whole top (`make pnr-top`) is a known issue.
 
 ## Known issues
 
@@ -403,9 +403,6 @@ failure of a listed test fails the run.
   input hold is timed with the same latency against a tree of over 400 ps. The
   flow keeps one SDC from stage to stage, so a latency per corner is not
   built (pnr/README.rst).
-- `make pnr` was not run whole, so the test list on the macro models and the
-  gate-level checks of the small top were not run on this release's RTL. Its
-  units were laid out one to three at a time with its unit step.
 - The layout proof of ly_uci takes the x's of its RTL as values that do not
   matter, as those of ly_tbcrc, ly_wr and the top. They come from its
   flip-flop RAM wrappers and from class tables of six rows read at three-bit
@@ -507,11 +504,6 @@ failure of a listed test fails the run.
   small weight run more than one code block ahead. The 20% is checked only on
   the stimuli of top-weights and top-weights_many, and other mixes or seeds
   can exceed it.
-- The last whole `make pnr` ran on 42eeb7f, before this release's changes.
-  The context banks now keep 2.0 ps of hold at the fast corner and 32.4 ps of
-  setup at the slow corner, with most of their cells hold buffers, because the
-  early port latency of 250 ps that times their input hold also applies at
-  the slow corner (pnr/README.rst).
 - Layout of the whole small top (`make pnr-top`) fails after two attempts.
   On a die of 740 um global routing stayed 3.06 million tracks over capacity.
   On a die of 1,000 um setup missed by 1,036.6 ps after clock-tree synthesis,
