@@ -1069,6 +1069,11 @@ module tb_top;
     bit w_done;
     bit b_done;
     int step;
+
+    // The access before us may drop BREADY at this rising edge. Raise it at
+    // the falling edge instead, because Verilator can keep the
+    // earlier of two non-blocking writes to BREADY in one time step.
+    @(negedge clk);
     s_axil_awaddr  <= 16'(addr);
     s_axil_wdata   <= data;
     s_axil_wstrb   <= 4'hF;
