@@ -129,11 +129,13 @@ stops at its twentieth error, so a failing run leaves a short log. A step of
 a test (case generation, a simulation or a Python check) is stopped at 1,800 s
 of CPU time, which does not depend on the load, or at four times that of wall
 time. The coverage runs build every testbench a second time under another
-simulator and run every unit test, 15 of the 90 top-level cases that came
+simulator and run every unit test and the 57 top-level cases that
+`dv/coverage_left_out.txt` does not leave out: 15 of the 90 cases that came
 before UCI (registers, reset_mid, illegal_mix, deadline_abort, wrong_sign,
 desc_rderr, rv3_filler, deadline_resident, eviction, zero_llr, llr_slverr,
-ndi_resident, throughput, reset_load2 and throughput_retx) and all 23 UCI
-cases, so they are also a second pass of those tests. The coverage run of
+ndi_resident, throughput, reset_load2 and throughput_retx), the 15 stop,
+flush and reset cases added since, and all 27 UCI cases, so they are also a
+second pass of those tests. The coverage run of
 cda57b8, which ran every top-level case but the five
 that do not finish under the coverage simulator, showed that these 15 cases
 and the unit tests reach every line, branch and cover point that all cases
