@@ -425,6 +425,13 @@ failure of a listed test fails the run.
   for rst_n where they sample. Others of the same form, such as ly_ctx_fv_chk
   `release_passed_on` and ly_ldpc_chk `record_only_after_last_edge`, did not
   fire in those runs and were not changed.
+- The coverage simulator can keep the earlier of two non-blocking writes to
+  one signal in one time step when they come from a task that waits between
+  them, where the later must win. The testbench's quick register write starts
+  at a falling edge for that reason. The first access after a reset with edge
+  stimulus (reset_edge, reset_harq_table) still raises the register port's
+  valids in the time step where the reset's end drops them, and keeps the
+  right value there in the runs made, but rests on that ordering.
 - No test-fault rows are drawn yet for ly_uci's top, fetch and extractor
   changes or for the other units' UCI changes, and dv/cover_points.txt has no
   cover point per UCI class, puncture or error yet. The UCI cases reach each of
