@@ -165,15 +165,14 @@ coverage` 2,891 s, with `make formal` 2,959 s beside them on one core
 248 minutes of CPU time, so CI does not yet finish within 90 minutes on two
 cores (see Known issues). No run on eight cores was made of this commit.
 
-A clean clone of 021c2e7 with an empty HOME ran `.ci/run` on eight cores
-shared with layout and synthesis runs for its first 35 minutes, and passed in
-76 minutes: `make lint` took 125 s, `make elab` 6 s, `make test` 2,643 s (334
-tests, 325 passed and 9 known failures), `make mutants` 304 s (73 rows, 69
-killed, 3 equivalent and one waived survivor) and `make coverage` 1,422 s
-(97.4% of lines and 97.4% of branches in the large build, 97.9% and 97.4% in
-the small, 61 of 62 cover points), with `make formal` 1,152 s beside them (22
-tasks, all passed). The later commits of this release change only documents
-and the layout flow, which CI does not run.
+A clean clone of 6bdd464 with an empty HOME ran `.ci/run` on eight cores
+and passed in 38 minutes: `make lint` took 56 s, `make elab` 2 s, `make test`
+1,121 s (340 tests, 331 passed and 9 known failures), `make mutants` 179 s
+(84 rows, 80 killed, 3 equivalent and one waived survivor) and `make
+coverage` 883 s (97.4% of lines and 97.3% of branches in the large build,
+97.9% and 97.4% in the small, 61 of 62 cover points), with `make formal`
+579 s beside them (22 tasks, all passed). The later commits of this release
+change only documents.
 
 ## Measured results
 
