@@ -4819,32 +4819,41 @@ def load_rate_record(q):
     return record
 
 
+# Memory timings of uci_load_rate: label suffix, latency and stall commands. First the testbench's random
+# latency and backpressure, then every burst answered after 600 ns with no backpressure at all. The ratio
+# falls as latency rises and as backpressure falls: the job without UCI streams a beat a cycle after its
+# first, while the UCI job's fetch waits on write-buffer room that stays held across two memory round trips.
+UCI_LOAD_MEMORY = (("", "lat 0 200", "stall 20 10 20 20 10"), ("_600ns", "lat 200 200", "stall 0 0 0 0 0"))
+
+
 def uci_load_rate(case):
-    """LLR beats a cycle of one UCI job against the same job without UCI, at Q of 2 and 18."""
+    """LLR beats a cycle of one UCI job against the same job without UCI, at Q of 2 and 18, at each memory
+    timing of UCI_LOAD_MEMORY."""
     case.show_uci_counter()
     case.watchdog = 1_000_000
     case.start()
-    case.cmd("lat 0 200")
-    case.cmd("stall 20 10 20 20 10")
     ue = case.add_ue(2)
-    for q in (2, 18):
-        qm, layers = UCI_SHAPES[q]
-        record = load_rate_record(q)
-        e = q * uci.ulsch_res(record)
-        tb = case.new_tb(1, 384, 8448)
-        case.cmd(f"print uci_load_rate ({case.build} build), Q = {q}: {record.grid_res()} REs, "
-                 f"{record.uci_res()} of them UCI, E = {e}")
-        case.cmd("llrrate_start")
-        case.post(ue, tb, qm=qm, layers=layers, e=e, snr=UCI_SNR)
-        case.doorbell(ue)
-        case.sync()
-        case.cmd(f"llrrate plain_q{q}")
-        case.cmd("llrrate_start")
-        case.post(ue, tb, qm=qm, layers=layers, record=record, snr=UCI_SNR)
-        case.doorbell(ue)
-        case.sync()
-        case.cmd(f"llrrate uci_q{q}")
-        case.cmd(f"llrratio uci_q{q} plain_q{q} {UCI_LOAD_TARGET}")
+    for suffix, lat, stall in UCI_LOAD_MEMORY:
+        case.cmd(lat)
+        case.cmd(stall)
+        for q in (2, 18):
+            qm, layers = UCI_SHAPES[q]
+            record = load_rate_record(q)
+            e = q * uci.ulsch_res(record)
+            tb = case.new_tb(1, 384, 8448)
+            case.cmd(f"print uci_load_rate ({case.build} build), Q = {q}, {lat}, {stall}: {record.grid_res()} REs, "
+                     f"{record.uci_res()} of them UCI, E = {e}")
+            case.cmd("llrrate_start")
+            case.post(ue, tb, qm=qm, layers=layers, e=e, snr=UCI_SNR)
+            case.doorbell(ue)
+            case.sync()
+            case.cmd(f"llrrate plain_q{q}{suffix}")
+            case.cmd("llrrate_start")
+            case.post(ue, tb, qm=qm, layers=layers, record=record, snr=UCI_SNR)
+            case.doorbell(ue)
+            case.sync()
+            case.cmd(f"llrrate uci_q{q}{suffix}")
+            case.cmd(f"llrratio uci_q{q}{suffix} plain_q{q}{suffix} {UCI_LOAD_TARGET}")
     case.finish()
     uci_all_clean(case)
 

@@ -185,7 +185,7 @@ channel.
 |---|---|---|---|---|
 | decoded throughput, BG1, Zc 384, rate near 0.9 | 5250.5 Mb/s (one slice: **5369.1 Mb/s, ratio 0.978**) | 2448.8 Mb/s | 2300 and 450 Mb/s, and two slices not below one | `make test` (top-throughput, ratio-throughput) |
 | decoded throughput with UCI on about 15% of every grid's REs, 256QAM, four layers | 3783.0 Mb/s | 2515.6 Mb/s | 2300 and 450 Mb/s | `make test` (top-uci_throughput) |
-| UCI grid's load rate against the same job without UCI, NL·Qm 2 and 18, in the case's grid: 14 symbols of 64 beats, two of them DMRS, UCI on 60% of the REs of symbols 0, 3 and 7 (15% of the grid), over memory seeds 1 to 16, as the rate moves with the memory's timing | **63.1% to 76.0% and 67.2% to 83.0%** | **59.5% to 79.0% and 63.1% to 81.7%** | 85% | `make test SEED=n`, n from 1 to 16 (top-uci_load_rate) |
+| UCI grid's load rate against the same job without UCI, NL·Qm 2 and 18, in the case's grid: 14 symbols of 64 beats, two of them DMRS, UCI on 60% of the REs of symbols 0, 3 and 7 (15% of the grid). First at the testbench's memory timing over seeds 1 to 40, then with every burst answered after 600 ns and no backpressure, the same at every seed. The ratio falls as latency rises and as backpressure falls | **63.1% to 81.2% and 63.3% to 83.0%; at 600 ns 52.5% and 52.9%** | **59.5% to 79.0% and 62.2% to 81.7%; at 600 ns 53.0% and 52.9%** | 85% | `make test SEED=n`, n from 1 to 40 (top-uci_load_rate) |
 | code blocks a second at the cap of 8, two slices over one, four UEs | **1.40** | | 1.7 | `make test` (ratio-cap8) |
 | the same, eight UEs | **1.45** | | 1.7 | `make test` (ratio-cap8_wide) |
 | decoded throughput, a quarter of the jobs retransmissions at RV 1 to 3 with combining, 8-bit soft buffers | 2732.4 Mb/s | 892.1 Mb/s | none | `make test` (top-throughput_retx) |
@@ -383,18 +383,22 @@ failure of a listed test fails the run.
   testbenches' coverage builds are not done.
 - The UCI load-rate target is missed. In the grid of top-uci_load_rate (14
   symbols of 64 beats, two of them DMRS, UCI on 60% of the REs of symbols 0,
-  3 and 7, 15% of the grid), a UCI job's grid loads at 63.1% to 76.0%
-  (NL·Qm 2) and 67.2% to 83.0% (NL·Qm 18) of the beats a cycle of the same
-  job without UCI in the large build, and at 59.5% to 79.0% and 63.1% to
-  81.7% in the small build, against 85% (`make test SEED=n` for n from 1 to
-  16, top-uci_load_rate). The rate moves with the memory's timing, which the
-  seed draws, by 13 to 20 points from one seed to another. These figures
-  belong to that grid only. Other grids with 15% UCI in three symbols, such as
+  3 and 7, 15% of the grid), a UCI job's grid loads at 52.5% (NL·Qm 2) and
+  52.9% (NL·Qm 18) of the beats a cycle of the same job without UCI in the
+  large build, and at 53.0% and 52.9% in the small build, when every burst is
+  answered after 600 ns with no backpressure, against 85%. At the testbench's
+  memory timing (random latency up to 600 ns and random backpressure) it
+  loads at 63.1% to 81.2% and 63.3% to 83.0% in the large build and 59.5% to
+  79.0% and 62.2% to 81.7% in the small build over seeds 1 to 40 (`make test
+  SEED=n`, top-uci_load_rate). The ratio falls as latency rises and as
+  backpressure falls: the job without UCI streams a beat a cycle once its
+  first beat is in, while in the dense symbols the UCI job's fetch waits on
+  room in the UCI write buffer, which each entry holds from its burst's read
+  request to its write response. These figures belong to that grid and those
+  two memory timings only. Other grids with 15% UCI in three symbols, such as
   three consecutive dense symbols, were not measured and can load more
-  slowly. The walker spends about 25 cycles planning at each code block's
-  start and its stages take about a dozen more to fill, and the UCI writes of
-  the three dense symbols wait on four write slots. This is the first attempt
-  at this target.
+  slowly. The walker also spends about 25 cycles planning at each code
+  block's start and its stages take about a dozen more to fill.
 - The context banks' early port latency of 250 ps, which times their input
   hold at the fast corner, lies up to 13 ps above the soonest arrival of their
   routed tree at that corner (237 ps), so that check gets a little more credit
