@@ -165,13 +165,13 @@ coverage` 2,891 s, with `make formal` 2,959 s beside them on one core
 248 minutes of CPU time, so CI does not yet finish within 90 minutes on two
 cores (see Known issues). No run on eight cores was made of this commit.
 
-A clean clone of 6bdd464 with an empty HOME ran `.ci/run` on eight cores
-and passed in 38 minutes: `make lint` took 56 s, `make elab` 2 s, `make test`
-1,121 s (340 tests, 331 passed and 9 known failures), `make mutants` 179 s
+A clean clone of 23ed5f1 with an empty HOME ran `.ci/run` on eight cores
+and passed in 37 minutes: `make lint` took 73 s, `make elab` 3 s, `make test`
+792 s (340 tests, 331 passed and 9 known failures), `make mutants` 218 s
 (84 rows, 80 killed, 3 equivalent and one waived survivor) and `make
-coverage` 883 s (97.4% of lines and 97.3% of branches in the large build,
+coverage` 1,105 s (97.4% of lines and 97.3% of branches in the large build,
 97.9% and 97.4% in the small, 61 of 62 cover points), with `make formal`
-579 s beside them (22 tasks, all passed). The later commits of this release
+637 s beside them (22 tasks, all passed). The later commits of this release
 change only documents.
 
 ## Measured results
